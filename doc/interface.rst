@@ -1,0 +1,375 @@
+Frogbit-LS interface specification
+==================================
+
+Frogbit-LS is an eight-lane lossless and near-lossless grayscale codec. The encoder reads source lines from
+memory over an AXI4 read master, codes each of LANES vertical stripes in its own lane and sends one packet per
+stripe-line on a 128-bit AXI4-Stream transmit port. The decoder takes packets from a 128-bit receive port,
+decodes each stripe in its own lane and writes the reconstructed lines to memory over an AXI4 write master.
+Software controls both sides through APB4 registers and one interrupt. Encoder and decoder are independent and
+can run at the same time, so one block can be tested in loopback.
+
+This document specifies everything that can be observed at the ports and registers. The coding of a
+stripe-line, bit by bit, is specified in *Frogbit-LS bitstream specification*.
+
+Parameters
+----------
+
+=========  ==============  =======  ================================================================
+Parameter  Range           Default  Effect
+=========  ==============  =======  ================================================================
+LANES      1, 2, 4, 8      8        Number of stripes, encoder lanes and decoder lanes
+MAX_BITS   8 to 16         16       Widest pixel that the build codes and decodes
+ADDR_W     32 to 64        32       Width of the AXI addresses and of the base registers
+=========  ==============  =======  ================================================================
+
+Ports
+-----
+
+All ports belong to one clock domain, ``clk_i``, nominally 80 MHz.
+
+======================  =====  ===========  =========================================================
+Port                    Dir    Width        Description
+======================  =====  ===========  =========================================================
+clk_i                   in     1            Clock
+rst_ni                  in     1            Asynchronous active-low reset
+paddr_i                 in     12           APB address (byte address, bits [1:0] ignored)
+psel_i                  in     1            APB select
+penable_i               in     1            APB enable
+pwrite_i                in     1            APB write
+pwdata_i                in     32           APB write data
+pstrb_i                 in     4            APB write strobes (ignored: every write is a full word)
+pprot_i                 in     3            APB protection (ignored)
+prdata_o                out    32           APB read data
+pready_o                out    1            APB ready (high: zero wait states)
+pslverr_o               out    1            APB error, for an access to an unmapped address
+lines_ready_i           in     1            One-cycle pulse for each source line that has landed in memory
+frame_start_i           in     1            Qualifies a ``lines_ready_i`` pulse as line 0 of a frame
+axi_ar*                 out    AXI4         Read address channel (ID 4 bits, ADDR_W, LEN 8, SIZE, BURST, CACHE, PROT)
+axi_r*                  in     AXI4         Read data channel, 256-bit data
+axi_aw*, axi_w*         out    AXI4         Write address and data channels, 256-bit data, 32 strobes
+axi_b*                  in     AXI4         Write response channel
+tx_tdata_o              out    128          Transmit data
+tx_tlast_o              out    1            Last beat of a packet
+tx_tvalid_o             out    1            Transmit valid
+tx_tready_i             in     1            Transmit ready
+rx_tdata_i              in     128          Receive data
+rx_tlast_i              in     1            Last beat of a packet
+rx_tvalid_i             in     1            Receive valid
+rx_tready_o             out    1            Receive ready
+irq_o                   out    1            Interrupt, active high, a level
+======================  =====  ===========  =========================================================
+
+The AXI masters drive ``axi_arcache_o`` and ``axi_awcache_o`` as 4'b0011, ``axi_arprot_o`` and
+``axi_awprot_o`` as 3'b000, ``axi_arburst_o`` and ``axi_awburst_o`` as INCR and ``axi_arsize_o`` and
+``axi_awsize_o`` as 32 bytes. Both use ID 0 for every transaction. The stream ports carry whole 128-bit beats,
+so there is no ``tkeep``.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block. It is asserted asynchronously and released synchronously inside the block
+through a two-stage synchronizer. ``rst_ni`` is also the reset of the AXI interconnect and of the stream peers,
+as ``ARESETn`` is in AXI, so a reset never leaves half a burst or half a packet on a port. While ``rst_ni`` is low
+and in the cycles until its release has passed the synchronizer, every port is idle: ``pready_o``,
+``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``, ``axi_bready_o``, ``tx_tvalid_o``,
+``rx_tready_o`` and ``irq_o`` are low, APB accesses are not taken and ``lines_ready_i`` pulses are lost.
+
+The first APB access may start in the first cycle after ``rst_ni`` rises. Its setup phase is held by the
+protocol until ``pready_o`` is high, so an access that starts during the synchronizer delay completes as
+soon as the block leaves reset. After reset every register holds its reset value, both encoder and decoder
+are disabled, and all counters, context stores and buffers are empty.
+
+Encoder
+-------
+
+Source sideband
+~~~~~~~~~~~~~~~
+
+Every source line that lands in memory, in raster order, is announced by a one-cycle pulse on
+``lines_ready_i``. ``frame_start_i`` is high together with the pulse of a frame's line 0 and low otherwise.
+Pulses may come in any number of consecutive cycles. The encoder keeps a credit for every pulse it has not
+yet served and fetches line n only after the pulse of line n.
+
+After the encoder is enabled (CTRL.ENC_EN written from 0 to 1), pulses are discarded until one with
+``frame_start_i``, so the encoder always starts on a frame boundary. At that frame start the encoder checks
+the configuration registers. An invalid configuration stops the encoder before the frame: CTRL.ENC_EN is
+cleared, STATUS.ENC_CFG_ERR and IRQ_STATUS.CFG_ERR are set, and no read is issued. The configuration is
+valid when all of these hold:
+
+* WIDTH is a multiple of 8 x LANES and WIDTH / LANES is 8 to 480,
+* HEIGHT is 8 to 4095,
+* BITS is 8 to MAX_BITS,
+* the source container holds BITS bits (8-bit only for BITS 8, packed 10-bit for BITS up to 10, packed
+  12-bit for BITS up to 12, 16-bit for any BITS).
+
+A ``frame_start_i`` pulse that arrives before the current frame's HEIGHT pulses is a sync error. It increments
+SYNC_ERRORS and sets IRQ_STATUS.SYNC_ERR. The current frame is finished with its missing lines taken as ready,
+so no line of it is skipped. Every pulse that arrives before the last line of the current frame has been
+fetched is discarded, and the encoder starts again at the first ``frame_start_i`` pulse after that. A source
+that restarts while the encoder is still behind therefore never makes the encoder fetch lines of a frame that
+has already been overwritten.
+
+The encoder frame number starts at 0 at each enable and increments with every frame that the encoder starts.
+It is carried in every packet header, modulo 65,536.
+
+Stopping
+~~~~~~~~
+
+Clearing CTRL.ENC_EN stops the encoder at the next frame boundary. The current frame is finished and sent,
+and STATUS.ENC_BUSY falls when its last packet has left the transmit port and its last read has completed.
+If no ``lines_ready_i`` pulse arrives for 65,536 cycles while the encoder is disabled in mid-frame, the
+remaining lines of the frame are taken as ready, so the encoder always reaches idle. Those lines are fetched
+from memory as they are.
+
+Source memory
+~~~~~~~~~~~~~
+
+Line y of the source frame starts at byte address SRC_BASE + y x SRC_STRIDE. Base and stride are multiples of
+32 bytes. Pixels of a line are stored from x = 0 upwards in one of four containers.
+
+==========  ================  ===================================================================
+Container   SRC_FMT value     Layout of pixel x
+==========  ================  ===================================================================
+8-bit       0                 byte x
+10-bit      1                 bits [10x + 9 : 10x] of the line's little-endian bit stream
+12-bit      2                 bits [12x + 11 : 12x] of the line's little-endian bit stream
+16-bit      3                 bytes 2x and 2x + 1, little-endian, value in the low BITS bits
+==========  ================  ===================================================================
+
+In the little-endian bit stream, bit 8i + j is bit j of byte i. Bits above BITS in a container are ignored.
+A line occupies WIDTH x container bits rounded up to whole 32-byte beats.
+
+Read master
+~~~~~~~~~~~
+
+The read master issues INCR bursts of 1 to 16 beats of 32 bytes. No burst crosses a 4 KB boundary. Bursts of
+one line are issued in address order per stripe, interleaved round-robin across the lanes, so every lane's
+first pixels arrive within about one memory latency. A beat that holds pixels of two stripes is read once for
+each of them. Up to 16 bursts can be outstanding, all on ID 0, so responses return in order. A burst is
+issued only when the space for its data is reserved, so ``axi_rready_o`` is high whenever the block is out of
+reset. A read response other than OKAY increments RD_ERRORS once per burst and sets IRQ_STATUS.AXI_ERR; the
+data returned is coded as it is.
+
+Stripes and packets
+~~~~~~~~~~~~~~~~~~~
+
+Stripe s (0 to LANES-1) is the pixels x = s x SW to (s + 1) x SW - 1 of every line, with SW = WIDTH / LANES.
+Each stripe-line is coded into one packet. The NEAR of a stripe-line is chosen as described in
+`Rate control and NEAR`_.
+
+Transmit order
+~~~~~~~~~~~~~~
+
+Packets leave the transmit port in a fixed order: line y of stripes 0 to LANES-1, then line y + 1, across frame
+boundaries. Each packet is sent as consecutive beats as far as ``tx_tready_i`` allows, ``tx_tvalid_o`` stays
+high within a packet, and the next packet follows in the next cycle when it is ready. ``tx_tdata_o`` and
+``tx_tlast_o`` are stable while ``tx_tvalid_o`` is high and ``tx_tready_i`` is low. Backpressure on the transmit
+port only delays the encoder. No packet is ever dropped or reordered.
+
+Packets
+-------
+
+A packet is a whole number of 128-bit beats with ``tlast`` on the last beat:
+
+#. header beat 0,
+#. header beat 1,
+#. the payload, ceil(LENGTH / 128) beats, zero padded after its last bit,
+#. one trailer beat holding the CRC.
+
+A packet therefore has 3 to 63 beats. Within a beat, byte k is bits [8k + 7 : 8k]. Header fields are little-endian
+bit fields at the positions given below. All reserved bits are zero when sent and ignored when received.
+
+Header beat 0
+~~~~~~~~~~~~~
+
+=========  =====  =========  ================================================================
+Bits       Width  Field      Meaning
+=========  =====  =========  ================================================================
+[15:0]     16     SYNC       16'hFB5A
+[19:16]    4      VERSION    1
+[23:20]    4      NEAR       NEAR of this stripe-line, 0 to 15
+[39:24]    16     FRAME      Encoder frame number, modulo 65,536
+[51:40]    12     LINE       Line number y, 0 to HEIGHT-1
+[54:52]    3      STRIPE     Stripe s, 0 to LANES-1
+[55]       1      RAW        The payload holds the reconstructed pixels uncoded
+[56]       1      BAND       This line starts a band
+[57]       1      CTXRST     The contexts were reset just before this line
+[63:58]    6      reserved
+[76:64]    13     LENGTH     Payload length in bits, 0 to SW x BITS
+[127:77]   51     reserved
+=========  =====  =========  ================================================================
+
+Header beat 1
+~~~~~~~~~~~~~
+
+=========  =====  =========  ================================================================
+Bits       Width  Field      Meaning
+=========  =====  =========  ================================================================
+[12:0]     13     WIDTH      Frame width in pixels
+[15:13]    3      reserved
+[27:16]    12     HEIGHT     Frame height in lines
+[31:28]    4      reserved
+[36:32]    5      BITS       Bits per pixel B
+[39:37]    3      reserved
+[43:40]    4      LANES      Number of stripes
+[47:44]    4      reserved
+[63:48]    16     T1         Effective gradient threshold T1
+[79:64]    16     T2         Effective gradient threshold T2
+[95:80]    16     T3         Effective gradient threshold T3
+[111:96]   16     P0         Band-start constant: the line's first source pixel when BAND is set, else 0
+[127:112]  16     reserved
+=========  =====  =========  ================================================================
+
+The effective thresholds are the THRESH register values, with a zero register value replaced by the default
+for BITS as the bitstream specification gives it.
+
+Payload
+~~~~~~~
+
+The payload is the bit string of the stripe-line as the bitstream specification defines it. Its first bit is
+bit 7 of byte 0 of the first payload beat, the next bit is bit 6, and so on: bits fill each byte from its most
+significant bit, and bytes fill a beat from byte 0. A RAW packet carries SW pixels of BITS bits each, in x
+order, each most significant bit first, and LENGTH is SW x BITS. A coded packet has LENGTH at most SW x BITS.
+A stripe-line whose code would be longer is sent RAW. A stripe-line that is one run to its end has LENGTH 0 and
+no payload beats.
+
+Trailer and CRC
+~~~~~~~~~~~~~~~
+
+The trailer beat carries the CRC-32 in bits [31:0], bits [127:32] are zero. The CRC is the IEEE 802.3 CRC-32
+(reflected polynomial 32'hEDB88320, initial value 32'hFFFFFFFF, final exclusive-or 32'hFFFFFFFF), computed over
+the bytes of the header beats and the payload beats, padding included, in stream order with byte 0 of each beat
+first and each byte least significant bit first. The CRC of the ASCII string "123456789" is 32'hCBF43926.
+
+Bands and context resets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+BAND is set for line 0 of every frame and, when RESTART_LINES is not zero, for every line y with
+y mod RESTART_LINES = 0. CTXRST is set when BAND is set and when the previous stripe-line of the same stripe
+and frame was RAW. The bitstream specification defines what a band start and a context reset do.
+
+Decoder
+-------
+
+Receive checks
+~~~~~~~~~~~~~~
+
+The decoder accepts beats on the receive port and checks each packet. A packet is discarded when any of these
+fails:
+
+* SYNC and VERSION match,
+* STRIPE is below LANES, the LANES field equals the build's LANES,
+* BITS is 8 to MAX_BITS, WIDTH is a multiple of 8 x LANES with WIDTH / LANES at most 480, LINE is below HEIGHT,
+* LENGTH is at most SW x BITS, and exactly SW x BITS when RAW is set,
+* ``rx_tlast_i`` comes on the beat that LENGTH implies and on no earlier beat,
+* the CRC in the trailer equals the CRC computed over the received header and payload.
+
+A packet that fails the CRC check increments CRC_ERRORS and sets IRQ_STATUS.CRC_ERR. A packet that fails any
+other check increments HDR_ERRORS and sets IRQ_STATUS.HDR_ERR; when a packet fails both kinds of checks, only
+HDR_ERRORS counts. A discarded packet has no other effect. When the header fails its checks the rest of the
+packet, up to ``rx_tlast_i``, is taken and dropped.
+
+While the decoder is disabled, ``rx_tready_o`` is high and every packet is taken and dropped without being
+counted. While it is enabled, ``rx_tready_o`` falls after header beat 0 of a packet whose stripe has both of its
+receive buffers in use, and stays low until one of them is free. It never falls for any other reason, and
+in particular never while a lane conceals lines.
+
+Frames and lines
+~~~~~~~~~~~~~~~~
+
+Every decoder lane tracks its current frame number and the next line it expects. An intact packet starts a new
+frame for its lane when its FRAME differs from the lane's current frame, or when its LINE is below the line
+the lane expects. Duplicated and reordered packets are outside the link's fault model, so a lower line number
+can only mean a restarted encoder. A packet whose LINE is above the expected line means that the lines between
+were lost: each of them increments LOST_LINES and sets IRQ_STATUS.LOST. After a lost line, the lane decodes
+again from the next packet with BAND set, because the contexts of the lines in between are unknown. Packets
+of that lane up to that band start are taken and dropped, and each of their lines counts in LOST_LINES.
+
+The first packet of a new frame in the whole decoder, by arrival order, is the decoder frame start for the
+purpose of `Configuration shadowing`_. Its frame parity is FRAME bit 0.
+
+Destination memory
+~~~~~~~~~~~~~~~~~~
+
+Decoded stripe-line y of stripe s is written at DST_BASE + y x DST_STRIDE, at the x positions of the stripe, in
+the container given by DST_FMT, with the layouts of `Source memory`_. The destination configuration of the
+frame parity of the packet is used. For the 16-bit container the unused high bits are written as zero. Since
+SW is a multiple of 8, every stripe starts and ends on a byte boundary in every container, and the write
+master writes only the stripe's own bytes, with byte strobes where two stripes share a beat. A finished line
+increments DEC_LINES when its last write response has returned. A write response other than OKAY increments
+WR_ERRORS and sets IRQ_STATUS.AXI_ERR.
+
+Write master
+~~~~~~~~~~~~
+
+The write master issues INCR bursts of 1 to 16 beats of 32 bytes on ID 0, at most 8 outstanding, none crossing
+a 4 KB boundary. Write data never precedes its address by more than the bursts already accepted. ``axi_bready_o``
+is high whenever the block is out of reset.
+
+Stopping
+~~~~~~~~
+
+Clearing CTRL.DEC_EN makes the receive port drop every following packet. Lines already received are decoded
+and written, and STATUS.DEC_BUSY falls when the last write response has returned.
+
+Rate control and NEAR
+---------------------
+
+Every stripe-line is coded with a NEAR of 0 to 15, carried in its header. A stripe whose bit is set in
+NEAR.LOCK is always coded at NEAR 0. With RATE.ENABLE clear, every other stripe is coded at NEAR.CEILING. With
+RATE.ENABLE set, the NEAR of an unlocked stripe moves by at most one step from one of its lines to the next and
+never exceeds NEAR.CEILING. The controller's rule is a later addition to this specification, and so is its
+status in the known-issues list.
+
+Configuration shadowing
+-----------------------
+
+The configuration registers are written by software at any time. The encoder copies FRAME_SIZE, FRAME_FMT,
+SRC_*, NEAR, BUDGET, RATE, RATE_THRESH and THRESH_* into one of two applied copies at each encoder frame start,
+selected by the frame number's bit 0, and every line of that frame is coded with that copy. The decoder copies
+DST_* likewise at each decoder frame start. The tail of one frame and the head of the next therefore each see
+their own configuration. A register write in the same cycle as the frame start that applies it is applied
+with its new value.
+
+Interrupt
+---------
+
+``irq_o`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is set. IRQ_STATUS bits are set by
+events and cleared by writing ones. ENC_FRAME is set when the last packet of an encoder frame has been sent,
+DEC_FRAME when a decoder lane has written the last line of a frame.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Where requests meet
+-------------------
+
+================================================  ================================================================
+Case                                              Outcome
+================================================  ================================================================
+Counter event in the same cycle as a write to     The counter is cleared and the event is lost
+that counter
+IRQ event in the same cycle as a write of one     The bit stays set
+to its IRQ_STATUS bit
+Register write in the cycle of a frame start      The new value is applied to the copy
+``lines_ready_i`` pulse while in reset            Lost
+``lines_ready_i`` pulse with ``frame_start_i``    Discarded when it arrives before the current frame's last line
+before the current frame's last line is fetched   has been fetched (see `Source sideband`_)
+CTRL.ENC_EN cleared and set again in mid-frame    The current frame continues; the next frame after the
+                                                  re-enable starts at frame number 0
+Several lanes finish lines in the same cycle      Order of their writes to memory is free; each line is complete
+                                                  when its last write response returns
+Encoder and decoder access the same memory        The block does not order reads against writes; software keeps
+                                                  source and destination frames apart
+Packets for one stripe arrive back to back        Taken in arrival order; the second waits in the other receive
+                                                  buffer
+================================================  ================================================================
+
+Context store
+-------------
+
+Each encoder and each decoder lane keeps its contexts in a store of 9 banks of 41 rows, numbered as the
+bitstream specification defines. At the end of every band the encoder's and the decoder's store of the same
+stripe hold the same values, which the testbench checks.

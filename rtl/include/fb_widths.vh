@@ -1,0 +1,4 @@
+// widths derived from the LANES, MAX_BITS and ADDR_W parameters
+localparam integer PX_W = MAX_BITS;
+localparam integer WORD_W = PX_PER_WORD * MAX_BITS;
+localparam integer LANE_IDX_W = (LANES > 1) ? $clog2(LANES) : 1;
