@@ -1,3 +1,4 @@
+`include "fb_bus.vh"
 // header beat 0
 localparam [15:0] PKT_SYNC = 16'hFB5A;
 localparam [3:0] PKT_VERSION = 4'd1;
@@ -48,4 +49,4 @@ localparam integer PD_T1_LSB = PD_BITS_LSB + BITS_W;
 localparam integer PD_T2_LSB = PD_T1_LSB + THRESH_W;
 localparam integer PD_T3_LSB = PD_T2_LSB + THRESH_W;
 localparam integer PD_P0_LSB = PD_T3_LSB + THRESH_W;
-localparam integer PKT_DESC_W = PD_P0_LSB + H1_P0_W;
+localparam integer PKT_DESC_W = `FB_PKT_DESC_W;

@@ -1,3 +1,4 @@
+`include "fb_bus.vh"
 // symbol stream, loop unit to Golomb encoder
 localparam integer SYM_TYPE_W = 3;
 localparam [2:0] SYM_LINE = 3'd0;
@@ -8,7 +9,7 @@ localparam [2:0] SYM_INTERRUPT = 3'd4;
 localparam [2:0] SYM_EOL = 3'd5;
 localparam integer SYM_PAYLOAD_W = 57;
 localparam integer SYM_TYPE_LSB = SYM_PAYLOAD_W;
-localparam integer SYM_W = SYM_PAYLOAD_W + SYM_TYPE_W;
+localparam integer SYM_W = `FB_SYM_W;
 
 // regular and interruption pixels
 localparam integer SYM_ERR_LSB = 0;
