@@ -1,0 +1,112 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, against the requirements alone, by working concrete
+cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and
+the budgets recomputed. A second review of the plan added cases R1 to R4. Each finding is listed with the fix
+that the architecture took and the test or run that covers it. Tests are named as ``make test`` runs them
+(see *Frogbit-LS verification*). A covering test marked *not yet written* is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - White text on black at NEAR 0: an error of +255 is reduced to -1 for coding, but the context was updated
+       with +255, so the decoder's k differs on the next hit and the decode is wrong.
+     - high
+     - Modulo reduction sits in the loop unit before the context update and the forwarding compares, as a
+       shared leaf. The Golomb encoder takes the reduced error.
+     - ``overlay_near0``, ``overlay_near3``, unit test ``fb_ctx`` case ``modulo``
+   * - DR2
+     - One valid bit per row of 9 contexts: after a reset the first write validates the row and its other 8
+       contexts read stale values, which differ between the ends after a raw line. Lazy initialisation also took
+       initial A from whichever NEAR first touched the row.
+     - high
+     - One valid bit per context, initial A from the NEAR of the line after the reset, updates in flight
+       dropped at a reset.
+     - ``raw_then_coded``, ``near_change``, unit test ``fb_ctx`` cases ``reset_mid`` and ``near_change``
+   * - DR3
+     - A band that ends on a raw line: the encoder's store holds that line's updates and the decoder's does not,
+       so the stores differ at the restart.
+     - medium
+     - The reset caused by a raw line takes effect at the end of that line on both ends.
+     - ``checkerboard_raw`` with the context store comparison at every band end
+   * - DR4
+     - 16-bit noise with every lane raw and memory latency 100: waiting for a whole slot and rebuilding the raw
+       payload after the line puts the last beat near cycle 1,300 against 1,234.
+     - high
+     - Lanes start on their first landed source words, each packet half builds the raw payload while the line is
+       coded, and the plan carries a step-by-step latency budget.
+     - ``latency_noise16`` and ``latency_checker12`` (encoder latency at the 617-cycle line pace)
+   * - DR5
+     - The decoder loop also feeds back the bit position, so the shift, zero count, extraction and unmapping sit
+       in the loop.
+     - medium
+     - The loop is stated with both registers, lengths and windows are formed per candidate and selected late.
+     - ``make syn-unit UNIT=fb_dlane``
+   * - DR6
+     - Reset in mid-traffic with 5 of 16 write beats sent: the interconnect still waits for 11 beats and the next
+       burst completes the old one, and read data in flight is taken for new requests.
+     - high
+     - The block's reset is also the reset of the AXI and stream peers, and clearing an enable stops at a frame
+       boundary after the outstanding transfers, with an idle status.
+     - ``reset_mid_encode``, ``reset_mid_decode``
+   * - DR7
+     - A ``lines_ready`` pulse in the first cycle after reset is lost, so line n is fetched on pulse n+1 for ever.
+     - high
+     - ``frame_start`` marks line 0, pulses are discarded until a frame start, and an early frame start is
+       counted and the old frame finished with its missing lines taken as ready.
+     - ``pulse_lost_in_reset``, ``missing_pulse``, ``early_frame_start``
+   * - DR8
+     - The encoder restarts at frame 0 while the decoder expects frame 1, and the whole frame is dropped as old.
+     - medium
+     - Any intact packet whose frame number differs from the lane's current frame starts a new frame.
+     - ``encoder_restart``
+   * - DR9
+     - Flat 8-bit fill: every stripe-line ends its own run and every restart resets RUNindex, so the payload is
+       many times that of a JPEG-LS encoder, and a fill of 128 under a zero row above codes every band start in
+       regular mode.
+     - high
+     - A run that reaches the end of a stripe-line is not coded, the decoder extends a run to the line end when
+       the payload is exhausted, and the row above a band's first line is that line's first pixel, carried in
+       the header.
+     - ``compression`` (per frame at RESTART_LINES 16 and 0), ``run_to_edge``
+   * - DR10
+     - A link outage of 130 lines on every lane: each lane writes 130 concealed lines before taking the next
+       packet, so the receive port stalls for tens of line periods.
+     - medium
+     - Reception never waits on concealment. A lane out of step releases packets as they arrive and resumes at
+       the first intact band start after its concealment writes.
+     - ``outage_all_lanes`` (*not yet written*: concealment is not built)
+   * - R1
+     - An outage of exactly 256 frames resumes at a frame with the same 8-bit number, and a line below the
+       expected one was dropped as old, so the lanes decode new lines with old contexts and show no error.
+     - high
+     - The frame number is 16 bits, and a line below the expected one starts a new frame.
+     - ``frame_number_repeat``
+   * - R2
+     - A packet lost at the end of a band is found only at the next band start, which was then released while the
+       owed line was written, so one loss cost two bands.
+     - medium
+     - Decoding resumes at the band start that reveals the loss, and owed lines are written in the background.
+     - ``loss_at_band_end`` (*not yet written*: concealment is not built)
+   * - R3
+     - A side cannot reach idle once its source or link has gone quiet in mid-frame, because the missing lines
+       wait for a next frame start that never comes.
+     - medium
+     - With the enable cleared, the encoder takes the remaining lines as ready after 65,536 cycles without a
+       pulse. The decoder's counterpart needs concealment.
+     - ``stop_quiet_source``; decoder side *not yet written*
+   * - R4
+     - An early frame start left the encoder behind by most of a frame, and a second one made it fetch lines of
+       a frame that had already been overwritten.
+     - high
+     - The old frame is finished, pulses are discarded until its last line has been fetched, and the encoder
+       starts again at the next frame start.
+     - ``early_frame_start``
