@@ -14,3 +14,8 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        missing lines, so the destination keeps old pixels there and CONCEALED_LINES stays zero.
    * - Adaptive rate control
      - Not built. With RATE.ENABLE set, the NEAR of unlocked stripes does not yet follow the budget.
+   * - Compression at RESTART_LINES 16
+     - Measured by ``make compression`` on the reference model's packets at NEAR 0: the payload is above 105% of
+       the JPEG-LS encoder's scan data on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%)
+       and phantom (106.0%). With one band a frame every frame is within target. The context resets every 16 lines
+       cost more than the margin on smooth frames.
