@@ -1,0 +1,177 @@
+module fb_ctx_chk #(
+    parameter int MAX_BITS = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic lb_line_valid_i,
+    input logic lb_line_start_o,
+    input logic lb_word_valid_i,
+    input logic lb_word_ready_o,
+    input logic lb_wr_en_o,
+    input logic [7:0] lb_wr_mask_o,
+    input logic lb_line_done_o,
+    input logic ctx_sym_valid_o,
+    input logic genc_sym_ready_i,
+    input logic [59:0] ctx_sym_o,
+    input logic ctx_px_valid_o,
+    input logic pack_px_ready_i,
+    input logic [3:0] ctx_px_count_o,
+    input logic [8*MAX_BITS-1:0] ctx_px_data_o,
+    input logic pack_half_free_i,
+    input logic ctx_half_claim_o,
+    input logic pack_line_done_i,
+    input logic rate_near_req_o,
+    input logic rate_near_parity_o,
+    input logic rate_near_ack_i,
+    input logic head_symbol,
+    input logic eol_symbol,
+    input logic loop_sym_valid,
+    input logic run_sym_valid,
+    input logic recon_valid,
+    input logic fill_valid,
+    input logic ri_recon_valid,
+    input logic rewind,
+    input logic run_busy,
+    input logic advance
+);
+
+  logic line_open;
+  logic result_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_open   <= 1'b0;
+      result_open <= 1'b0;
+    end else begin
+      if (lb_line_start_o) line_open <= 1'b1;
+      if (lb_line_done_o) begin
+        line_open   <= 1'b0;
+        result_open <= 1'b1;
+      end
+      if (pack_line_done_i) result_open <= 1'b0;
+    end
+  end
+
+  // symbol handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ctx_sym_valid_o))
+  else $error("ctx: unknown symbol valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_sym_valid_o && !genc_sym_ready_i |=> ctx_sym_valid_o && $stable(
+      ctx_sym_o
+  ))
+  else $error("ctx: symbol dropped or changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_sym_valid_o |-> ctx_sym_o[59:57] <= 3'd5)
+  else $error("ctx: unknown symbol type");
+
+  // pixel handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ctx_px_valid_o))
+  else $error("ctx: unknown pixel valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_px_valid_o && !pack_px_ready_i |=>
+      ctx_px_valid_o && $stable(
+      ctx_px_count_o
+  ) && $stable(
+      ctx_px_data_o
+  ))
+  else $error("ctx: pixels dropped or changed before they were taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_px_valid_o |-> ctx_px_count_o >= 4'd1 && ctx_px_count_o <= 4'd8)
+  else $error("ctx: pixel count out of range");
+
+  // line buffer side: one line at a time, words and writes only inside it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lb_line_start_o |-> lb_line_valid_i && !line_open && !result_open)
+  else $error("ctx: line started without a line, or before the last result");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_start_o |=> !lb_line_start_o)
+  else $error("ctx: line start is not a pulse");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_word_ready_o |-> line_open)
+  else $error("ctx: word taken outside a line");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lb_wr_en_o |-> line_open && lb_wr_mask_o != 8'd0)
+  else $error("ctx: write outside a line or with no pixel");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o |-> line_open)
+  else $error("ctx: line done without a line");
+
+  // packet half and NEAR
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_half_claim_o |-> $past(
+      pack_half_free_i
+  ))
+  else $error("ctx: half claimed while none was free");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_half_claim_o == lb_line_start_o)
+  else $error("ctx: half claim apart from the line start");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rate_near_req_o && !rate_near_ack_i |=> rate_near_req_o && $stable(
+      rate_near_parity_o
+  ))
+  else $error("ctx: NEAR request withdrawn");
+
+  // one symbol and one pixel source a cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {head_symbol, eol_symbol, loop_sym_valid, run_sym_valid}
+  ))
+  else $error("ctx: two symbol sources at once");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {recon_valid, fill_valid, ri_recon_valid}
+  ))
+  else $error("ctx: two pixel sources at once");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance && rewind |-> !run_busy)
+  else $error("ctx: run started while the run unit is busy");
+
+endmodule
+
+module fb_ctx_loop_chk #(
+    parameter int MAX_BITS = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+    input logic [3:0] near_i,
+    input logic u_valid_q,
+    input logic [7:0] u_c_fast,
+    input logic [43:0] u_ctx_new,
+    input logic [43:0] u_ctx_q,
+    input logic [4:0] u_c_res_q,
+    input logic l_regular,
+    input logic [MAX_BITS-1:0] l_ix_q,
+    input logic [MAX_BITS-1:0] rx,
+    input logic [4:0] rx_res,
+    input logic hit_u,
+    input logic hit_w
+);
+
+  function automatic int residue(input int value, input int modulus);
+    int r = value % modulus;
+    return (r < 0) ? r + modulus : r;
+  endfunction
+
+  // the compare-only C seen by the next pixel equals the full update
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_valid_q |-> u_c_fast == u_ctx_new[36:29])
+  else $error("ctx loop: forwarded C differs from the update");
+
+  // residues carried through the loop
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_valid_q |-> int'(u_c_res_q) == residue(
+      $signed(u_ctx_q[36:29]), 2 * near_i + 1
+  ))
+  else $error("ctx loop: residue of C is wrong");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_regular |-> int'(rx_res) == residue(
+      int'(rx), 2 * near_i + 1
+  ))
+  else $error("ctx loop: residue of the reconstruction is wrong");
+
+  // every reconstruction lies within NEAR of its source
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l_regular |-> (int'(rx) - int'(l_ix_q) <= int'(near_i)) &&
+      (int'(l_ix_q) - int'(rx) <= int'(near_i)))
+  else $error("ctx loop: reconstruction outside NEAR");
+
+  // forwarding cases that the tests must reach
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && l_regular && hit_u && u_ctx_q[43:37] == 7'd64);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) advance_i && l_regular && hit_w);
+
+endmodule
+
+bind fb_ctx fb_ctx_chk #(.MAX_BITS(MAX_BITS)) u_ctx_chk (.*);
+bind fb_ctx_loop fb_ctx_loop_chk #(.MAX_BITS(MAX_BITS)) u_loop_chk (.*);

@@ -1,0 +1,520 @@
+`timescale 1ns / 100ps
+
+module tb_fb_leaves;
+
+  import fb_tb_pkg::*;
+
+  localparam int MAX_BITS = 16;
+  localparam int SCALED_W = MAX_BITS + 2;
+  localparam int CMP_W = 18;
+  localparam int ROUNDS = 20000;
+
+  // reference arithmetic, written from the bitstream rules
+  function automatic int ref_range(input int bits, input int near);
+    int maxval = (1 << bits) - 1;
+    return (maxval + 2 * near) / (2 * near + 1) + 1;
+  endfunction
+
+  function automatic int ref_qbpp(input int range);
+    int q = 0;
+    while ((1 << q) < range) q++;
+    return q;
+  endfunction
+
+  function automatic int ref_quant(input int d, input int near, input int t1, input int t2,
+                                   input int t3);
+    if (d >= -near && d <= near) return 0;
+    if (d <= -t3) return -4;
+    if (d <= -t2) return -3;
+    if (d <= -t1) return -2;
+    if (d < 0) return -1;
+    if (d < t1) return 1;
+    if (d < t2) return 2;
+    if (d < t3) return 3;
+    return 4;
+  endfunction
+
+  function automatic int ref_med(input int a, input int b, input int c);
+    int mx = (a > b) ? a : b;
+    int mn = (a < b) ? a : b;
+    if (c >= mx) return mn;
+    if (c <= mn) return mx;
+    return a + b - c;
+  endfunction
+
+  function automatic int ref_k(input longint a, input int n);
+    int k = 0;
+    while ((longint'(n) << k) < a) k++;
+    return k;
+  endfunction
+
+  function automatic int ref_j(input int index);
+    int table_j[32] = '{
+        0,
+        0,
+        0,
+        0,
+        1,
+        1,
+        1,
+        1,
+        2,
+        2,
+        2,
+        2,
+        3,
+        3,
+        3,
+        3,
+        4,
+        4,
+        5,
+        5,
+        6,
+        6,
+        7,
+        7,
+        8,
+        9,
+        10,
+        11,
+        12,
+        13,
+        14,
+        15
+    };
+    return table_j[index];
+  endfunction
+
+  function automatic int sext(input longint value, input int width);
+    longint m = longint'(1) << (width - 1);
+    value = value & ((longint'(1) << width) - 1);
+    return int'((value ^ m) - m);
+  endfunction
+
+  // leaf instances
+  logic [ 4:0] bits;
+  logic [ 3:0] near;
+  logic [15:0] maxval;
+  logic [ 4:0] modulus;
+  logic [16:0] range_value;
+  logic [16:0] range_half;
+  logic [17:0] range_scaled;
+  logic [17:0] half_scaled;
+  logic [ 4:0] qbpp;
+  logic [ 6:0] limit;
+  logic [20:0] init_a;
+  logic [17:0] inverse;
+
+  fb_range #(
+      .MAX_BITS(MAX_BITS)
+  ) u_range (
+      .bits_i(bits),
+      .near_i(near),
+      .maxval_o(maxval),
+      .mod_o(modulus),
+      .range_o(range_value),
+      .range_half_o(range_half),
+      .range_scaled_o(range_scaled),
+      .half_scaled_o(half_scaled),
+      .qbpp_o(qbpp),
+      .limit_o(limit),
+      .init_a_o(init_a),
+      .inverse_o(inverse)
+  );
+
+  logic [16:0] diff;
+  logic [15:0] t1, t2, t3;
+  logic [3:0] q_direct;
+  logic [15:0] ra, rb, rc;
+  logic [8*CMP_W-1:0] bounds;
+  logic [3:0] q_late;
+  logic [15:0] px_med;
+
+  fb_gradq #(
+      .MAX_BITS(MAX_BITS)
+  ) u_gradq (
+      .diff_i(diff),
+      .near_i(near),
+      .t1_i(t1),
+      .t2_i(t2),
+      .t3_i(t3),
+      .q_o(q_direct)
+  );
+
+  fb_gradq_bound #(
+      .MAX_BITS(MAX_BITS)
+  ) u_bound (
+      .ref_i(rc),
+      .near_i(near),
+      .t1_i(t1),
+      .t2_i(t2),
+      .t3_i(t3),
+      .bounds_o(bounds)
+  );
+
+  fb_gradq_sel #(
+      .MAX_BITS(MAX_BITS)
+  ) u_sel (
+      .value_i(ra),
+      .bounds_i(bounds),
+      .q_o(q_late)
+  );
+
+  fb_med #(
+      .MAX_BITS(MAX_BITS)
+  ) u_med (
+      .ra_i(ra),
+      .rb_i(rb),
+      .rc_i(rc),
+      .px_o(px_med)
+  );
+
+  logic [21:0] k_a;
+  logic [ 6:0] k_n;
+  logic [ 4:0] k;
+  logic [ 4:0] j_index;
+  logic [ 3:0] j;
+
+  fb_ksel u_ksel (
+      .a_i(k_a),
+      .n_i(k_n),
+      .k_o(k)
+  );
+
+  fb_jtab u_jtab (
+      .index_i(j_index),
+      .j_o(j)
+  );
+
+  logic [15:0] ix, px;
+  logic [4:0] ix_res, px_res, maxval_res, rx_res;
+  logic negative;
+  logic [15:0] rx;
+  logic [17:0] err_scaled;
+  logic [17:0] reduced_scaled;
+  logic [16:0] err_q;
+  logic [16:0] reduced_q;
+  logic [17:0] err_scaled_mul;
+  logic unused_top;
+  logic [15:0] rx_decoded;
+
+  fb_resid #(
+      .VALUE_W(16)
+  ) u_ix_res (
+      .value_i(ix),
+      .near_i (near),
+      .res_o  (ix_res)
+  );
+
+  fb_resid #(
+      .VALUE_W(16)
+  ) u_px_res (
+      .value_i(px),
+      .near_i (near),
+      .res_o  (px_res)
+  );
+
+  fb_resid #(
+      .VALUE_W(16)
+  ) u_max_res (
+      .value_i(maxval),
+      .near_i (near),
+      .res_o  (maxval_res)
+  );
+
+  fb_nearq #(
+      .MAX_BITS(MAX_BITS)
+  ) u_nearq (
+      .ix_i(ix),
+      .ix_res_i(ix_res),
+      .px_i(px),
+      .px_res_i(px_res),
+      .negative_i(negative),
+      .near_i(near),
+      .maxval_i(maxval),
+      .maxval_res_i(maxval_res),
+      .rx_o(rx),
+      .rx_res_o(rx_res),
+      .err_scaled_o(err_scaled)
+  );
+
+  fb_modred #(
+      .WIDTH(SCALED_W)
+  ) u_modred_scaled (
+      .err_i  (err_scaled),
+      .range_i(range_scaled[16:0]),
+      .half_i (half_scaled[16:0]),
+      .err_o  (reduced_scaled)
+  );
+
+  fb_modred #(
+      .WIDTH(18)
+  ) u_modred_q (
+      .err_i  ({err_q[16], err_q}),
+      .range_i(range_value),
+      .half_i (range_half),
+      .err_o  ({unused_top, reduced_q})
+  );
+  fb_nearmul #(
+      .MAX_BITS(MAX_BITS)
+  ) u_nearmul (
+      .err_i(reduced_q),
+      .near_i(near),
+      .err_scaled_o(err_scaled_mul)
+  );
+
+  fb_nearrec #(
+      .MAX_BITS(MAX_BITS)
+  ) u_nearrec (
+      .px_i(px),
+      .err_scaled_i(err_scaled_mul),
+      .negative_i(negative),
+      .near_i(near),
+      .maxval_i(maxval),
+      .range_scaled_i(range_scaled),
+      .rx_o(rx_decoded)
+  );
+
+  logic [7:0] c_value;
+  logic [4:0] c_res;
+
+  fb_resid #(
+      .VALUE_W(8),
+      .SIGNED (1)
+  ) u_c_res (
+      .value_i(c_value),
+      .near_i (near),
+      .res_o  (c_res)
+  );
+
+  // context update against the threshold form
+  logic [43:0] ctx_in, ctx_out;
+  logic [16:0] upd_err;
+  logic [17:0] upd_scaled;
+  logic [10:0] dec_thr, inc_thr;
+  logic [7:0] c_fast;
+  logic step_down, step_up;
+
+  fb_ctxupd #(
+      .MAX_BITS(MAX_BITS)
+  ) u_ctxupd (
+      .ctx_i(ctx_in),
+      .err_i(upd_err),
+      .err_scaled_i(upd_scaled),
+      .ctx_o(ctx_out)
+  );
+
+  fb_ctxthr u_ctxthr (
+      .b_i(ctx_in[28:21]),
+      .n_i(ctx_in[43:37]),
+      .dec_thr_o(dec_thr),
+      .inc_thr_o(inc_thr)
+  );
+
+  fb_ctxbias #(
+      .MAX_BITS(MAX_BITS)
+  ) u_ctxbias (
+      .err_scaled_i(err_scaled),
+      .range_scaled_i(range_scaled),
+      .half_scaled_i(half_scaled),
+      .dec_thr_i(dec_thr),
+      .inc_thr_i(inc_thr),
+      .c_i(ctx_in[36:29]),
+      .c_o(c_fast),
+      .step_down_o(step_down),
+      .step_up_o(step_up)
+  );
+
+  logic [20:0] ri_a, ri_a_new;
+  logic [6:0] ri_n, ri_nn, ri_n_new, ri_nn_new;
+  logic [16:0] ri_err;
+  logic ritype;
+
+  fb_riupd u_riupd (
+      .a_i(ri_a),
+      .n_i(ri_n),
+      .nn_i(ri_nn),
+      .err_i(ri_err),
+      .ritype_i(ritype),
+      .a_o(ri_a_new),
+      .n_o(ri_n_new),
+      .nn_o(ri_nn_new)
+  );
+
+  task automatic check(input string what, input longint got, input longint want);
+    if (got != want) fail(what, $sformatf("got %0d expected %0d", got, want));
+  endtask
+
+  int checks;
+
+  initial begin
+    test_name = "fb_leaves";
+    checks = 0;
+
+    // per-line constants, every depth and NEAR
+    for (int b = 8; b <= MAX_BITS; b++) begin
+      for (int n = 0; n <= 15; n++) begin
+        int rng;
+        bits = b;
+        near = n;
+        #1;
+        rng = ref_range(b, n);
+        check($sformatf("range b%0d n%0d", b, n), range_value, rng);
+        check("range half", range_half, (rng + 1) / 2);
+        check("range scaled", range_scaled, rng * (2 * n + 1));
+        check("half scaled", half_scaled, ((rng + 1) / 2) * (2 * n + 1));
+        check("qbpp", qbpp, ref_qbpp(rng));
+        check("limit", limit, 2 * (b + ((b > 8) ? b : 8)));
+        check("init a", init_a, ((rng + 32) >> 6) > 2 ? ((rng + 32) >> 6) : 2);
+        check("maxval", maxval, (1 << b) - 1);
+        check("mod", modulus, 2 * n + 1);
+        check("inverse", ((longint'(inverse) * (2 * n + 1)) & ((1 << SCALED_W) - 1)), 1);
+        checks += 10;
+      end
+    end
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int b, mv, n, m, e, q, rng, want_rx, sign, want_q, want_red, emerr, ri_map, temp_k;
+      b = rand_range(8, MAX_BITS);
+      n = chance(30) ? 0 : rand_range(0, 15);
+      bits = b;
+      near = n;
+      mv = (1 << b) - 1;
+      m = 2 * n + 1;
+      rng = ref_range(b, n);
+
+      // gradients, both forms
+      t1 = rand_range(n + 1, 40);
+      t2 = rand_range(t1, 120);
+      t3 = rand_range(t2, chance(50) ? 300 : mv);
+      if (chance(10)) begin
+        t1 = rand_range(1, 5);
+        t2 = t1;
+        t3 = t1;
+      end
+      ra = chance(20) ? 0 : (chance(20) ? mv : rand_range(0, mv));
+      rb = chance(30) ? ra + rand_range(0, 3) : rand_range(0, mv);
+      rc = chance(30) ? rb - rand_range(0, 3) : rand_range(0, mv);
+      ra &= mv;
+      rb &= mv;
+      rc &= mv;
+      diff = rc - ra;
+      #1;
+      check("gradq", sext(q_direct, 4), ref_quant(int'(rc) - int'(ra), n, t1, t2, t3));
+      check("gradq late", sext(q_late, 4), ref_quant(int'(rc) - int'(ra), n, t1, t2, t3));
+      check("med", px_med, ref_med(ra, rb, rc));
+
+      // k and J
+      k_n = rand_range(1, 64);
+      k_a = chance(50) ? rand_range(1, 3000) : ($urandom & 22'h3fffff);
+      j_index = $urandom;
+      #1;
+      check("ksel", k, ref_k(k_a, k_n));
+      check("jtab", j, ref_j(j_index));
+
+      // near-lossless quantization, reconstruction and reduction
+      ix = rand_range(0, mv);
+      px = chance(20) ? (chance(50) ? 0 : mv) : rand_range(0, mv);
+      negative = chance(50);
+      #1;
+      check("resid ix", ix_res, ix % m);
+      sign = negative ? -1 : 1;
+      e = sign * (int'(ix) - int'(px));
+      if (e > 0) q = (e + n) / m;
+      else q = -((n - e) / m);
+      want_rx = int'(px) + sign * q * m;
+      if (want_rx < 0) want_rx = 0;
+      if (want_rx > mv) want_rx = mv;
+      check("nearq rx", rx, want_rx);
+      check("nearq rx res", rx_res, want_rx % m);
+      check("nearq scaled", sext(err_scaled, SCALED_W), q * m);
+      want_red = q;
+      if (want_red < 0) want_red += rng;
+      if (want_red >= (rng + 1) / 2) want_red -= rng;
+      check("modred scaled", sext(reduced_scaled, SCALED_W), want_red * m);
+      err_q = q;
+      #1;
+      check("modred q", sext(reduced_q, 17), want_red);
+      check("nearmul", sext(err_scaled_mul, SCALED_W), want_red * m);
+      check("nearrec", rx_decoded, want_rx);
+      c_value = $urandom;
+      #1;
+      check("resid c", c_res, ((sext(c_value, 8) % m) + m) % m);
+
+      // regular context update, and the fast C against it
+      begin
+        int a0, b0, c0, n0, a1, b1, c1, n1;
+        n0 = chance(30) ? 64 : rand_range(1, 64);
+        b0 = -rand_range(0, n0 - 1);
+        c0 = chance(10) ? (chance(50) ? -128 : 127) : rand_range(0, 255) - 128;
+        // stored A stays below 2^21 - 32768 unless the context halves on this update
+        a0 = chance(10) ? rand_range(1000000, (n0 == 64) ? 2097151 : 2064383) : rand_range(2, 5000);
+        ctx_in = {7'(n0), 8'(c0), 8'(b0), 21'(a0)};
+        upd_err = want_red;
+        upd_scaled = want_red * m;
+        #1;
+        a1 = a0 + ((want_red < 0) ? -want_red : want_red);
+        b1 = b0 + want_red * m;
+        n1 = n0;
+        if (n1 == 64) begin
+          a1 = a1 >> 1;
+          b1 = (b1 >= 0) ? (b1 >> 1) : -((1 - b1) >> 1);
+          n1 = n1 >> 1;
+        end
+        n1 = n1 + 1;
+        c1 = c0;
+        if (b1 <= -n1) begin
+          b1 += n1;
+          if (c1 > -128) c1--;
+          if (b1 <= -n1) b1 = -n1 + 1;
+        end else if (b1 > 0) begin
+          b1 -= n1;
+          if (c1 < 127) c1++;
+          if (b1 > 0) b1 = 0;
+        end
+        check("ctxupd a", ctx_out[20:0], a1);
+        check("ctxupd b", sext(ctx_out[28:21], 8), b1);
+        check("ctxupd c", sext(ctx_out[36:29], 8), c1);
+        check("ctxupd n", ctx_out[43:37], n1);
+        check("ctxbias c", sext(c_fast, 8), c1);
+      end
+
+      // run interruption update
+      begin
+        int a0, n0, nn0, a1, n1, nn1, er, kk, mp, em, tmp;
+        ritype = chance(50);
+        n0 = chance(30) ? 64 : rand_range(1, 64);
+        nn0 = rand_range(0, n0 - 1);
+        a0 = rand_range(2, 200000);
+        er = want_red;
+        if (ritype && er == 0) er = 1;
+        ri_a   = a0;
+        ri_n   = n0;
+        ri_nn  = nn0;
+        ri_err = er;
+        #1;
+        tmp = ritype ? a0 + (n0 >> 1) : a0;
+        kk = ref_k(tmp, n0);
+        mp = ((kk == 0 && er > 0 && 2 * nn0 < n0) || (er < 0 && (2 * nn0 >= n0 || kk != 0))) ? 1 : 0;
+        em = 2 * ((er < 0) ? -er : er) - ritype - mp;
+        nn1 = nn0 + ((er < 0) ? 1 : 0);
+        a1 = a0 + ((em + 1 - ritype) >>> 1);
+        n1 = n0;
+        if (n1 == 64) begin
+          a1  = a1 >> 1;
+          n1  = n1 >> 1;
+          nn1 = nn1 >> 1;
+        end
+        n1 = n1 + 1;
+        check("riupd a", ri_a_new, a1);
+        check("riupd n", ri_n_new, n1);
+        check("riupd nn", ri_nn_new, nn1);
+      end
+      checks += 22;
+    end
+    report_result($sformatf("(%0d checks)", checks));
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,446 @@
+module fb_run #(
+    parameter integer MAX_BITS = 16
+) (
+    clk_i,
+    rst_ni,
+    advance_i,
+    start_i,
+    start_value_i,
+    start_res_i,
+    near_i,
+    maxval_i,
+    maxval_res_i,
+    range_scaled_i,
+    half_scaled_i,
+    inverse_i,
+    word_valid_i,
+    word_src_i,
+    word_last_i,
+    pos_i,
+    word_src_res_i,
+    word_above_i,
+    word_above_res_i,
+    run_index_i,
+    run_index_wr_en_o,
+    run_index_o,
+    ri_a_i,
+    ri_n_i,
+    ri_nn_i,
+    ri_wr_en_o,
+    ri_wr_type_o,
+    ri_wr_a_o,
+    ri_wr_n_o,
+    ri_wr_nn_o,
+    step_o,
+    fill_count_o,
+    fill_valid_o,
+    fill_value_o,
+    ri_recon_valid_o,
+    ri_recon_value_o,
+    ra_load_o,
+    ra_value_o,
+    ra_res_o,
+    resume_o,
+    eol_o,
+    sym_valid_o,
+    sym_o,
+    busy_o
+);
+
+  `include "fb_defs.vh"
+  `include "fb_sym.vh"
+
+  localparam integer PX_W = MAX_BITS;
+  localparam integer MOD_W = NEAR_W + 1;
+  localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer POS_W = 3;
+  localparam integer STEP_W = 4;
+  localparam integer SEGMENT_W = 16;
+  localparam integer ONES_W = 6;
+  localparam integer DIFF_W = PX_W + 1;
+  localparam [RUN_INDEX_W-1:0] RUN_INDEX_LAST = {RUN_INDEX_W{1'b1}};
+  localparam [ONES_W-1:0] ONES_CHUNK = 8;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire advance_i;
+  input wire start_i;
+  input wire [PX_W-1:0] start_value_i;
+  input wire [MOD_W-1:0] start_res_i;
+  input wire [NEAR_W-1:0] near_i;
+  input wire [PX_W-1:0] maxval_i;
+  input wire [MOD_W-1:0] maxval_res_i;
+  input wire [SCALED_W-2:0] range_scaled_i;
+  input wire [SCALED_W-2:0] half_scaled_i;
+  input wire [SCALED_W-1:0] inverse_i;
+  input wire word_valid_i;
+  input wire [PX_PER_WORD*PX_W-1:0] word_src_i;
+  input wire word_last_i;
+  input wire [POS_W-1:0] pos_i;
+  input wire [PX_PER_WORD*MOD_W-1:0] word_src_res_i;
+  input wire [PX_PER_WORD*PX_W-1:0] word_above_i;
+  input wire [PX_PER_WORD*MOD_W-1:0] word_above_res_i;
+  input wire [RUN_INDEX_W-1:0] run_index_i;
+  output reg run_index_wr_en_o;
+  output reg [RUN_INDEX_W-1:0] run_index_o;
+  input wire [2*CTX_A_W-1:0] ri_a_i;
+  input wire [2*CTX_N_W-1:0] ri_n_i;
+  input wire [2*CTX_N_W-1:0] ri_nn_i;
+  output wire ri_wr_en_o;
+  output wire ri_wr_type_o;
+  output wire [CTX_A_W-1:0] ri_wr_a_o;
+  output wire [CTX_N_W-1:0] ri_wr_n_o;
+  output wire [CTX_N_W-1:0] ri_wr_nn_o;
+  output reg [STEP_W-1:0] step_o;
+  output wire [STEP_W-1:0] fill_count_o;
+  output wire fill_valid_o;
+  output wire [PX_W-1:0] fill_value_o;
+  output wire ri_recon_valid_o;
+  output wire [PX_W-1:0] ri_recon_value_o;
+  output wire ra_load_o;
+  output wire [PX_W-1:0] ra_value_o;
+  output wire [MOD_W-1:0] ra_res_o;
+  output wire resume_o;
+  output reg eol_o;
+  output reg sym_valid_o;
+  output reg [SYM_W-1:0] sym_o;
+  output wire busy_o;
+
+  localparam [1:0] RUN_IDLE = 2'd0;
+  localparam [1:0] RUN_SCAN = 2'd1;
+  localparam [1:0] RUN_TAIL = 2'd2;
+
+  localparam [1:0] RI_NONE = 2'd0;
+  localparam [1:0] RI_RECON = 2'd1;
+  localparam [1:0] RI_CODE = 2'd2;
+
+  reg [1:0] state_q;
+  reg [1:0] ri_phase_q;
+  reg [PX_W-1:0] value_q;
+  reg [MOD_W-1:0] value_res_q;
+  reg [RUN_INDEX_W-1:0] index_q;
+  reg [SEGMENT_W-1:0] segment_q;
+  reg [ONES_W-1:0] ones_q;
+  reg end_pending_q;
+  reg interrupt_pending_q;
+
+  // matches from the current position to the end of the word
+  wire [RUN_J_W-1:0] j_now;
+  wire [SEGMENT_W-1:0] segment_size;
+  wire [SEGMENT_W-1:0] segment_left;
+  reg [PX_PER_WORD-1:0] match;
+  reg [STEP_W-1:0] matched;
+  reg stopped;
+  integer pixel;
+
+  fb_jtab u_jtab (
+      .index_i(index_q),
+      .j_o(j_now)
+  );
+
+  assign segment_size = {{(SEGMENT_W - 1) {1'b0}}, 1'b1} << j_now;
+  assign segment_left = segment_size - segment_q;
+
+  always @(*) begin
+    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
+      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_q, near_i);
+    end
+    matched = {STEP_W{1'b0}};
+    stopped = 1'b0;
+    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
+      if (pixel >= pos_i) begin
+        if (!match[pixel]) begin
+          stopped = 1'b1;
+        end
+        if (!stopped) begin
+          matched = matched + 1'b1;
+        end
+      end
+    end
+  end
+
+  function within_near;
+    input [PX_W-1:0] pixel_value;
+    input [PX_W-1:0] run_value;
+    input [NEAR_W-1:0] near;
+    reg signed [DIFF_W:0] difference;
+    begin
+      difference = $signed({2'b00, pixel_value}) - $signed({2'b00, run_value});
+      within_near = (difference <= $signed({{(DIFF_W - NEAR_W + 1) {1'b0}}, near})) &&
+          (difference >= -$signed({{(DIFF_W - NEAR_W + 1) {1'b0}}, near}));
+    end
+  endfunction
+
+  // at most one segment completes a cycle
+  wire scanning;
+  wire segment_capped;
+  wire [STEP_W-1:0] taken;
+  wire segment_done;
+  wire interrupted;
+  wire line_end;
+
+  assign scanning = (state_q == RUN_SCAN) && word_valid_i;
+  assign segment_capped = {{(SEGMENT_W - STEP_W) {1'b0}}, matched} >= segment_left;
+  assign taken = segment_capped ? segment_left[STEP_W-1:0] : matched;
+  assign segment_done = segment_capped;
+  assign interrupted = (taken == matched) && stopped;
+  assign line_end = (taken == matched) && !stopped && word_last_i;
+
+  wire [RUN_INDEX_W-1:0] index_next;
+  assign index_next = (index_q == RUN_INDEX_LAST) ? index_q : (index_q + 1'b1);
+
+  // run interruption pixel, taken from the word where the scan stops
+  wire [POS_W-1:0] stop_pos;
+  wire [PX_W-1:0] stop_ix;
+  wire [MOD_W-1:0] stop_ix_res;
+  wire [PX_W-1:0] stop_rb;
+  wire [MOD_W-1:0] stop_rb_res;
+  reg [PX_W-1:0] ri_ix_q;
+  reg [MOD_W-1:0] ri_ix_res_q;
+  reg [PX_W-1:0] ri_px_q;
+  reg [MOD_W-1:0] ri_px_res_q;
+  reg ri_type_q;
+  reg ri_negative_q;
+  wire ri_type;
+  wire [PX_W-1:0] ri_px;
+  wire ri_negative;
+
+  assign stop_pos = pos_i + taken[POS_W-1:0];
+  assign stop_ix = word_src_i[stop_pos*PX_W+:PX_W];
+  assign stop_ix_res = word_src_res_i[stop_pos*MOD_W+:MOD_W];
+  assign stop_rb = word_above_i[stop_pos*PX_W+:PX_W];
+  assign stop_rb_res = word_above_res_i[stop_pos*MOD_W+:MOD_W];
+
+  assign ri_type = within_near(value_q, stop_rb, near_i);
+  assign ri_px = ri_type ? value_q : stop_rb;
+  assign ri_negative = !ri_type && (value_q > stop_rb);
+
+  wire [PX_W-1:0] ri_rx;
+  wire [MOD_W-1:0] ri_rx_res;
+  wire [SCALED_W-1:0] ri_err_scaled;
+  wire [SCALED_W-1:0] ri_err_reduced;
+  reg [SCALED_W-1:0] ri_err_scaled_q;
+  reg [ERR_W-1:0] ri_err_q;
+  reg ri_write_q;
+
+  fb_nearq #(
+      .MAX_BITS(MAX_BITS)
+  ) u_nearq (
+      .ix_i(ri_ix_q),
+      .ix_res_i(ri_ix_res_q),
+      .px_i(ri_px_q),
+      .px_res_i(ri_px_res_q),
+      .negative_i(ri_negative_q),
+      .near_i(near_i),
+      .maxval_i(maxval_i),
+      .maxval_res_i(maxval_res_i),
+      .rx_o(ri_rx),
+      .rx_res_o(ri_rx_res),
+      .err_scaled_o(ri_err_scaled)
+  );
+
+  fb_modred #(
+      .WIDTH(SCALED_W)
+  ) u_modred (
+      .err_i  (ri_err_scaled_q),
+      .range_i(range_scaled_i),
+      .half_i (half_scaled_i),
+      .err_o  (ri_err_reduced)
+  );
+
+  wire [ERR_W-1:0] ri_err;
+  wire [SCALED_W-1:0] quotient;
+  wire [CTX_A_W-1:0] ri_a_old;
+  wire [CTX_N_W-1:0] ri_n_old;
+  wire [CTX_N_W-1:0] ri_nn_old;
+  wire [RUN_J_W-1:0] ri_j;
+
+  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
+  assign quotient = ri_err_reduced * inverse_i;
+
+  generate
+    if (ERR_W > SCALED_W) begin : g_error_extend
+      assign ri_err = {{(ERR_W - SCALED_W) {quotient[SCALED_W-1]}}, quotient};
+    end else begin : g_error_cut
+      assign ri_err = quotient[ERR_W-1:0];
+    end
+  endgenerate
+  assign ri_a_old = ri_type_q ? ri_a_i[CTX_A_W+:CTX_A_W] : ri_a_i[0+:CTX_A_W];
+  assign ri_n_old = ri_type_q ? ri_n_i[CTX_N_W+:CTX_N_W] : ri_n_i[0+:CTX_N_W];
+  assign ri_nn_old = ri_type_q ? ri_nn_i[CTX_N_W+:CTX_N_W] : ri_nn_i[0+:CTX_N_W];
+  assign ri_j = j_now;
+
+  // the context is written in the cycle after the symbol, from the registered error
+  fb_riupd u_riupd (
+      .a_i(ri_a_old),
+      .n_i(ri_n_old),
+      .nn_i(ri_nn_old),
+      .err_i(ri_err_q),
+      .ritype_i(ri_type_q),
+      .a_o(ri_wr_a_o),
+      .n_o(ri_wr_n_o),
+      .nn_o(ri_wr_nn_o)
+  );
+
+  // symbols after the scan: segment ones, run end, then the interruption pixel
+  wire emit_ones;
+  wire emit_end;
+  wire emit_interrupt;
+  wire [ONES_W-1:0] ones_chunk;
+  wire [2:0] symbols_left;
+
+  assign emit_ones = (state_q == RUN_TAIL) && (ones_q != {ONES_W{1'b0}});
+  assign emit_end = (state_q == RUN_TAIL) && !emit_ones && end_pending_q;
+  assign emit_interrupt = (state_q == RUN_TAIL) && !emit_ones && !end_pending_q &&
+      interrupt_pending_q && (ri_phase_q == RI_CODE);
+  assign ones_chunk = (ones_q > ONES_CHUNK) ? ONES_CHUNK : ones_q;
+  assign symbols_left = ((ones_q > 2 * ONES_CHUNK) ? 3'd3 : ((ones_q > ONES_CHUNK) ? 3'd2 :
+      ((ones_q != {ONES_W{1'b0}}) ? 3'd1 : 3'd0))) + {2'b00, end_pending_q} +
+      {2'b00, interrupt_pending_q};
+
+  always @(*) begin
+    sym_valid_o = emit_ones || emit_end || emit_interrupt;
+    sym_o = {SYM_W{1'b0}};
+    if (emit_ones) begin
+      sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = SYM_RUN_ONES;
+      sym_o[SYM_ONES_LSB+:SYM_ONES_W] = ones_chunk[SYM_ONES_W-1:0];
+    end else if (emit_end) begin
+      sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = SYM_RUN_END;
+      sym_o[SYM_REM_LSB+:SYM_REM_W] = segment_q[SYM_REM_W-1:0];
+      sym_o[SYM_J_LSB+:RUN_J_W] = j_now;
+    end else if (emit_interrupt) begin
+      sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = SYM_INTERRUPT;
+      sym_o[SYM_ERR_LSB+:ERR_W] = ri_err;
+      sym_o[SYM_A_LSB+:CTX_A_W] = ri_a_old;
+      sym_o[SYM_N_LSB+:CTX_N_W] = ri_n_old;
+      sym_o[SYM_NN_LSB+:CTX_N_W] = ri_nn_old;
+      sym_o[SYM_RITYPE_BIT] = ri_type_q;
+      sym_o[SYM_J_LSB+:RUN_J_W] = ri_j;
+    end
+  end
+
+  assign ri_wr_en_o   = ri_write_q;
+  assign ri_wr_type_o = ri_type_q;
+
+  always @(*) begin
+    run_index_wr_en_o = 1'b0;
+    run_index_o = index_q;
+    if (advance_i && emit_interrupt) begin
+      run_index_wr_en_o = 1'b1;
+      run_index_o = (index_q == {RUN_INDEX_W{1'b0}}) ? index_q : (index_q - 1'b1);
+    end else if (advance_i && scanning && line_end) begin
+      run_index_wr_en_o = 1'b1;
+      run_index_o = segment_done ? index_next : index_q;
+    end
+  end
+
+  always @(*) begin
+    step_o = {STEP_W{1'b0}};
+    eol_o  = 1'b0;
+    if (scanning) begin
+      // the interruption pixel is passed over at once
+      step_o = taken + {{(STEP_W - 1) {1'b0}}, interrupted};
+      eol_o  = line_end;
+    end
+  end
+
+  assign fill_valid_o = scanning && (taken != {STEP_W{1'b0}});
+  assign fill_count_o = taken;
+  assign fill_value_o = value_q;
+  assign ri_recon_valid_o = (state_q == RUN_TAIL) && (ri_phase_q == RI_RECON);
+  assign ri_recon_value_o = ri_rx;
+  assign ra_load_o = advance_i && ri_recon_valid_o;
+  assign ra_value_o = ri_rx;
+  assign ra_res_o = ri_rx_res;
+
+  // the next regular pixel may enter once its Ra is on the way and few symbols remain
+  assign resume_o = (state_q == RUN_TAIL) && (symbols_left <= 3'd2);
+  assign busy_o = (state_q != RUN_IDLE);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RUN_IDLE;
+      ri_phase_q <= RI_NONE;
+      index_q <= {RUN_INDEX_W{1'b0}};
+      segment_q <= {SEGMENT_W{1'b0}};
+      ones_q <= {ONES_W{1'b0}};
+      end_pending_q <= 1'b0;
+      interrupt_pending_q <= 1'b0;
+      value_q <= {PX_W{1'b0}};
+      value_res_q <= {MOD_W{1'b0}};
+      ri_write_q <= 1'b0;
+    end else if (!advance_i) begin
+      ri_write_q <= 1'b0;
+    end else begin
+      ri_write_q <= emit_interrupt;
+      case (state_q)
+        RUN_IDLE: begin
+          if (start_i) begin
+            state_q <= RUN_SCAN;
+            value_q <= start_value_i;
+            value_res_q <= start_res_i;
+            index_q <= run_index_i;
+            segment_q <= {SEGMENT_W{1'b0}};
+            ones_q <= {ONES_W{1'b0}};
+          end
+        end
+        RUN_SCAN: begin
+          if (scanning) begin
+            if (segment_done) begin
+              segment_q <= {SEGMENT_W{1'b0}};
+              ones_q <= ones_q + 1'b1;
+              index_q <= index_next;
+            end else begin
+              segment_q <= segment_q + {{(SEGMENT_W - STEP_W) {1'b0}}, taken};
+            end
+            if (line_end) begin
+              state_q <= RUN_IDLE;
+            end else if (interrupted) begin
+              state_q <= RUN_TAIL;
+              ri_phase_q <= RI_RECON;
+              end_pending_q <= 1'b1;
+              interrupt_pending_q <= 1'b1;
+            end
+          end
+        end
+        RUN_TAIL: begin
+          if (emit_ones) begin
+            ones_q <= ones_q - ones_chunk;
+          end
+          if (emit_end) begin
+            end_pending_q <= 1'b0;
+          end
+          if (ri_phase_q == RI_RECON) begin
+            ri_phase_q <= RI_CODE;
+          end
+          if (emit_interrupt) begin
+            interrupt_pending_q <= 1'b0;
+            ri_phase_q <= RI_NONE;
+            state_q <= RUN_IDLE;
+          end
+        end
+        default: begin
+          state_q <= RUN_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (advance_i && scanning && interrupted) begin
+      ri_ix_q <= stop_ix;
+      ri_ix_res_q <= stop_ix_res;
+      ri_px_q <= ri_px;
+      ri_px_res_q <= ri_type ? value_res_q : stop_rb_res;
+      ri_type_q <= ri_type;
+      ri_negative_q <= ri_negative;
+    end
+    if (advance_i && ri_recon_valid_o) begin
+      ri_err_scaled_q <= ri_err_scaled;
+    end
+    if (advance_i && emit_interrupt) begin
+      ri_err_q <= ri_err;
+    end
+  end
+
+endmodule
