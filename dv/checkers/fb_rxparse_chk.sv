@@ -1,0 +1,134 @@
+module fb_rxparse_chk #(
+    parameter int LANES  = 8,
+    parameter int DESC_W = 142
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [127:0] rx_tdata_i,
+    input logic rx_tlast_i,
+    input logic rx_tvalid_i,
+    input logic rx_tready_o,
+    input logic [LANES-1:0] rxp_pkt_valid_o,
+    input logic [LANES*DESC_W-1:0] rxp_pkt_desc_o,
+    input logic [LANES-1:0] dln_pkt_release_i,
+    input logic [LANES-1:0] dln_rd_en_i,
+    input logic [LANES-1:0] lane_commit,
+    input logic [LANES-1:0] lane_full,
+    input logic evt_crc_err_o,
+    input logic evt_hdr_err_o
+);
+
+  logic accept;
+  assign accept = rx_tvalid_i && rx_tready_o;
+
+  // stream handshake
+  a_not_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !rx_tready_o);
+
+  a_source_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_tvalid_i && !rx_tready_o |=> rx_tvalid_i && $stable(
+      rx_tdata_i
+  ) && $stable(
+      rx_tlast_i
+  ));
+
+  a_commit_at_tlast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |lane_commit |-> accept && rx_tlast_i);
+
+  a_one_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_commit));
+
+  a_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(evt_crc_err_o && evt_hdr_err_o));
+
+  // an independent CRC over the packet, and the beat count that its length implies
+  logic [31:0] crc;
+  int beat;
+  int payload_beats;
+  logic header_sync;
+
+  function automatic logic [31:0] crc_beat(input logic [31:0] value, input logic [127:0] data);
+    for (int i = 0; i < 128; i++) begin
+      value = (value[0] ^ data[i]) ? ((value >> 1) ^ 32'hEDB88320) : (value >> 1);
+    end
+    return value;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc <= 32'hFFFFFFFF;
+      beat <= 0;
+      payload_beats <= 0;
+      header_sync <= 1'b0;
+    end else if (accept) begin
+      if (|lane_commit) begin
+        if (rx_tdata_i[31:0] !== ~crc) $error("%m: committed a packet with a bad CRC");
+        if (beat != payload_beats + 2) $error("%m: committed a packet of the wrong length");
+        if (!header_sync) $error("%m: committed a packet without its sync word");
+      end
+      if (beat == 0) begin
+        payload_beats <= (rx_tdata_i[76:64] + 127) / 128;
+        header_sync   <= (rx_tdata_i[15:0] == 16'hFB5A);
+      end
+      crc  <= rx_tlast_i ? 32'hFFFFFFFF : crc_beat(crc, rx_tdata_i);
+      beat <= rx_tlast_i ? 0 : beat + 1;
+    end
+  end
+
+  // the stream waits only after beat 0, for a lane without a free half
+  logic [2:0] stripe;
+
+  always @(posedge clk_i) begin
+    if (accept && beat == 0) stripe <= rx_tdata_i[54:52];
+  end
+
+  a_ready_reason :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !rx_tready_o |-> beat == 1 && stripe < LANES && lane_full[stripe]);
+
+  // lane side
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_release_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dln_pkt_release_i[lane] |-> rxp_pkt_valid_o[lane]);
+
+    a_read_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dln_rd_en_i[lane] |-> rxp_pkt_valid_o[lane]);
+
+    a_desc_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rxp_pkt_valid_o[lane] && !dln_pkt_release_i[lane] |=>
+        rxp_pkt_valid_o[lane] && $stable(
+        rxp_pkt_desc_o[lane*DESC_W+:DESC_W]
+    ));
+
+    a_no_commit_when_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_commit[lane] |-> !lane_full[lane]);
+
+    c_full :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) lane_full[lane] && rx_tvalid_i && !rx_tready_o);
+  end
+
+endmodule
+
+bind fb_rxparse fb_rxparse_chk #(
+    .LANES (LANES),
+    .DESC_W($bits(rxp_pkt_desc_o) / LANES)
+) u_rxparse_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .rx_tdata_i(rx_tdata_i),
+    .rx_tlast_i(rx_tlast_i),
+    .rx_tvalid_i(rx_tvalid_i),
+    .rx_tready_o(rx_tready_o),
+    .rxp_pkt_valid_o(rxp_pkt_valid_o),
+    .rxp_pkt_desc_o(rxp_pkt_desc_o),
+    .dln_pkt_release_i(dln_pkt_release_i),
+    .dln_rd_en_i(dln_rd_en_i),
+    .lane_commit(lane_commit),
+    .lane_full(lane_full[LANES-1:0]),
+    .evt_crc_err_o(evt_crc_err_o),
+    .evt_hdr_err_o(evt_hdr_err_o)
+);
