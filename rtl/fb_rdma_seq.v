@@ -1,0 +1,298 @@
+module fb_rdma_seq #(
+    parameter integer LANES = 8,
+    parameter integer MAX_BITS = 16,
+    parameter integer ADDR_W = 32
+) (
+    clk_i,
+    rst_ni,
+    lines_ready_i,
+    frame_start_i,
+    enc_en_i,
+    enc_start_i,
+    enc_cfg_ok_i,
+    enc_cfg_i,
+    rdma_frame_start_o,
+    rdma_frame_parity_o,
+    evt_sync_err_o,
+    evt_cfg_err_o,
+    setup_o,
+    setup_parity_o,
+    line_ready_i,
+    issue_idle_i,
+    fetch_idle_i,
+    line_go_o,
+    line_frame_o,
+    line_num_o,
+    line_last_o,
+    seq_busy_o
+);
+
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+  `include "fb_cfg.vh"
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire lines_ready_i;
+  input wire frame_start_i;
+  input wire enc_en_i;
+  input wire enc_start_i;
+  input wire enc_cfg_ok_i;
+  input wire [2*ENC_CFG_W-1:0] enc_cfg_i;
+  output reg rdma_frame_start_o;
+  output reg rdma_frame_parity_o;
+  output reg evt_sync_err_o;
+  output reg evt_cfg_err_o;
+  output wire setup_o;
+  output wire setup_parity_o;
+  input wire line_ready_i;
+  input wire issue_idle_i;
+  input wire fetch_idle_i;
+  output wire line_go_o;
+  output wire [FRAME_W-1:0] line_frame_o;
+  output wire [LINE_W-1:0] line_num_o;
+  output wire line_last_o;
+  output wire seq_busy_o;
+
+  localparam integer IDLE_TIMEOUT = 65536;
+  localparam integer TIMEOUT_W = $clog2(IDLE_TIMEOUT);
+  localparam [TIMEOUT_W-1:0] TIMEOUT_LAST = {TIMEOUT_W{1'b1}};
+  localparam integer COUNT_W = HEIGHT_W + 1;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam integer SETUP_W = 2;
+  localparam [SETUP_W-1:0] SETUP_CAPTURE = 2'd1;
+  localparam [SETUP_W-1:0] SETUP_LAST = 2'd3;
+
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
+  localparam [STATE_W-1:0] ST_SETUP = 3'd2;
+  localparam [STATE_W-1:0] ST_RUN = 3'd3;
+  localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
+
+  reg [STATE_W-1:0] state_q;
+  reg [FRAME_W-1:0] frame_q;
+  reg first_q;
+  reg parity_q;
+  reg [SETUP_W-1:0] setup_count_q;
+  reg [HEIGHT_W-1:0] height_q;
+  reg [COUNT_W-1:0] received_q;
+  reg [COUNT_W-1:0] issued_q;
+  reg next_seen_q;
+  reg [COUNT_W-1:0] next_count_q;
+  reg force_q;
+  reg drop_q;
+  reg stop_q;
+  reg restart_q;
+  reg [TIMEOUT_W-1:0] quiet_q;
+
+  reg [COUNT_W-1:0] received_n;
+  reg next_seen_n;
+  reg [COUNT_W-1:0] next_count_n;
+  reg force_n;
+  reg drop_n;
+  reg sync_error;
+
+  wire frame_active;
+  wire received_all;
+  wire more_lines;
+  wire line_credit;
+  wire start_ok;
+  wire [FRAME_W-1:0] frame_next;
+  wire [HEIGHT_W-1:0] cfg_height;
+
+  assign frame_active = (state_q == ST_SETUP) || (state_q == ST_RUN);
+  assign received_all = (state_q == ST_RUN) && (received_q >= {1'b0, height_q});
+  assign more_lines = issued_q < {1'b0, height_q};
+  assign line_credit = force_q || next_seen_q || (issued_q < received_n);
+  assign line_go_o = (state_q == ST_RUN) && more_lines && line_credit && line_ready_i;
+  assign line_frame_o = frame_q;
+  assign line_num_o = issued_q[LINE_W-1:0];
+  assign line_last_o = (issued_q + 1'b1) == {1'b0, height_q};
+  assign frame_next = (first_q || enc_start_i) ? {FRAME_W{1'b0}} : frame_q + 1'b1;
+  assign start_ok = enc_cfg_ok_i;
+  assign setup_o = (state_q == ST_SETUP) && (setup_count_q == SETUP_CAPTURE);
+  assign setup_parity_o = parity_q;
+  assign seq_busy_o = frame_active || (state_q == ST_DRAIN);
+  assign cfg_height = enc_cfg_i[parity_q*ENC_CFG_W+EC_HEIGHT_LSB+:HEIGHT_W];
+
+  // line credits of the frame in progress and of the one after it
+  always @* begin
+    received_n = received_q;
+    next_seen_n = next_seen_q;
+    next_count_n = next_count_q;
+    force_n = force_q;
+    drop_n = drop_q;
+    sync_error = 1'b0;
+    if (frame_active && !drop_q && lines_ready_i) begin
+      if (!frame_start_i) begin
+        if (next_seen_q) begin
+          if (next_count_q != COUNT_MAX) begin
+            next_count_n = next_count_q + 1'b1;
+          end
+        end else if (received_q != COUNT_MAX) begin
+          received_n = received_q + 1'b1;
+        end
+      end else if (!next_seen_q && received_all) begin
+        if (enc_en_i && !restart_q) begin
+          next_seen_n  = 1'b1;
+          next_count_n = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        end
+      end else begin
+        sync_error = 1'b1;
+        force_n = 1'b1;
+        drop_n = 1'b1;
+        next_seen_n = 1'b0;
+        next_count_n = {COUNT_W{1'b0}};
+      end
+    end
+    if (frame_active && !enc_en_i) begin
+      next_seen_n = 1'b0;
+      if (quiet_q == TIMEOUT_LAST) begin
+        force_n = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      frame_q <= {FRAME_W{1'b0}};
+      first_q <= 1'b1;
+      parity_q <= 1'b0;
+      setup_count_q <= {SETUP_W{1'b0}};
+      height_q <= {HEIGHT_W{1'b0}};
+      received_q <= {COUNT_W{1'b0}};
+      issued_q <= {COUNT_W{1'b0}};
+      next_seen_q <= 1'b0;
+      next_count_q <= {COUNT_W{1'b0}};
+      force_q <= 1'b0;
+      drop_q <= 1'b0;
+      stop_q <= 1'b0;
+      restart_q <= 1'b0;
+      quiet_q <= {TIMEOUT_W{1'b0}};
+      rdma_frame_start_o <= 1'b0;
+      rdma_frame_parity_o <= 1'b0;
+      evt_sync_err_o <= 1'b0;
+      evt_cfg_err_o <= 1'b0;
+    end else begin
+      rdma_frame_start_o <= 1'b0;
+      evt_sync_err_o <= sync_error;
+      evt_cfg_err_o <= 1'b0;
+      received_q <= received_n;
+      next_seen_q <= next_seen_n;
+      next_count_q <= next_count_n;
+      force_q <= force_n;
+      drop_q <= drop_n;
+
+      // quiet time while disabled
+      if (!frame_active || enc_en_i || lines_ready_i) begin
+        quiet_q <= {TIMEOUT_W{1'b0}};
+      end else if (quiet_q != TIMEOUT_LAST) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+
+      if (enc_start_i && (state_q != ST_IDLE) && (state_q != ST_WAIT)) begin
+        restart_q <= 1'b1;
+      end
+
+      if (line_go_o) begin
+        issued_q <= issued_q + 1'b1;
+      end
+
+      case (state_q)
+        ST_IDLE: begin
+          if (enc_start_i && enc_en_i) begin
+            state_q <= ST_WAIT;
+            first_q <= 1'b1;
+          end
+        end
+
+        ST_WAIT: begin
+          if (enc_start_i) begin
+            first_q <= 1'b1;
+          end
+          if (!enc_en_i) begin
+            state_q <= ST_IDLE;
+          end else if (lines_ready_i && frame_start_i) begin
+            if (start_ok) begin
+              state_q <= ST_SETUP;
+              setup_count_q <= {SETUP_W{1'b0}};
+              rdma_frame_start_o <= 1'b1;
+              rdma_frame_parity_o <= frame_next[0];
+              parity_q <= frame_next[0];
+              frame_q <= frame_next;
+              first_q <= 1'b0;
+              received_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+              issued_q <= {COUNT_W{1'b0}};
+              next_seen_q <= 1'b0;
+              force_q <= 1'b0;
+              drop_q <= 1'b0;
+            end else begin
+              state_q <= ST_IDLE;
+              evt_cfg_err_o <= 1'b1;
+            end
+          end
+        end
+
+        ST_SETUP: begin
+          setup_count_q <= setup_count_q + 1'b1;
+          if (setup_o) begin
+            height_q <= cfg_height;
+          end
+          if (setup_count_q == SETUP_LAST) begin
+            state_q <= ST_RUN;
+          end
+        end
+
+        ST_RUN: begin
+          if (!more_lines && issue_idle_i) begin
+            if (drop_n || restart_q || !enc_en_i) begin
+              state_q <= ST_DRAIN;
+            end else if (next_seen_n) begin
+              if (start_ok) begin
+                state_q <= ST_SETUP;
+                setup_count_q <= {SETUP_W{1'b0}};
+                rdma_frame_start_o <= 1'b1;
+                rdma_frame_parity_o <= frame_next[0];
+                parity_q <= frame_next[0];
+                frame_q <= frame_next;
+                received_q <= next_count_n;
+                issued_q <= {COUNT_W{1'b0}};
+                next_seen_q <= 1'b0;
+                next_count_q <= {COUNT_W{1'b0}};
+                force_q <= 1'b0;
+              end else begin
+                state_q <= ST_DRAIN;
+                stop_q <= 1'b1;
+                evt_cfg_err_o <= 1'b1;
+              end
+            end else begin
+              state_q <= ST_WAIT;
+            end
+          end
+        end
+
+        ST_DRAIN: begin
+          if (fetch_idle_i) begin
+            drop_q <= 1'b0;
+            stop_q <= 1'b0;
+            restart_q <= 1'b0;
+            next_seen_q <= 1'b0;
+            if (enc_en_i && !stop_q && (drop_q || restart_q)) begin
+              state_q <= ST_WAIT;
+              first_q <= restart_q;
+            end else begin
+              state_q <= ST_IDLE;
+            end
+          end
+        end
+
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule
