@@ -1,0 +1,147 @@
+module fb_linebuf_chk #(
+    parameter int MAX_BITS = 16,
+    parameter int DECODER  = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic lb_line_valid_o,
+    input logic lb_line_start_i,
+    input logic lb_word_valid_o,
+    input logic lb_word_ready_i,
+    input logic [8*MAX_BITS-1:0] lb_word_src_o,
+    input logic [8*MAX_BITS-1:0] lb_word_above_o,
+    input logic lb_word_last_o,
+    input logic lb_wr_en_i,
+    input logic lb_line_done_i,
+    input logic lb_src_free_o,
+    input logic rdma_alloc_i,
+    input logic rdma_wr_en_i,
+    input logic rdma_wr_slot_i,
+    input logic lb_wb_valid_o,
+    input logic wdma_rd_req_i,
+    input logic lb_rd_gnt_o,
+    input logic lb_rd_valid_o,
+    input logic wdma_wb_done_i,
+    input logic active_q,
+    input logic above_q,
+    input logic [1:0] src_valid_q,
+    input logic [1:0] pending_q,
+    input logic [2:0] out_count_q
+);
+
+  logic word_taken;
+  logic last_taken;
+
+  assign word_taken = lb_word_valid_o && lb_word_ready_i;
+
+  // nothing offered in reset
+  a_idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !lb_line_valid_o && !lb_word_valid_o &&
+                   !lb_rd_valid_o && !lb_rd_gnt_o);
+
+  // word stream handshake
+  a_word_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lb_word_valid_o && !lb_word_ready_i && !lb_line_done_i |=> lb_word_valid_o &&
+      $stable(
+      lb_word_src_o
+  ) && $stable(
+      lb_word_above_o
+  ) && $stable(
+      lb_word_last_o
+  ));
+
+  a_output_buffer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_count_q <= 3'd4);
+
+  // no word of a line after its last one
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_taken <= 1'b0;
+    end else if (lb_line_start_i) begin
+      last_taken <= 1'b0;
+    end else if (word_taken && lb_word_last_o) begin
+      last_taken <= 1'b1;
+    end
+  end
+
+  a_nothing_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) last_taken |-> !lb_word_valid_o);
+
+  // line ownership on the lane side
+  a_start_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_start_i |-> lb_line_valid_o);
+
+  a_done_when_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_i |-> active_q);
+
+  a_start_not_with_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(lb_line_start_i && lb_line_done_i));
+
+  a_write_when_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_wr_en_i |-> active_q);
+
+  // source slots belong to the read dma from allocation to line done
+  if (DECODER == 0) begin : g_encoder
+    a_alloc_when_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rdma_alloc_i |-> lb_src_free_o);
+
+    a_landing_into_allocated_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rdma_wr_en_i |-> src_valid_q[rdma_wr_slot_i]);
+
+    c_both_slots_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) src_valid_q == 2'b11 && word_taken);
+  end else begin : g_decoder
+    // the slot being written is neither the row above nor held by the write dma
+    a_write_slot_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> !pending_q[!above_q]);
+
+    a_wdma_reads_pending_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wdma_rd_req_i |-> lb_wb_valid_o);
+
+    a_wdma_done_pending_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wdma_wb_done_i |-> lb_wb_valid_o);
+
+    a_grant_only_on_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lb_rd_gnt_o |-> wdma_rd_req_i);
+
+    a_read_returns :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lb_rd_gnt_o |-> ##2 lb_rd_valid_o);
+
+    c_both_slots_pending :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) pending_q == 2'b11);
+  end
+
+endmodule
+
+bind fb_linebuf fb_linebuf_chk #(
+    .MAX_BITS(MAX_BITS),
+    .DECODER (DECODER)
+) u_linebuf_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .lb_line_valid_o(lb_line_valid_o),
+    .lb_line_start_i(lb_line_start_i),
+    .lb_word_valid_o(lb_word_valid_o),
+    .lb_word_ready_i(lb_word_ready_i),
+    .lb_word_src_o(lb_word_src_o),
+    .lb_word_above_o(lb_word_above_o),
+    .lb_word_last_o(lb_word_last_o),
+    .lb_wr_en_i(lb_wr_en_i),
+    .lb_line_done_i(lb_line_done_i),
+    .lb_src_free_o(lb_src_free_o),
+    .rdma_alloc_i(rdma_alloc_i),
+    .rdma_wr_en_i(rdma_wr_en_i),
+    .rdma_wr_slot_i(rdma_wr_slot_i),
+    .lb_wb_valid_o(lb_wb_valid_o),
+    .wdma_rd_req_i(wdma_rd_req_i),
+    .lb_rd_gnt_o(lb_rd_gnt_o),
+    .lb_rd_valid_o(lb_rd_valid_o),
+    .wdma_wb_done_i(wdma_wb_done_i),
+    .active_q(active_q),
+    .above_q(above_q),
+    .src_valid_q(src_valid_q),
+    .pending_q(pending_q),
+    .out_count_q(out_count_q)
+);

@@ -1,0 +1,496 @@
+module fb_linebuf #(
+    parameter integer LANES = 8,
+    parameter integer MAX_BITS = 16,
+    parameter integer DECODER = 0
+) (
+    clk_i,
+    rst_ni,
+    lb_line_valid_o,
+    lb_line_frame_o,
+    lb_line_num_o,
+    lb_line_last_o,
+    lb_line_start_i,
+    lb_line_words_i,
+    lb_word_valid_o,
+    lb_word_ready_i,
+    lb_word_src_o,
+    lb_word_above_o,
+    lb_word_last_o,
+    lb_wr_en_i,
+    lb_wr_word_i,
+    lb_wr_mask_i,
+    lb_wr_data_i,
+    lb_line_done_i,
+    lb_done_desc_i,
+    lb_done_height_i,
+    lb_src_free_o,
+    lb_src_slot_o,
+    lb_src_busy_o,
+    rdma_alloc_i,
+    rdma_alloc_frame_i,
+    rdma_alloc_line_i,
+    rdma_alloc_last_i,
+    rdma_alloc_offset_i,
+    rdma_alloc_container_i,
+    rdma_alloc_bits_i,
+    rdma_wr_en_i,
+    rdma_wr_slot_i,
+    rdma_wr_row_i,
+    rdma_wr_data_i,
+    lb_wb_valid_o,
+    lb_wb_desc_o,
+    lb_wb_height_o,
+    wdma_rd_req_i,
+    wdma_rd_word_i,
+    lb_rd_gnt_o,
+    lb_rd_valid_o,
+    lb_rd_data_o,
+    wdma_wb_done_i
+);
+
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+  `include "fb_bus.vh"
+
+  // beat and slot geometry of the read dma
+  localparam integer BEAT_OFFSET_W = 5;
+  localparam integer SLOT_ROWS = 32;
+  localparam integer SLOT_ROW_W = 5;
+  localparam integer HALF_W = AXI_DATA_W / 2;
+  localparam integer HALF_OFFSET_W = BEAT_OFFSET_W - 1;
+  localparam integer SLOT_BYTE_W = 10;
+  localparam integer HALF_INDEX_W = SLOT_BYTE_W - HALF_OFFSET_W;
+  localparam integer WORD_BYTES_MAX = 16;
+  localparam integer DLINE_W = `FB_DLINE_W;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // lane side
+  output wire lb_line_valid_o;
+  output wire [FRAME_W-1:0] lb_line_frame_o;
+  output wire [LINE_W-1:0] lb_line_num_o;
+  output wire lb_line_last_o;
+  input wire lb_line_start_i;
+  input wire [WORD_ADDR_W:0] lb_line_words_i;
+  output wire lb_word_valid_o;
+  input wire lb_word_ready_i;
+  output wire [WORD_W-1:0] lb_word_src_o;
+  output wire [WORD_W-1:0] lb_word_above_o;
+  output wire lb_word_last_o;
+  input wire lb_wr_en_i;
+  input wire [WORD_ADDR_W-1:0] lb_wr_word_i;
+  input wire [PX_PER_WORD-1:0] lb_wr_mask_i;
+  input wire [WORD_W-1:0] lb_wr_data_i;
+  input wire lb_line_done_i;
+  input wire [DLINE_W-1:0] lb_done_desc_i;
+  input wire [HEIGHT_W-1:0] lb_done_height_i;
+
+  // read dma side, encoder
+  output wire lb_src_free_o;
+  output wire lb_src_slot_o;
+  output wire lb_src_busy_o;
+  input wire rdma_alloc_i;
+  input wire [FRAME_W-1:0] rdma_alloc_frame_i;
+  input wire [LINE_W-1:0] rdma_alloc_line_i;
+  input wire rdma_alloc_last_i;
+  input wire [BEAT_OFFSET_W-1:0] rdma_alloc_offset_i;
+  input wire [CONTAINER_W-1:0] rdma_alloc_container_i;
+  input wire [BITS_W-1:0] rdma_alloc_bits_i;
+  input wire rdma_wr_en_i;
+  input wire rdma_wr_slot_i;
+  input wire [SLOT_ROW_W-1:0] rdma_wr_row_i;
+  input wire [AXI_DATA_W-1:0] rdma_wr_data_i;
+
+  // write dma side, decoder
+  output wire lb_wb_valid_o;
+  output wire [DLINE_W-1:0] lb_wb_desc_o;
+  output wire [HEIGHT_W-1:0] lb_wb_height_o;
+  input wire wdma_rd_req_i;
+  input wire [WORD_ADDR_W-1:0] wdma_rd_word_i;
+  output wire lb_rd_gnt_o;
+  output reg lb_rd_valid_o;
+  output reg [WORD_W-1:0] lb_rd_data_o;
+  input wire wdma_wb_done_i;
+
+  localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_PTR_W = 2;
+  localparam integer OUT_COUNT_W = 3;
+  localparam integer OUT_W = 2 * WORD_W + 1;
+  localparam integer SRC_BANK_DEPTH = 2 * SLOT_ROWS;
+  localparam integer REC_DEPTH = 2 * (1 << WORD_ADDR_W);
+  localparam integer REC_ADDR_W = WORD_ADDR_W + 1;
+  localparam integer PX_FIELD_W = 16;
+
+  genvar g;
+  integer i;
+
+  // slot state
+  reg [1:0] src_valid_q;
+  reg alloc_slot_q;
+  reg head_q;
+  reg active_q;
+  reg above_q;
+  reg [1:0] pending_q;
+  reg wb_head_q;
+  reg [FRAME_W-1:0] tag_frame_q[0:1];
+  reg [LINE_W-1:0] tag_line_q[0:1];
+  reg [1:0] tag_last_q;
+  reg [BEAT_OFFSET_W-1:0] tag_offset_q[0:1];
+  reg [CONTAINER_W-1:0] tag_container_q[0:1];
+  reg [BITS_W-1:0] tag_bits_q[0:1];
+  reg [SLOT_ROWS-1:0] landed_q[0:1];
+  reg [DLINE_W-1:0] wb_desc_q[0:1];
+  reg [HEIGHT_W-1:0] wb_height_q[0:1];
+
+  // word stream
+  reg [WORD_ADDR_W:0] words_q;
+  reg [WORD_ADDR_W:0] issued_q;
+  reg [SLOT_BYTE_W-1:0] byte_pos_q;
+  reg s1_valid_q;
+  reg s1_last_q;
+  reg s1_odd_first_q;
+  reg [HALF_OFFSET_W-1:0] s1_offset_q;
+  reg s2_valid_q;
+  reg s2_last_q;
+  reg s2_odd_first_q;
+  reg [HALF_OFFSET_W-1:0] s2_offset_q;
+  reg [HALF_W-1:0] s2_even_q;
+  reg [HALF_W-1:0] s2_odd_q;
+  reg [WORD_W-1:0] s2_above_q;
+  reg [OUT_W-1:0] out_mem_q[0:OUT_DEPTH-1];
+  reg [OUT_PTR_W-1:0] out_wr_ptr_q;
+  reg [OUT_PTR_W-1:0] out_rd_ptr_q;
+  reg [OUT_COUNT_W-1:0] out_count_q;
+  reg wdma_s1_q;
+  reg live_q;
+
+  wire start;
+  wire done;
+  wire [4:0] word_bytes;
+  // only the beat index of the last byte and the low 16 bytes of the window are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_BYTE_W-1:0] word_end;
+  wire [AXI_DATA_W-1:0] window_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_ROW_W-1:0] row_first;
+  wire [SLOT_ROW_W-1:0] row_last;
+  wire landed_ok;
+  wire [OUT_COUNT_W:0] in_flight;
+  wire issue;
+  wire [HALF_INDEX_W-1:0] half_first;
+  wire [SLOT_ROW_W-1:0] even_row;
+  wire [SLOT_ROW_W-1:0] odd_row;
+  wire [HALF_W-1:0] even_data;
+  wire [HALF_W-1:0] odd_data;
+  wire [WORD_W-1:0] rec_data;
+  wire rec_rd_en;
+  wire [REC_ADDR_W-1:0] rec_rd_addr;
+  wire [WORD_W-1:0] rec_wr_mask;
+  wire wdma_gnt;
+  wire [AXI_DATA_W-1:0] window;
+  wire [8*WORD_BYTES_MAX-1:0] word_bytes_le;
+  reg [WORD_W-1:0] src_word;
+  reg [PX_FIELD_W-1:0] px;
+  wire [PX_FIELD_W-1:0] bits_mask;
+  wire out_push;
+  wire out_pop;
+  wire [OUT_W-1:0] out_head;
+
+  assign start = lb_line_start_i;
+  assign done  = lb_line_done_i;
+
+  // lane side
+  generate
+    if (DECODER != 0) begin : g_dec_valid
+      assign lb_line_valid_o = live_q && !active_q && !pending_q[!above_q];
+      assign lb_line_frame_o = {FRAME_W{1'b0}};
+      assign lb_line_num_o   = {LINE_W{1'b0}};
+      assign lb_line_last_o  = 1'b0;
+      assign lb_src_free_o   = 1'b0;
+      assign lb_src_busy_o   = 1'b0;
+    end else begin : g_enc_valid
+      assign lb_line_valid_o = live_q && !active_q && src_valid_q[head_q];
+      assign lb_line_frame_o = tag_frame_q[head_q];
+      assign lb_line_num_o   = tag_line_q[head_q];
+      assign lb_line_last_o  = tag_last_q[head_q];
+      assign lb_src_free_o   = live_q && !src_valid_q[alloc_slot_q];
+      assign lb_src_busy_o   = |src_valid_q;
+    end
+  endgenerate
+
+  assign lb_src_slot_o  = alloc_slot_q;
+  assign lb_wb_valid_o  = pending_q[wb_head_q];
+  assign lb_wb_desc_o   = wb_desc_q[wb_head_q];
+  assign lb_wb_height_o = wb_height_q[wb_head_q];
+
+  // slot bookkeeping
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+      src_valid_q <= 2'b00;
+      alloc_slot_q <= 1'b0;
+      head_q <= 1'b0;
+      active_q <= 1'b0;
+      above_q <= 1'b1;
+      pending_q <= 2'b00;
+      wb_head_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+      if (rdma_alloc_i && (DECODER == 0)) begin
+        src_valid_q[alloc_slot_q] <= 1'b1;
+        alloc_slot_q <= !alloc_slot_q;
+      end
+      if (done) begin
+        active_q <= 1'b0;
+        above_q  <= !above_q;
+        if (DECODER == 0) begin
+          src_valid_q[head_q] <= 1'b0;
+          head_q <= !head_q;
+        end else begin
+          pending_q[!above_q] <= 1'b1;
+        end
+      end
+      if (start) begin
+        active_q <= 1'b1;
+      end
+      if (wdma_wb_done_i && (DECODER != 0)) begin
+        pending_q[wb_head_q] <= 1'b0;
+        wb_head_q <= !wb_head_q;
+      end
+    end
+  end
+
+  // slot tags
+  always @(posedge clk_i) begin
+    if (rdma_alloc_i) begin
+      tag_frame_q[alloc_slot_q] <= rdma_alloc_frame_i;
+      tag_line_q[alloc_slot_q] <= rdma_alloc_line_i;
+      tag_last_q[alloc_slot_q] <= rdma_alloc_last_i;
+      tag_offset_q[alloc_slot_q] <= rdma_alloc_offset_i;
+      tag_container_q[alloc_slot_q] <= rdma_alloc_container_i;
+      tag_bits_q[alloc_slot_q] <= rdma_alloc_bits_i;
+    end
+    if (done) begin
+      wb_desc_q[!above_q]   <= lb_done_desc_i;
+      wb_height_q[!above_q] <= lb_done_height_i;
+    end
+  end
+
+  // landed beats
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q[0] <= {SLOT_ROWS{1'b0}};
+      landed_q[1] <= {SLOT_ROWS{1'b0}};
+    end else begin
+      if (rdma_alloc_i) begin
+        landed_q[alloc_slot_q] <= {SLOT_ROWS{1'b0}};
+      end
+      if (rdma_wr_en_i) begin
+        landed_q[rdma_wr_slot_i][rdma_wr_row_i] <= 1'b1;
+      end
+    end
+  end
+
+  // word issue
+  assign word_bytes = (tag_container_q[head_q] == CONTAINER_8) ? 5'd8 :
+                      (tag_container_q[head_q] == CONTAINER_10) ? 5'd10 :
+                      (tag_container_q[head_q] == CONTAINER_12) ? 5'd12 : 5'd16;
+  assign word_end = byte_pos_q + {{(SLOT_BYTE_W - 5) {1'b0}}, word_bytes} - 1'b1;
+  assign row_first = byte_pos_q[SLOT_BYTE_W-1:BEAT_OFFSET_W];
+  assign row_last = word_end[SLOT_BYTE_W-1:BEAT_OFFSET_W];
+  assign landed_ok = (DECODER != 0) || (landed_q[head_q][row_first] && landed_q[head_q][row_last]);
+  assign in_flight = {1'b0, out_count_q} + {3'b000, s1_valid_q} + {3'b000, s2_valid_q};
+  assign issue = active_q && !done && (issued_q != words_q) && landed_ok &&
+                 (in_flight < OUT_DEPTH[OUT_COUNT_W:0]);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_q <= {(WORD_ADDR_W + 1) {1'b0}};
+      issued_q <= {(WORD_ADDR_W + 1) {1'b0}};
+      byte_pos_q <= {SLOT_BYTE_W{1'b0}};
+    end else if (start) begin
+      words_q <= lb_line_words_i;
+      issued_q <= {(WORD_ADDR_W + 1) {1'b0}};
+      byte_pos_q <= {{(SLOT_BYTE_W - BEAT_OFFSET_W) {1'b0}}, tag_offset_q[head_q]};
+    end else if (issue) begin
+      issued_q   <= issued_q + 1'b1;
+      byte_pos_q <= byte_pos_q + {{(SLOT_BYTE_W - 5) {1'b0}}, word_bytes};
+    end
+  end
+
+  // a word of up to 16 bytes spans two half beats, one from each bank
+  assign half_first = byte_pos_q[SLOT_BYTE_W-1:HALF_OFFSET_W];
+  assign even_row = half_first[0] ? half_first[HALF_INDEX_W-1:1] + 1'b1 :
+                                    half_first[HALF_INDEX_W-1:1];
+  assign odd_row = half_first[HALF_INDEX_W-1:1];
+
+  generate
+    if (DECODER == 0) begin : g_source
+      fb_ram_1r1w #(
+          .WIDTH  (HALF_W),
+          .DEPTH  (SRC_BANK_DEPTH),
+          .MASK_EN(0)
+      ) u_even (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(rdma_wr_en_i),
+          .wr_addr_i({rdma_wr_slot_i, rdma_wr_row_i}),
+          .wr_data_i(rdma_wr_data_i[HALF_W-1:0]),
+          .wr_mask_i({HALF_W{1'b1}}),
+          .rd_en_i(issue),
+          .rd_addr_i({head_q, even_row}),
+          .rd_data_o(even_data)
+      );
+
+      fb_ram_1r1w #(
+          .WIDTH  (HALF_W),
+          .DEPTH  (SRC_BANK_DEPTH),
+          .MASK_EN(0)
+      ) u_odd (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(rdma_wr_en_i),
+          .wr_addr_i({rdma_wr_slot_i, rdma_wr_row_i}),
+          .wr_data_i(rdma_wr_data_i[AXI_DATA_W-1:HALF_W]),
+          .wr_mask_i({HALF_W{1'b1}}),
+          .rd_en_i(issue),
+          .rd_addr_i({head_q, odd_row}),
+          .rd_data_o(odd_data)
+      );
+    end else begin : g_no_source
+      // a decoder lane has no source slots
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire source_unused;
+      assign source_unused = ^{rdma_wr_data_i, src_valid_q, tag_frame_q[0], tag_frame_q[1],
+                               tag_line_q[0], tag_line_q[1], tag_last_q, even_row, odd_row,
+                               half_first};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign even_data = {HALF_W{1'b0}};
+      assign odd_data = {HALF_W{1'b0}};
+    end
+  endgenerate
+
+  // reconstructed slots
+  generate
+    for (g = 0; g < PX_PER_WORD; g = g + 1) begin : g_mask
+      assign rec_wr_mask[g*MAX_BITS+:MAX_BITS] = {MAX_BITS{lb_wr_mask_i[g]}};
+    end
+  endgenerate
+
+  // the lane's word stream has priority over the write dma
+  assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && !issue;
+  assign lb_rd_gnt_o = wdma_gnt;
+  assign rec_rd_en = issue || wdma_gnt;
+  assign rec_rd_addr = issue ? {above_q, issued_q[WORD_ADDR_W-1:0]} : {wb_head_q, wdma_rd_word_i};
+
+  fb_ram_1r1w #(
+      .WIDTH  (WORD_W),
+      .DEPTH  (REC_DEPTH),
+      .MASK_EN(1)
+  ) u_reconstructed (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .wr_en_i(lb_wr_en_i),
+      .wr_addr_i({!above_q, lb_wr_word_i}),
+      .wr_data_i(lb_wr_data_i),
+      .wr_mask_i(rec_wr_mask),
+      .rd_en_i(rec_rd_en),
+      .rd_addr_i(rec_rd_addr),
+      .rd_data_o(rec_data)
+  );
+
+  // read pipeline
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      wdma_s1_q <= 1'b0;
+      lb_rd_valid_o <= 1'b0;
+    end else begin
+      s1_valid_q <= issue;
+      s2_valid_q <= s1_valid_q && !done;
+      wdma_s1_q <= wdma_gnt;
+      lb_rd_valid_o <= wdma_s1_q;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (issue) begin
+      s1_last_q <= (issued_q + 1'b1) == words_q;
+      s1_odd_first_q <= half_first[0];
+      s1_offset_q <= byte_pos_q[HALF_OFFSET_W-1:0];
+    end
+    if (s1_valid_q) begin
+      s2_last_q <= s1_last_q;
+      s2_odd_first_q <= s1_odd_first_q;
+      s2_offset_q <= s1_offset_q;
+      s2_even_q <= even_data;
+      s2_odd_q <= odd_data;
+      s2_above_q <= rec_data;
+    end
+    if (wdma_s1_q) begin
+      lb_rd_data_o <= rec_data;
+    end
+  end
+
+  // byte alignment and container unpacking
+  assign window = s2_odd_first_q ? {s2_even_q, s2_odd_q} : {s2_odd_q, s2_even_q};
+  assign window_shifted = window >> {s2_offset_q, 3'b000};
+  assign word_bytes_le = window_shifted[8*WORD_BYTES_MAX-1:0];
+  assign bits_mask = ~({PX_FIELD_W{1'b1}} << tag_bits_q[head_q]);
+
+  always @* begin
+    src_word = {WORD_W{1'b0}};
+    for (i = 0; i < PX_PER_WORD; i = i + 1) begin
+      case (tag_container_q[head_q])
+        CONTAINER_8: px = {8'h00, word_bytes_le[i*8+:8]};
+        CONTAINER_10: px = {6'h00, word_bytes_le[i*10+:10]};
+        CONTAINER_12: px = {4'h0, word_bytes_le[i*12+:12]};
+        default: px = word_bytes_le[i*16+:16];
+      endcase
+      px = px & bits_mask;
+      src_word[i*MAX_BITS+:MAX_BITS] = px[MAX_BITS-1:0];
+    end
+  end
+
+  // output buffer, flushed when the line is done
+  assign out_push = s2_valid_q && !done;
+  assign out_pop = lb_word_valid_o && lb_word_ready_i;
+  assign out_head = out_mem_q[out_rd_ptr_q];
+  assign lb_word_valid_o = (out_count_q != {OUT_COUNT_W{1'b0}});
+  assign lb_word_src_o = out_head[WORD_W-1:0];
+  assign lb_word_above_o = out_head[2*WORD_W-1:WORD_W];
+  assign lb_word_last_o = out_head[2*WORD_W];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_ptr_q <= {OUT_PTR_W{1'b0}};
+      out_rd_ptr_q <= {OUT_PTR_W{1'b0}};
+      out_count_q  <= {OUT_COUNT_W{1'b0}};
+    end else if (done) begin
+      out_wr_ptr_q <= {OUT_PTR_W{1'b0}};
+      out_rd_ptr_q <= {OUT_PTR_W{1'b0}};
+      out_count_q  <= {OUT_COUNT_W{1'b0}};
+    end else begin
+      if (out_push) begin
+        out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
+      end
+      if (out_push && !out_pop) begin
+        out_count_q <= out_count_q + 1'b1;
+      end else if (out_pop && !out_push) begin
+        out_count_q <= out_count_q - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (out_push) begin
+      out_mem_q[out_wr_ptr_q] <= {s2_last_q, s2_above_q, src_word};
+    end
+  end
+
+endmodule
