@@ -1,0 +1,237 @@
+module fb_wdma_pack #(
+    parameter integer LANES = 8,
+    parameter integer MAX_BITS = 16
+) (
+    clk_i,
+    rst_ni,
+    start_i,
+    start_lane_i,
+    start_offset_i,
+    start_words_i,
+    start_container_i,
+    pack_idle_o,
+    wdma_rd_req_o,
+    wdma_rd_word_o,
+    lb_rd_gnt_i,
+    lb_rd_valid_i,
+    lb_rd_data_i,
+    beat_valid_o,
+    beat_ready_i,
+    beat_data_o,
+    beat_strb_o
+);
+
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+
+  localparam integer BEAT_OFFSET_W = 5;
+  localparam integer WORDS_W = WORD_ADDR_W + 1;
+  localparam integer WORD_BYTES_MAX = 16;
+  localparam integer WORD_BYTES_W = 5;
+  localparam integer SPAN_BYTES = AXI_STRB_W + WORD_BYTES_MAX;
+  localparam integer SPAN_POS_W = BEAT_OFFSET_W + 1;
+  localparam integer BEAT_FIFO_W = AXI_DATA_W + AXI_STRB_W;
+  localparam integer BEAT_DEPTH = 8;
+  localparam integer BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam integer FLIGHT_W = 3;
+  localparam integer CREDIT_W = BEAT_COUNT_W + 1;
+  localparam integer CREDIT_LIMIT_INT = BEAT_DEPTH - 2;
+  localparam [CREDIT_W-1:0] CREDIT_LIMIT = CREDIT_LIMIT_INT[CREDIT_W-1:0];
+  localparam integer PX_FIELD_W = 16;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire start_i;
+  input wire [LANE_IDX_W-1:0] start_lane_i;
+  input wire [BEAT_OFFSET_W-1:0] start_offset_i;
+  input wire [WORDS_W-1:0] start_words_i;
+  input wire [CONTAINER_W-1:0] start_container_i;
+  output wire pack_idle_o;
+  output wire [LANES-1:0] wdma_rd_req_o;
+  output wire [WORD_ADDR_W-1:0] wdma_rd_word_o;
+  input wire [LANES-1:0] lb_rd_gnt_i;
+  input wire [LANES-1:0] lb_rd_valid_i;
+  input wire [LANES*WORD_W-1:0] lb_rd_data_i;
+  output wire beat_valid_o;
+  input wire beat_ready_i;
+  output wire [AXI_DATA_W-1:0] beat_data_o;
+  output wire [AXI_STRB_W-1:0] beat_strb_o;
+
+  integer i;
+
+  reg running_q;
+  reg flush_q;
+  reg [LANE_IDX_W-1:0] lane_q;
+  reg [WORDS_W-1:0] words_q;
+  reg [WORDS_W-1:0] requested_q;
+  reg [WORDS_W-1:0] assembled_q;
+  reg [CONTAINER_W-1:0] container_q;
+  reg [FLIGHT_W-1:0] flight_q;
+  reg [BEAT_OFFSET_W-1:0] pos_q;
+  reg [AXI_DATA_W-1:0] acc_q;
+  reg [AXI_STRB_W-1:0] acc_strb_q;
+
+  wire [BEAT_COUNT_W-1:0] beat_count;
+  wire beat_room;
+  wire [CREDIT_W-1:0] credit_used;
+  wire request;
+  wire grant;
+  wire word_valid;
+  wire [WORD_W-1:0] word;
+  wire last_word;
+  reg [8*WORD_BYTES_MAX-1:0] word_bytes;
+  reg [WORD_BYTES_W-1:0] word_size;
+  reg [PX_FIELD_W-1:0] px;
+  wire [WORD_BYTES_MAX-1:0] word_strb;
+  wire [8*SPAN_BYTES-1:0] span_data;
+  wire [SPAN_BYTES-1:0] span_strb;
+  wire [SPAN_POS_W-1:0] span_end;
+  wire beat_full;
+  wire span_rest;
+  reg push;
+  reg [AXI_DATA_W-1:0] push_data;
+  reg [AXI_STRB_W-1:0] push_strb;
+
+  // word reads, with room reserved in the beat buffer for every word in flight
+  assign credit_used = {1'b0, beat_count} + {{(CREDIT_W - FLIGHT_W) {1'b0}}, flight_q};
+  assign request = running_q && !flush_q && beat_room && (requested_q != words_q) &&
+                   (credit_used <= CREDIT_LIMIT);
+  assign wdma_rd_req_o = request ? ({{(LANES - 1) {1'b0}}, 1'b1} << lane_q) : {LANES{1'b0}};
+  assign wdma_rd_word_o = requested_q[WORD_ADDR_W-1:0];
+  assign grant = request && lb_rd_gnt_i[lane_q];
+  assign word_valid = running_q && lb_rd_valid_i[lane_q];
+  assign word = lb_rd_data_i[lane_q*WORD_W+:WORD_W];
+  assign last_word = (assembled_q + 1'b1) == words_q;
+  assign pack_idle_o = !running_q;
+
+  // container packing, little endian
+  always @* begin
+    word_bytes = {(8 * WORD_BYTES_MAX) {1'b0}};
+    for (i = 0; i < PX_PER_WORD; i = i + 1) begin
+      px = {PX_FIELD_W{1'b0}};
+      px[MAX_BITS-1:0] = word[i*MAX_BITS+:MAX_BITS];
+      case (container_q)
+        CONTAINER_8: word_bytes[i*8+:8] = px[7:0];
+        CONTAINER_10: word_bytes[i*10+:10] = px[9:0];
+        CONTAINER_12: word_bytes[i*12+:12] = px[11:0];
+        default: word_bytes[i*16+:16] = px;
+      endcase
+    end
+    case (container_q)
+      CONTAINER_8: word_size = 5'd8;
+      CONTAINER_10: word_size = 5'd10;
+      CONTAINER_12: word_size = 5'd12;
+      default: word_size = 5'd16;
+    endcase
+  end
+
+  assign word_strb = ~({WORD_BYTES_MAX{1'b1}} << word_size);
+
+  // place the word after the bytes already held for the current beat
+  assign span_data = {{(8 * WORD_BYTES_MAX) {1'b0}}, acc_q} |
+                     ({{(8 * AXI_STRB_W) {1'b0}}, word_bytes} << {pos_q, 3'b000});
+  assign span_strb = {{WORD_BYTES_MAX{1'b0}}, acc_strb_q} |
+                     ({{AXI_STRB_W{1'b0}}, word_strb} << pos_q);
+  assign span_end = {1'b0, pos_q} + {1'b0, word_size};
+  assign beat_full = span_end[SPAN_POS_W-1];
+  assign span_rest = span_end[BEAT_OFFSET_W-1:0] != {BEAT_OFFSET_W{1'b0}};
+
+  always @* begin
+    push = 1'b0;
+    push_data = span_data[AXI_DATA_W-1:0];
+    push_strb = span_strb[AXI_STRB_W-1:0];
+    if (flush_q) begin
+      push = 1'b1;
+      push_data = acc_q;
+      push_strb = acc_strb_q;
+    end else if (word_valid) begin
+      push = beat_full || last_word;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      flush_q <= 1'b0;
+      requested_q <= {WORDS_W{1'b0}};
+      assembled_q <= {WORDS_W{1'b0}};
+      flight_q <= {FLIGHT_W{1'b0}};
+      pos_q <= {BEAT_OFFSET_W{1'b0}};
+      acc_strb_q <= {AXI_STRB_W{1'b0}};
+    end else begin
+      if (grant && !word_valid) begin
+        flight_q <= flight_q + 1'b1;
+      end else if (word_valid && !grant) begin
+        flight_q <= flight_q - 1'b1;
+      end
+      if (start_i) begin
+        running_q <= 1'b1;
+        requested_q <= {WORDS_W{1'b0}};
+        assembled_q <= {WORDS_W{1'b0}};
+        pos_q <= start_offset_i;
+        acc_strb_q <= {AXI_STRB_W{1'b0}};
+      end else if (flush_q) begin
+        flush_q <= 1'b0;
+        running_q <= 1'b0;
+        acc_strb_q <= {AXI_STRB_W{1'b0}};
+      end else begin
+        if (grant) begin
+          requested_q <= requested_q + 1'b1;
+        end
+        if (word_valid) begin
+          assembled_q <= assembled_q + 1'b1;
+          pos_q <= span_end[BEAT_OFFSET_W-1:0];
+          if (beat_full) begin
+            acc_strb_q <= {
+              {(AXI_STRB_W - WORD_BYTES_MAX) {1'b0}}, span_strb[SPAN_BYTES-1:AXI_STRB_W]
+            };
+          end else begin
+            acc_strb_q <= span_strb[AXI_STRB_W-1:0];
+          end
+          if (last_word) begin
+            if (beat_full && span_rest) begin
+              flush_q <= 1'b1;
+            end else begin
+              running_q  <= 1'b0;
+              acc_strb_q <= {AXI_STRB_W{1'b0}};
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (start_i) begin
+      lane_q <= start_lane_i;
+      words_q <= start_words_i;
+      container_q <= start_container_i;
+      acc_q <= {AXI_DATA_W{1'b0}};
+    end else if (word_valid) begin
+      if (beat_full) begin
+        acc_q <= {
+          {(8 * (AXI_STRB_W - WORD_BYTES_MAX)) {1'b0}}, span_data[8*SPAN_BYTES-1:AXI_DATA_W]
+        };
+      end else begin
+        acc_q <= span_data[AXI_DATA_W-1:0];
+      end
+    end
+  end
+
+  // beat buffer
+  fb_fifo #(
+      .WIDTH(BEAT_FIFO_W),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(push),
+      .in_ready_o(beat_room),
+      .in_data_i({push_strb, push_data}),
+      .out_valid_o(beat_valid_o),
+      .out_ready_i(beat_ready_i),
+      .out_data_o({beat_strb_o, beat_data_o}),
+      .count_o(beat_count)
+  );
+
+endmodule
