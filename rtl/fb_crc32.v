@@ -4,8 +4,8 @@ module fb_crc32 (
     crc_o
 );
 
-`include "fb_defs.vh"
-`include "fb_pkt.vh"
+  `include "fb_defs.vh"
+  `include "fb_pkt.vh"
 
   localparam integer TERMS = BEAT_W + CRC_W;
 
@@ -13,7 +13,7 @@ module fb_crc32 (
   input wire [BEAT_W-1:0] data_i;
   output wire [CRC_W-1:0] crc_o;
 
-  // which inputs feed each output bit: data bit j is taken j-th, crc bit i is term BEAT_W + i
+  // input terms of each output bit, data bit j entering j-th and crc bit i as term BEAT_W + i
   function [CRC_W*TERMS-1:0] term_masks;
     input [CRC_W-1:0] poly;
     reg [CRC_W*TERMS-1:0] state;
