@@ -172,9 +172,16 @@ module fb_ctx #(
   wire line_start;
   wire band_now;
   wire [WIDTH_W-1:0] stripe_width;
+  wire near_ready;
+  wire [NEAR_W-1:0] near_now;
+  wire raw_now;
 
-  assign line_start = (seq_q == SEQ_IDLE) && lb_line_valid_i && near_valid_q && pack_half_free_i &&
-      !result_pending_q;
+  // the next line starts while the packer still decides on the last one; only its line symbol
+  // and its first context read wait for the result
+  assign near_ready = near_valid_q || (rate_near_req_o && rate_near_ack_i);
+  assign near_now = near_valid_q ? near_next_q : rate_near_i;
+  assign raw_now = pack_line_done_i && pack_line_raw_i;
+  assign line_start = (seq_q == SEQ_IDLE) && lb_line_valid_i && near_ready && pack_half_free_i;
   assign band_now = (lb_line_num_i == {LINE_W{1'b0}}) ||
       ((cfg_restart != {RESTART_W{1'b0}}) && (band_lines_q >= cfg_restart));
   assign stripe_width = cfg_width >> LANE_SHIFT;
@@ -219,7 +226,7 @@ module fb_ctx #(
   wire eol_symbol;
 
   assign line_walked = (word_q == words_q);
-  assign head_symbol = (seq_q == SEQ_HEAD) && (window_count_q != 2'd0);
+  assign head_symbol = (seq_q == SEQ_HEAD) && (window_count_q != 2'd0) && !result_pending_q;
   assign eol_symbol  = (seq_q == SEQ_EOL) && !px_valid_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -237,7 +244,9 @@ module fb_ctx #(
       lb_line_done_o   <= 1'b0;
       if (pack_line_done_i) begin
         result_pending_q <= 1'b0;
-        previous_raw_q   <= pack_line_raw_i;
+      end
+      if (pack_line_done_i && (seq_q == SEQ_IDLE)) begin
+        previous_raw_q <= pack_line_raw_i;
       end
       case (seq_q)
         SEQ_IDLE: begin
@@ -280,8 +289,8 @@ module fb_ctx #(
       line_q <= lb_line_num_i;
       last_line_q <= lb_line_last_i;
       band_q <= band_now;
-      ctx_reset_q <= band_now || previous_raw_q;
-      near_q <= near_next_q;
+      ctx_reset_q <= band_now || previous_raw_q || raw_now;
+      near_q <= near_now;
       bits_q <= cfg_bits;
       t1_q <= (cfg_t1 != {THRESH_W{1'b0}}) ? cfg_t1 : (factor_wide + T1_OFFSET);
       t2_q <= (cfg_t2 != {THRESH_W{1'b0}}) ? cfg_t2 : ({factor_wide[THRESH_W-3:0], 2'b00} + T2_OFFSET);
@@ -289,6 +298,9 @@ module fb_ctx #(
           ({factor_wide[THRESH_W-5:0], 4'b0000} + factor_wide + T3_OFFSET);
       words_q <= stripe_width[WORDS_W+POS_W-1:POS_W];
       lb_line_words_o <= stripe_width[WORDS_W+POS_W-1:POS_W];
+    end
+    if ((seq_q == SEQ_HEAD) && raw_now) begin
+      ctx_reset_q <= 1'b1;
     end
     if (head_symbol) begin
       p0_q <= window_src_q[0][0+:PX_W];
@@ -347,7 +359,8 @@ module fb_ctx #(
     inverse_q <= inverse_now;
   end
 
-  // context store, cleared at a band start, after a raw line, and at a line that follows one
+  // context store, cleared at a band start, after a raw line, and at a line that follows one;
+  // a raw result that comes after the next line started clears with that line's NEAR
   wire clear_at_start;
   wire clear_after_raw;
   wire ctx_clear;
@@ -376,8 +389,8 @@ module fb_ctx #(
   reg [BITS_W-1:0] clear_bits_q;
   reg [NEAR_W-1:0] clear_near_q;
 
-  assign clear_at_start  = line_start && (band_now || previous_raw_q);
-  assign clear_after_raw = pack_line_done_i && pack_line_raw_i;
+  assign clear_at_start  = line_start && (band_now || previous_raw_q || raw_now);
+  assign clear_after_raw = raw_now;
 
   // the clear lands during the line head, before the first row read
   always @(posedge clk_i or negedge rst_ni) begin
@@ -391,7 +404,7 @@ module fb_ctx #(
   always @(posedge clk_i) begin
     if (clear_at_start) begin
       clear_bits_q <= cfg_bits;
-      clear_near_q <= near_next_q;
+      clear_near_q <= near_now;
     end else if (clear_after_raw) begin
       clear_bits_q <= bits_q;
       clear_near_q <= near_q;
@@ -443,8 +456,8 @@ module fb_ctx #(
   wire word_cross;
   wire set_ahead;
   wire release_word;
-  wire rewind_pop;
   wire pop;
+  wire [1:0] pop_count;
   wire push;
   wire [WORD_W-1:0] current_src;
   wire [WORD_W-1:0] current_above;
@@ -475,7 +488,6 @@ module fb_ctx #(
   wire [PX_PER_WORD*MOD_W-1:0] src_res;
   wire [PX_PER_WORD*MOD_W-1:0] above_line_res;
   wire [PX_PER_WORD*MOD_W-1:0] above_res;
-  wire [PX_PER_WORD*PX_W-1:0] above_word;
   wire [PX_W-1:0] left_above;
   wire [MOD_W-1:0] left_res;
   wire [MOD_W-1:0] p0_res;
@@ -519,8 +531,7 @@ module fb_ctx #(
       .res_o  (p0_res)
   );
 
-  assign above_word = band_q ? {PX_PER_WORD{p0_q}} : current_above;
-  assign above_res  = band_q ? {PX_PER_WORD{p0_res}} : above_line_res;
+  assign above_res = band_q ? {PX_PER_WORD{p0_res}} : above_line_res;
 
   // rows above a band's first line are the constant P0
   wire [PX_W-1:0] ix;
@@ -609,20 +620,47 @@ module fb_ctx #(
   wire [MOD_W-1:0] run_res;
   wire run_resume;
   wire run_eol;
+  wire run_scan;
+  wire [STEP_W-1:0] run_matched;
+  wire run_stopped;
   wire [STEP_W-1:0] run_step;
   wire issue;
   wire walk_step;
 
-  // pixels after a possible run start are issued ahead and dropped if the run starts; the
-  // pointer then returns to the run's first pixel, in either word of the window
+  // pixels after a possible run start are issued ahead and dropped if the run starts; the run
+  // takes its first word in the same cycle, from the word of its first pixel, which is the
+  // first of the window or, ahead, the second
   wire zero_pending;
   wire old_word_pending;
-  wire rewind;
-  wire [WORDS_W-1:0] rewind_word;
+  wire run_taken;
+  wire run_keep;
+  wire [WORDS_W-1:0] run_word;
+  wire run_second;
+  wire run_last;
+  wire [WORD_W-1:0] run_src;
+  wire [WORD_W-1:0] run_above;
+  wire [PX_X_W-1:0] start_next_x;
+  wire [WORDS_W-1:0] start_next_word;
+  wire start_cross;
+  wire [1:0] start_pops;
 
-  assign rewind = verdict && verdict_run;
-  assign rewind_word = {{(WORDS_W - PX_X_W + POS_W) {1'b0}}, recon_x[PX_X_W-1:POS_W]};
-  assign issue = (seq_q == SEQ_CODE) && pixel_ready && !rewind &&
+  assign run_taken = verdict && verdict_run;
+  // a run that stops at its first pixel leaves the pixels issued after it valid: the next one
+  // waits in the loop for the interruption pixel's Ra, and the pointer stays
+  assign run_keep = run_stopped && (run_matched == {STEP_W{1'b0}});
+  assign run_word = {{(WORDS_W - PX_X_W + POS_W) {1'b0}}, recon_x[PX_X_W-1:POS_W]};
+  assign run_second = ahead_q && (run_word == word_q);
+  assign run_last = (run_word == words_q - 1'b1);
+  assign run_src = run_second ? window_src_q[1] : window_src_q[0];
+  assign run_above = band_q ? {PX_PER_WORD{p0_q}} :
+      (run_second ? window_above_q[1] : window_above_q[0]);
+  assign start_next_x = recon_x + {{(PX_X_W - STEP_W) {1'b0}}, run_matched} +
+      {{(PX_X_W - 1) {1'b0}}, run_stopped};
+  assign start_next_word = {{(WORDS_W - PX_X_W + POS_W) {1'b0}}, start_next_x[PX_X_W-1:POS_W]};
+  assign start_cross = (start_next_x[PX_X_W-1:POS_W] != recon_x[PX_X_W-1:POS_W]);
+  assign start_pops = {1'b0, start_cross} + {1'b0, run_second};
+
+  assign issue = (seq_q == SEQ_CODE) && pixel_ready && !run_taken &&
       ((walk_q == WALK_REGULAR) || ((walk_q == WALK_RUN) && run_resume));
   assign ctx_rd_en = advance && issue;
   assign ctx_rd_row = zero12 ? {CTX_ROW_W{1'b0}} : row;
@@ -630,9 +668,9 @@ module fb_ctx #(
   assign step = walk_step ? {{(STEP_W - 1) {1'b0}}, 1'b1} : run_step;
 
   assign set_ahead = word_cross && issue && (zero_pending || zero12);
-  assign release_word = ahead_q && !old_word_pending && !rewind;
-  assign rewind_pop = rewind && ahead_q && (rewind_word == word_q);
-  assign pop = (word_cross && !set_ahead) || release_word || rewind_pop;
+  assign release_word = ahead_q && !old_word_pending && !run_taken;
+  assign pop = (word_cross && !set_ahead) || release_word;
+  assign pop_count = !advance ? 2'd0 : (run_taken ? (run_keep ? 2'd0 : start_pops) : {1'b0, pop});
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -642,7 +680,7 @@ module fb_ctx #(
     end else if (advance) begin
       case (walk_q)
         WALK_REGULAR: begin
-          if (rewind) begin
+          if (run_taken) begin
             walk_q <= WALK_RUN;
           end
         end
@@ -673,10 +711,12 @@ module fb_ctx #(
       if (push) begin
         words_in_q <= words_in_q + 1'b1;
       end
-      if (advance && rewind) begin
-        pos_q   <= recon_x[POS_W-1:0];
-        word_q  <= rewind_word;
-        ahead_q <= 1'b0;
+      if (advance && run_taken) begin
+        if (!run_keep) begin
+          pos_q   <= start_next_x[POS_W-1:0];
+          word_q  <= start_next_word;
+          ahead_q <= 1'b0;
+        end
       end else if (advance) begin
         pos_q <= pos_sum[POS_W-1:0];
         if (word_cross) begin
@@ -688,12 +728,15 @@ module fb_ctx #(
           ahead_q <= 1'b0;
         end
       end
-      window_count_q <= window_count_q + {1'b0, push} - {1'b0, advance && pop};
+      window_count_q <= window_count_q + {1'b0, push} - pop_count;
     end
   end
 
+  // two words leave at once only when the run's word was the second and the run left it
   always @(posedge clk_i) begin
-    if (advance && pop) begin
+    if (pop_count == 2'd2) begin
+      left_above_q <= pixel_of(window_above_q[1], {POS_W{1'b1}});
+    end else if (pop_count == 2'd1) begin
       left_above_q <= pixel_of(window_above_q[0], {POS_W{1'b1}});
       window_src_q[0] <= window_src_q[1];
       window_above_q[0] <= window_above_q[1];
@@ -749,7 +792,8 @@ module fb_ctx #(
       .issue_zero_i(zero12),
       .issue_negative_i(negative12),
       .issue_row_i(ctx_rd_row),
-      .flush_i(rewind),
+      .flush_i(run_taken),
+      .keep_i(run_taken && run_keep),
       .row_ctx_i(ctx_row),
       .wr_en_o(loop_wr_en),
       .wr_bank_o(ctx_wr_bank),
@@ -791,9 +835,11 @@ module fb_ctx #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .advance_i(advance),
-      .start_i(rewind),
+      .start_i(run_taken),
       .start_value_i(run_value),
       .start_res_i(run_res),
+      .start_pos_i(recon_x[POS_W-1:0]),
+      .start_last_i(run_last),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .maxval_res_i(maxval_res_q),
@@ -801,12 +847,10 @@ module fb_ctx #(
       .half_scaled_i(half_scaled_q[SCALED_W-2:0]),
       .inverse_i(inverse_q),
       .word_valid_i((window_count_q != 2'd0) && !line_walked),
-      .word_src_i(window_src_q[0]),
+      .word_src_i(run_src),
+      .word_above_i(run_above),
       .word_last_i(word_is_last),
       .pos_i(pos_q),
-      .word_src_res_i(src_res),
-      .word_above_i(above_word),
-      .word_above_res_i(above_res),
       .run_index_i(run_index),
       .run_index_wr_en_o(run_index_wr_en),
       .run_index_o(run_index_wr),
@@ -818,6 +862,9 @@ module fb_ctx #(
       .ri_wr_a_o(ri_wr_a),
       .ri_wr_n_o(ri_wr_n),
       .ri_wr_nn_o(ri_wr_nn),
+      .scan_o(run_scan),
+      .matched_o(run_matched),
+      .stopped_o(run_stopped),
       .step_o(run_step),
       .fill_count_o(fill_count),
       .fill_valid_o(fill_valid),
@@ -834,12 +881,15 @@ module fb_ctx #(
       .busy_o(run_busy)
   );
 
-  // the interruption pixel sits where the scan stopped
+  // run pixels start at the pointer while scanning, at the loop's pixel in a run's first step,
+  // and the interruption pixel follows them
+  wire [PX_X_W-1:0] fill_x;
+
+  assign fill_x = run_scan ? x_now : recon_x;
+
   always @(posedge clk_i) begin
-    if (advance && fill_valid) begin
-      ri_x_q <= x_now + {{(PX_X_W - STEP_W) {1'b0}}, fill_count};
-    end else if (advance && rewind) begin
-      ri_x_q <= recon_x;
+    if (advance && (verdict || run_scan)) begin
+      ri_x_q <= fill_x + {{(PX_X_W - STEP_W) {1'b0}}, run_matched};
     end
   end
 
@@ -894,7 +944,7 @@ module fb_ctx #(
   wire [PX_PER_WORD-1:0] px_source_mask;
 
   assign px_source_valid = recon_valid || fill_valid || ri_recon_valid;
-  assign px_source_x = recon_valid ? recon_x : (fill_valid ? x_now : ri_x_q);
+  assign px_source_x = recon_valid ? recon_x : (fill_valid ? fill_x : ri_x_q);
   assign px_source_count = fill_valid ? fill_count : {{(COUNT_W - 1) {1'b0}}, 1'b1};
   assign px_source_value = recon_valid ? recon_value : (fill_valid ? fill_value : ri_recon_value);
   assign px_source_mask = ~({PX_PER_WORD{1'b1}} << px_source_count) << px_source_x[POS_W-1:0];

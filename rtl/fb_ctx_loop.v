@@ -26,6 +26,7 @@ module fb_ctx_loop #(
     issue_negative_i,
     issue_row_i,
     flush_i,
+    keep_i,
     row_ctx_i,
     wr_en_o,
     wr_bank_o,
@@ -89,6 +90,7 @@ module fb_ctx_loop #(
   input wire issue_negative_i;
   input wire [CTX_ROW_W-1:0] issue_row_i;
   input wire flush_i;
+  input wire keep_i;
   input wire [ROW_CTX_W-1:0] row_ctx_i;
   output wire wr_en_o;
   output wire [CTX_BANK_W-1:0] wr_bank_o;
@@ -154,7 +156,7 @@ module fb_ctx_loop #(
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
     end else if (advance_i) begin
-      p1_valid_q <= issue_i;
+      p1_valid_q <= issue_i || (p1_valid_q && keep_i);
     end
   end
 
@@ -567,6 +569,7 @@ module fb_ctx_loop #(
   assign zero_pending_o = (p1_valid_q && p1_zero_q) || (l_valid_q && l_zero_q);
   assign old_word_pending_o = (p1_valid_q && p1_zero_q && (p1_x_q[PX_X_W-1:POS_BITS] != word_i)) ||
       (l_valid_q && l_zero_q && (l_x_q[PX_X_W-1:POS_BITS] != word_i));
-  assign busy_o = p1_valid_q || l_valid_q || u_valid_q || w_valid_q;
+  // the last write needs no wait: it lands before the next line's first read
+  assign busy_o = p1_valid_q || l_valid_q || u_valid_q;
 
 endmodule

@@ -7,6 +7,8 @@ module fb_run #(
     start_i,
     start_value_i,
     start_res_i,
+    start_pos_i,
+    start_last_i,
     near_i,
     maxval_i,
     maxval_res_i,
@@ -15,11 +17,9 @@ module fb_run #(
     inverse_i,
     word_valid_i,
     word_src_i,
+    word_above_i,
     word_last_i,
     pos_i,
-    word_src_res_i,
-    word_above_i,
-    word_above_res_i,
     run_index_i,
     run_index_wr_en_o,
     run_index_o,
@@ -31,6 +31,9 @@ module fb_run #(
     ri_wr_a_o,
     ri_wr_n_o,
     ri_wr_nn_o,
+    scan_o,
+    matched_o,
+    stopped_o,
     step_o,
     fill_count_o,
     fill_valid_o,
@@ -58,8 +61,11 @@ module fb_run #(
   localparam integer SEGMENT_W = 16;
   localparam integer ONES_W = 6;
   localparam integer DIFF_W = PX_W + 1;
+  localparam integer SMALL_W = 4;
+  localparam integer LOOK = PX_PER_WORD - 1;
   localparam [RUN_INDEX_W-1:0] RUN_INDEX_LAST = {RUN_INDEX_W{1'b1}};
   localparam [ONES_W-1:0] ONES_CHUNK = 8;
+  localparam [SMALL_W-1:0] SMALL_CAP = 8;
 
   input wire clk_i;
   input wire rst_ni;
@@ -67,6 +73,8 @@ module fb_run #(
   input wire start_i;
   input wire [PX_W-1:0] start_value_i;
   input wire [MOD_W-1:0] start_res_i;
+  input wire [POS_W-1:0] start_pos_i;
+  input wire start_last_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [MOD_W-1:0] maxval_res_i;
@@ -75,11 +83,9 @@ module fb_run #(
   input wire [SCALED_W-1:0] inverse_i;
   input wire word_valid_i;
   input wire [PX_PER_WORD*PX_W-1:0] word_src_i;
+  input wire [PX_PER_WORD*PX_W-1:0] word_above_i;
   input wire word_last_i;
   input wire [POS_W-1:0] pos_i;
-  input wire [PX_PER_WORD*MOD_W-1:0] word_src_res_i;
-  input wire [PX_PER_WORD*PX_W-1:0] word_above_i;
-  input wire [PX_PER_WORD*MOD_W-1:0] word_above_res_i;
   input wire [RUN_INDEX_W-1:0] run_index_i;
   output reg run_index_wr_en_o;
   output reg [RUN_INDEX_W-1:0] run_index_o;
@@ -91,7 +97,10 @@ module fb_run #(
   output wire [CTX_A_W-1:0] ri_wr_a_o;
   output wire [CTX_N_W-1:0] ri_wr_n_o;
   output wire [CTX_N_W-1:0] ri_wr_nn_o;
-  output reg [STEP_W-1:0] step_o;
+  output wire scan_o;
+  output wire [STEP_W-1:0] matched_o;
+  output wire stopped_o;
+  output wire [STEP_W-1:0] step_o;
   output wire [STEP_W-1:0] fill_count_o;
   output wire fill_valid_o;
   output wire [PX_W-1:0] fill_value_o;
@@ -101,7 +110,7 @@ module fb_run #(
   output wire [PX_W-1:0] ra_value_o;
   output wire [MOD_W-1:0] ra_res_o;
   output wire resume_o;
-  output reg eol_o;
+  output wire eol_o;
   output reg sym_valid_o;
   output reg [SYM_W-1:0] sym_o;
   output wire busy_o;
@@ -124,41 +133,6 @@ module fb_run #(
   reg end_pending_q;
   reg interrupt_pending_q;
 
-  // matches from the current position to the end of the word
-  wire [RUN_J_W-1:0] j_now;
-  wire [SEGMENT_W-1:0] segment_size;
-  wire [SEGMENT_W-1:0] segment_left;
-  reg [PX_PER_WORD-1:0] match;
-  reg [STEP_W-1:0] matched;
-  reg stopped;
-  integer pixel;
-
-  fb_jtab u_jtab (
-      .index_i(index_q),
-      .j_o(j_now)
-  );
-
-  assign segment_size = {{(SEGMENT_W - 1) {1'b0}}, 1'b1} << j_now;
-  assign segment_left = segment_size - segment_q;
-
-  always @(*) begin
-    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
-      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_q, near_i);
-    end
-    matched = {STEP_W{1'b0}};
-    stopped = 1'b0;
-    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
-      if (pixel >= pos_i) begin
-        if (!match[pixel]) begin
-          stopped = 1'b1;
-        end
-        if (!stopped) begin
-          matched = matched + 1'b1;
-        end
-      end
-    end
-  end
-
   function within_near;
     input [PX_W-1:0] pixel_value;
     input [PX_W-1:0] run_value;
@@ -171,65 +145,192 @@ module fb_run #(
     end
   endfunction
 
-  // at most one segment completes a cycle
+  // the first step of a run is taken in the cycle it is found, from the loop's Ra and the
+  // word of its first pixel; later steps scan one word a cycle
+  wire scan_mode;
   wire scanning;
-  wire segment_capped;
-  wire [STEP_W-1:0] taken;
-  wire segment_done;
-  wire interrupted;
-  wire line_end;
+  wire stepping;
+  wire [PX_W-1:0] value_now;
+  wire [POS_W-1:0] pos_now;
+  wire last_now;
+  wire emit_interrupt;
+  wire [RUN_INDEX_W-1:0] index_after_interrupt;
+  wire [RUN_INDEX_W-1:0] index_now;
+  wire [SEGMENT_W-1:0] segment_now;
 
-  assign scanning = (state_q == RUN_SCAN) && word_valid_i;
-  assign segment_capped = {{(SEGMENT_W - STEP_W) {1'b0}}, matched} >= segment_left;
-  assign taken = segment_capped ? segment_left[STEP_W-1:0] : matched;
-  assign segment_done = segment_capped;
-  assign interrupted = (taken == matched) && stopped;
-  assign line_end = (taken == matched) && !stopped && word_last_i;
+  assign scan_mode = (state_q == RUN_SCAN);
+  assign scanning = scan_mode && word_valid_i;
+  assign stepping = scanning || start_i;
+  assign value_now = scan_mode ? value_q : start_value_i;
+  assign pos_now = scan_mode ? pos_i : start_pos_i;
+  assign last_now = scan_mode ? word_last_i : start_last_i;
+  assign index_after_interrupt = (index_q == {RUN_INDEX_W{1'b0}}) ? index_q : (index_q - 1'b1);
+  // a run may start while the last one emits its interruption, which lowers RUNindex
+  assign index_now = scan_mode ? index_q : (emit_interrupt ? index_after_interrupt : run_index_i);
+  assign segment_now = scan_mode ? segment_q : {SEGMENT_W{1'b0}};
 
+  // matches from the position to the end of the word
+  reg [PX_PER_WORD-1:0] match;
+  reg [STEP_W-1:0] matched;
+  reg stopped;
+  integer pixel;
+
+  always @(*) begin
+    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
+      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_now, near_i);
+    end
+    matched = {STEP_W{1'b0}};
+    stopped = 1'b0;
+    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
+      if (pixel >= pos_now) begin
+        if (!match[pixel]) begin
+          stopped = 1'b1;
+        end
+        if (!stopped) begin
+          matched = matched + 1'b1;
+        end
+      end
+    end
+  end
+
+  // segments completed by the matched pixels: the open one, then up to seven more whose
+  // sizes, capped at 8, come from the J table ahead of the index
+  wire [RUN_J_W-1:0] j_now;
+  wire [SEGMENT_W-1:0] segment_size;
+  wire [SEGMENT_W-1:0] segment_left;
+  wire first_done;
+  wire [STEP_W-1:0] rest;
+  wire [RUN_INDEX_W-1:0] index_first;
+  wire [LOOK*RUN_J_W-1:0] j_ahead;
+  wire [LOOK*SMALL_W-1:0] reach;
+  reg [STEP_W-1:0] extra;
+  reg [SMALL_W-1:0] used;
+  wire [ONES_W-1:0] ones_now;
+  wire [SEGMENT_W-1:0] segment_next;
+  wire [RUN_INDEX_W:0] index_sum;
   wire [RUN_INDEX_W-1:0] index_next;
-  assign index_next = (index_q == RUN_INDEX_LAST) ? index_q : (index_q + 1'b1);
 
-  // run interruption pixel, taken from the word where the scan stops
+  fb_jtab u_jtab (
+      .index_i(index_now),
+      .j_o(j_now)
+  );
+
+  assign segment_size = {{(SEGMENT_W - 1) {1'b0}}, 1'b1} << j_now;
+  assign segment_left = segment_size - segment_now;
+  assign first_done = {{(SEGMENT_W - STEP_W) {1'b0}}, matched} >= segment_left;
+  assign rest = matched - segment_left[STEP_W-1:0];
+  assign index_first = (index_now == RUN_INDEX_LAST) ? index_now : (index_now + 1'b1);
+
+  genvar ahead;
+  generate
+    for (ahead = 0; ahead < LOOK; ahead = ahead + 1) begin : g_ahead
+      localparam [RUN_INDEX_W:0] OFFSET = ahead;
+      wire [RUN_INDEX_W:0] index_wide;
+      wire [RUN_INDEX_W-1:0] index_capped;
+      wire [SMALL_W-1:0] size_capped;
+      wire [SMALL_W:0] reach_sum;
+
+      assign index_wide   = {1'b0, index_first} + OFFSET;
+      assign index_capped = index_wide[RUN_INDEX_W] ? RUN_INDEX_LAST : index_wide[RUN_INDEX_W-1:0];
+
+      fb_jtab u_jtab_ahead (
+          .index_i(index_capped),
+          .j_o(j_ahead[ahead*RUN_J_W+:RUN_J_W])
+      );
+
+      assign size_capped = (j_ahead[ahead*RUN_J_W+:RUN_J_W] >= 4'd3) ? SMALL_CAP :
+          ({{(SMALL_W - 1) {1'b0}}, 1'b1} << j_ahead[ahead*RUN_J_W+:2]);
+      if (ahead == 0) begin : g_first
+        assign reach_sum = {1'b0, size_capped};
+      end else begin : g_next
+        assign reach_sum = {1'b0, reach[(ahead-1)*SMALL_W+:SMALL_W]} + {1'b0, size_capped};
+      end
+      assign reach[ahead*SMALL_W+:SMALL_W] = (reach_sum > {1'b0, SMALL_CAP}) ? SMALL_CAP :
+          reach_sum[SMALL_W-1:0];
+    end
+  endgenerate
+
+  always @(*) begin
+    extra = {STEP_W{1'b0}};
+    used  = {SMALL_W{1'b0}};
+    for (pixel = 0; pixel < LOOK; pixel = pixel + 1) begin
+      if (reach[pixel*SMALL_W+:SMALL_W] <= {1'b0, rest[SMALL_W-2:0]}) begin
+        extra = pixel[STEP_W-1:0] + 1'b1;
+        used  = reach[pixel*SMALL_W+:SMALL_W];
+      end
+    end
+  end
+
+  assign ones_now = first_done ? ({{(ONES_W - STEP_W) {1'b0}}, extra} + 1'b1) : {ONES_W{1'b0}};
+  assign segment_next = first_done ?
+      {{(SEGMENT_W - STEP_W) {1'b0}}, rest - used} :
+      (segment_now + {{(SEGMENT_W - STEP_W) {1'b0}}, matched});
+  assign index_sum = {1'b0, index_first} + {{(RUN_INDEX_W + 1 - STEP_W) {1'b0}}, extra};
+  assign index_next = !first_done ? index_now :
+      (index_sum[RUN_INDEX_W] ? RUN_INDEX_LAST : index_sum[RUN_INDEX_W-1:0]);
+
+  wire line_end;
+  assign line_end = !stopped && last_now;
+
+  // run interruption pixel, taken from the word where the run stops
   wire [POS_W-1:0] stop_pos;
   wire [PX_W-1:0] stop_ix;
-  wire [MOD_W-1:0] stop_ix_res;
   wire [PX_W-1:0] stop_rb;
-  wire [MOD_W-1:0] stop_rb_res;
   reg [PX_W-1:0] ri_ix_q;
-  reg [MOD_W-1:0] ri_ix_res_q;
-  reg [PX_W-1:0] ri_px_q;
-  reg [MOD_W-1:0] ri_px_res_q;
+  reg [PX_W-1:0] ri_rb_q;
   reg ri_type_q;
   reg ri_negative_q;
   wire ri_type;
-  wire [PX_W-1:0] ri_px;
   wire ri_negative;
 
-  assign stop_pos = pos_i + taken[POS_W-1:0];
+  assign stop_pos = pos_now + matched[POS_W-1:0];
   assign stop_ix = word_src_i[stop_pos*PX_W+:PX_W];
-  assign stop_ix_res = word_src_res_i[stop_pos*MOD_W+:MOD_W];
   assign stop_rb = word_above_i[stop_pos*PX_W+:PX_W];
-  assign stop_rb_res = word_above_res_i[stop_pos*MOD_W+:MOD_W];
 
-  assign ri_type = within_near(value_q, stop_rb, near_i);
-  assign ri_px = ri_type ? value_q : stop_rb;
-  assign ri_negative = !ri_type && (value_q > stop_rb);
+  assign ri_type = within_near(value_now, stop_rb, near_i);
+  assign ri_negative = !ri_type && (value_now > stop_rb);
+
+  // residues of the interruption pixel, formed from registers in its reconstruction cycle
+  wire [MOD_W-1:0] ri_ix_res;
+  wire [MOD_W-1:0] ri_rb_res;
+  wire [ PX_W-1:0] ri_px;
+  wire [MOD_W-1:0] ri_px_res;
+
+  fb_resid #(
+      .VALUE_W(PX_W)
+  ) u_ix_res (
+      .value_i(ri_ix_q),
+      .near_i (near_i),
+      .res_o  (ri_ix_res)
+  );
+
+  fb_resid #(
+      .VALUE_W(PX_W)
+  ) u_rb_res (
+      .value_i(ri_rb_q),
+      .near_i (near_i),
+      .res_o  (ri_rb_res)
+  );
+
+  assign ri_px = ri_type_q ? value_q : ri_rb_q;
+  assign ri_px_res = ri_type_q ? value_res_q : ri_rb_res;
 
   wire [PX_W-1:0] ri_rx;
   wire [MOD_W-1:0] ri_rx_res;
   wire [SCALED_W-1:0] ri_err_scaled;
   wire [SCALED_W-1:0] ri_err_reduced;
   reg [SCALED_W-1:0] ri_err_scaled_q;
-  reg [ERR_W-1:0] ri_err_q;
   reg ri_write_q;
+  reg ri_write_type_q;
+  reg [ERR_W-1:0] ri_write_err_q;
 
   fb_nearq #(
       .MAX_BITS(MAX_BITS)
   ) u_nearq (
       .ix_i(ri_ix_q),
-      .ix_res_i(ri_ix_res_q),
-      .px_i(ri_px_q),
-      .px_res_i(ri_px_res_q),
+      .ix_res_i(ri_ix_res),
+      .px_i(ri_px),
+      .px_res_i(ri_px_res),
       .negative_i(ri_negative_q),
       .near_i(near_i),
       .maxval_i(maxval_i),
@@ -253,7 +354,6 @@ module fb_run #(
   wire [CTX_A_W-1:0] ri_a_old;
   wire [CTX_N_W-1:0] ri_n_old;
   wire [CTX_N_W-1:0] ri_nn_old;
-  wire [RUN_J_W-1:0] ri_j;
 
   // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
   assign quotient = ri_err_reduced * inverse_i;
@@ -265,18 +365,26 @@ module fb_run #(
       assign ri_err = quotient[ERR_W-1:0];
     end
   endgenerate
-  assign ri_a_old = ri_type_q ? ri_a_i[CTX_A_W+:CTX_A_W] : ri_a_i[0+:CTX_A_W];
-  assign ri_n_old = ri_type_q ? ri_n_i[CTX_N_W+:CTX_N_W] : ri_n_i[0+:CTX_N_W];
+  assign ri_a_old  = ri_type_q ? ri_a_i[CTX_A_W+:CTX_A_W] : ri_a_i[0+:CTX_A_W];
+  assign ri_n_old  = ri_type_q ? ri_n_i[CTX_N_W+:CTX_N_W] : ri_n_i[0+:CTX_N_W];
   assign ri_nn_old = ri_type_q ? ri_nn_i[CTX_N_W+:CTX_N_W] : ri_nn_i[0+:CTX_N_W];
-  assign ri_j = j_now;
 
-  // the context is written in the cycle after the symbol, from the registered error
+  // the context is written in the cycle after the symbol, from its own registers, because a
+  // new run may have replaced the interruption pixel by then
+  wire [CTX_A_W-1:0] write_a_old;
+  wire [CTX_N_W-1:0] write_n_old;
+  wire [CTX_N_W-1:0] write_nn_old;
+
+  assign write_a_old  = ri_write_type_q ? ri_a_i[CTX_A_W+:CTX_A_W] : ri_a_i[0+:CTX_A_W];
+  assign write_n_old  = ri_write_type_q ? ri_n_i[CTX_N_W+:CTX_N_W] : ri_n_i[0+:CTX_N_W];
+  assign write_nn_old = ri_write_type_q ? ri_nn_i[CTX_N_W+:CTX_N_W] : ri_nn_i[0+:CTX_N_W];
+
   fb_riupd u_riupd (
-      .a_i(ri_a_old),
-      .n_i(ri_n_old),
-      .nn_i(ri_nn_old),
-      .err_i(ri_err_q),
-      .ritype_i(ri_type_q),
+      .a_i(write_a_old),
+      .n_i(write_n_old),
+      .nn_i(write_nn_old),
+      .err_i(ri_write_err_q),
+      .ritype_i(ri_write_type_q),
       .a_o(ri_wr_a_o),
       .n_o(ri_wr_n_o),
       .nn_o(ri_wr_nn_o)
@@ -285,18 +393,23 @@ module fb_run #(
   // symbols after the scan: segment ones, run end, then the interruption pixel
   wire emit_ones;
   wire emit_end;
-  wire emit_interrupt;
   wire [ONES_W-1:0] ones_chunk;
-  wire [2:0] symbols_left;
+  wire [ONES_W-3:0] ones_chunks;
+  wire [3:0] symbols_left;
+  wire [RUN_J_W-1:0] j_tail;
+
+  fb_jtab u_jtab_tail (
+      .index_i(index_q),
+      .j_o(j_tail)
+  );
 
   assign emit_ones = (state_q == RUN_TAIL) && (ones_q != {ONES_W{1'b0}});
   assign emit_end = (state_q == RUN_TAIL) && !emit_ones && end_pending_q;
   assign emit_interrupt = (state_q == RUN_TAIL) && !emit_ones && !end_pending_q &&
       interrupt_pending_q && (ri_phase_q == RI_CODE);
   assign ones_chunk = (ones_q > ONES_CHUNK) ? ONES_CHUNK : ones_q;
-  assign symbols_left = ((ones_q > 2 * ONES_CHUNK) ? 3'd3 : ((ones_q > ONES_CHUNK) ? 3'd2 :
-      ((ones_q != {ONES_W{1'b0}}) ? 3'd1 : 3'd0))) + {2'b00, end_pending_q} +
-      {2'b00, interrupt_pending_q};
+  assign ones_chunks = {1'b0, ones_q[ONES_W-1:3]} + {{(ONES_W - 3) {1'b0}}, (ones_q[2:0] != 3'd0)};
+  assign symbols_left = ones_chunks + {3'b000, end_pending_q} + {3'b000, interrupt_pending_q};
 
   always @(*) begin
     sym_valid_o = emit_ones || emit_end || emit_interrupt;
@@ -307,7 +420,7 @@ module fb_run #(
     end else if (emit_end) begin
       sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = SYM_RUN_END;
       sym_o[SYM_REM_LSB+:SYM_REM_W] = segment_q[SYM_REM_W-1:0];
-      sym_o[SYM_J_LSB+:RUN_J_W] = j_now;
+      sym_o[SYM_J_LSB+:RUN_J_W] = j_tail;
     end else if (emit_interrupt) begin
       sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = SYM_INTERRUPT;
       sym_o[SYM_ERR_LSB+:ERR_W] = ri_err;
@@ -315,46 +428,41 @@ module fb_run #(
       sym_o[SYM_N_LSB+:CTX_N_W] = ri_n_old;
       sym_o[SYM_NN_LSB+:CTX_N_W] = ri_nn_old;
       sym_o[SYM_RITYPE_BIT] = ri_type_q;
-      sym_o[SYM_J_LSB+:RUN_J_W] = ri_j;
+      sym_o[SYM_J_LSB+:RUN_J_W] = j_tail;
     end
   end
 
   assign ri_wr_en_o   = ri_write_q;
-  assign ri_wr_type_o = ri_type_q;
+  assign ri_wr_type_o = ri_write_type_q;
 
+  // a run ending at the line end writes RUNindex after its full segments
   always @(*) begin
     run_index_wr_en_o = 1'b0;
-    run_index_o = index_q;
-    if (advance_i && emit_interrupt) begin
+    run_index_o = index_after_interrupt;
+    if (advance_i && stepping && line_end) begin
       run_index_wr_en_o = 1'b1;
-      run_index_o = (index_q == {RUN_INDEX_W{1'b0}}) ? index_q : (index_q - 1'b1);
-    end else if (advance_i && scanning && line_end) begin
+      run_index_o = index_next;
+    end else if (advance_i && emit_interrupt) begin
       run_index_wr_en_o = 1'b1;
-      run_index_o = segment_done ? index_next : index_q;
     end
   end
 
-  always @(*) begin
-    step_o = {STEP_W{1'b0}};
-    eol_o  = 1'b0;
-    if (scanning) begin
-      // the interruption pixel is passed over at once
-      step_o = taken + {{(STEP_W - 1) {1'b0}}, interrupted};
-      eol_o  = line_end;
-    end
-  end
-
-  assign fill_valid_o = scanning && (taken != {STEP_W{1'b0}});
-  assign fill_count_o = taken;
-  assign fill_value_o = value_q;
+  assign scan_o = scan_mode;
+  assign matched_o = matched;
+  assign stopped_o = stopped;
+  assign step_o = scanning ? (matched + {{(STEP_W - 1) {1'b0}}, stopped}) : {STEP_W{1'b0}};
+  assign eol_o = stepping && line_end;
+  assign fill_valid_o = stepping && (matched != {STEP_W{1'b0}});
+  assign fill_count_o = matched;
+  assign fill_value_o = value_now;
   assign ri_recon_valid_o = (state_q == RUN_TAIL) && (ri_phase_q == RI_RECON);
   assign ri_recon_value_o = ri_rx;
   assign ra_load_o = advance_i && ri_recon_valid_o;
   assign ra_value_o = ri_rx;
   assign ra_res_o = ri_rx_res;
 
-  // the next regular pixel may enter once its Ra is on the way and few symbols remain
-  assign resume_o = (state_q == RUN_TAIL) && (symbols_left <= 3'd2);
+  // a regular pixel issued now has its symbol three cycles later, after the remaining ones
+  assign resume_o = (state_q == RUN_TAIL) && (symbols_left <= 4'd3);
   assign busy_o = (state_q != RUN_IDLE);
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -373,65 +481,52 @@ module fb_run #(
       ri_write_q <= 1'b0;
     end else begin
       ri_write_q <= emit_interrupt;
-      case (state_q)
-        RUN_IDLE: begin
-          if (start_i) begin
-            state_q <= RUN_SCAN;
-            value_q <= start_value_i;
-            value_res_q <= start_res_i;
-            index_q <= run_index_i;
-            segment_q <= {SEGMENT_W{1'b0}};
-            ones_q <= {ONES_W{1'b0}};
-          end
+
+      // tail of the previous run
+      if (state_q == RUN_TAIL) begin
+        if (emit_ones) begin
+          ones_q <= ones_q - ones_chunk;
         end
-        RUN_SCAN: begin
-          if (scanning) begin
-            if (segment_done) begin
-              segment_q <= {SEGMENT_W{1'b0}};
-              ones_q <= ones_q + 1'b1;
-              index_q <= index_next;
-            end else begin
-              segment_q <= segment_q + {{(SEGMENT_W - STEP_W) {1'b0}}, taken};
-            end
-            if (line_end) begin
-              state_q <= RUN_IDLE;
-            end else if (interrupted) begin
-              state_q <= RUN_TAIL;
-              ri_phase_q <= RI_RECON;
-              end_pending_q <= 1'b1;
-              interrupt_pending_q <= 1'b1;
-            end
-          end
+        if (emit_end) begin
+          end_pending_q <= 1'b0;
         end
-        RUN_TAIL: begin
-          if (emit_ones) begin
-            ones_q <= ones_q - ones_chunk;
-          end
-          if (emit_end) begin
-            end_pending_q <= 1'b0;
-          end
-          if (ri_phase_q == RI_RECON) begin
-            ri_phase_q <= RI_CODE;
-          end
-          if (emit_interrupt) begin
-            interrupt_pending_q <= 1'b0;
-            ri_phase_q <= RI_NONE;
-            state_q <= RUN_IDLE;
-          end
+        if (ri_phase_q == RI_RECON) begin
+          ri_phase_q <= RI_CODE;
         end
-        default: begin
+        if (emit_interrupt) begin
+          interrupt_pending_q <= 1'b0;
+          ri_phase_q <= RI_NONE;
           state_q <= RUN_IDLE;
         end
-      endcase
+      end
+
+      // a new run or the next word of this one
+      if (start_i || scanning) begin
+        index_q <= index_next;
+        segment_q <= segment_next;
+        ones_q <= (scan_mode ? ones_q : {ONES_W{1'b0}}) + ones_now;
+        if (start_i) begin
+          value_q <= start_value_i;
+          value_res_q <= start_res_i;
+        end
+        if (stopped) begin
+          state_q <= RUN_TAIL;
+          ri_phase_q <= RI_RECON;
+          end_pending_q <= 1'b1;
+          interrupt_pending_q <= 1'b1;
+        end else if (line_end) begin
+          state_q <= RUN_IDLE;
+        end else begin
+          state_q <= RUN_SCAN;
+        end
+      end
     end
   end
 
   always @(posedge clk_i) begin
-    if (advance_i && scanning && interrupted) begin
+    if (advance_i && stepping && stopped) begin
       ri_ix_q <= stop_ix;
-      ri_ix_res_q <= stop_ix_res;
-      ri_px_q <= ri_px;
-      ri_px_res_q <= ri_type ? value_res_q : stop_rb_res;
+      ri_rb_q <= stop_rb;
       ri_type_q <= ri_type;
       ri_negative_q <= ri_negative;
     end
@@ -439,7 +534,8 @@ module fb_run #(
       ri_err_scaled_q <= ri_err_scaled;
     end
     if (advance_i && emit_interrupt) begin
-      ri_err_q <= ri_err;
+      ri_write_type_q <= ri_type_q;
+      ri_write_err_q  <= ri_err;
     end
   end
 

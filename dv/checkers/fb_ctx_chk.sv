@@ -30,8 +30,9 @@ module fb_ctx_chk #(
     input logic recon_valid,
     input logic fill_valid,
     input logic ri_recon_valid,
-    input logic rewind,
-    input logic run_busy,
+    input logic run_taken,
+    input logic run_second,
+    input logic [1:0] window_count_q,
     input logic advance
 );
 
@@ -81,8 +82,12 @@ module fb_ctx_chk #(
 
   // line buffer side: one line at a time, words and writes only inside it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lb_line_start_o |-> lb_line_valid_i && !line_open && !result_open)
-  else $error("ctx: line started without a line, or before the last result");
+      lb_line_start_o |-> lb_line_valid_i && !line_open)
+  else $error("ctx: line started without a line, or inside one");
+  // a line may start before the last result, but its line symbol waits for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_sym_valid_o && ctx_sym_o[59:57] == 3'd0 |-> !result_open)
+  else $error("ctx: line symbol before the last line's result");
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_start_o |=> !lb_line_start_o)
   else $error("ctx: line start is not a pulse");
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_word_ready_o |-> line_open)
@@ -115,8 +120,8 @@ module fb_ctx_chk #(
       {recon_valid, fill_valid, ri_recon_valid}
   ))
   else $error("ctx: two pixel sources at once");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) advance && rewind |-> !run_busy)
-  else $error("ctx: run started while the run unit is busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_second |-> window_count_q == 2'd2)
+  else $error("ctx: run word ahead without a full window");
 
 endmodule
 

@@ -16,11 +16,12 @@ module fb_run_chk #(
     input logic [59:0] sym_o,
     input logic eol_o,
     input logic fill_valid_o,
+    input logic emit_interrupt,
     input logic busy_o
 );
 
-  // a run starts only when the unit is idle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && start_i |-> !busy_o)
+  // a run starts only when the unit is idle or emits the last symbol of the previous run
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && start_i |-> state_q == 2'd0 || emit_interrupt)
   else $error("run: start while busy");
 
   // the scan never passes the end of the word
@@ -40,18 +41,21 @@ module fb_run_chk #(
 
   // RUNindex drops by one at an interruption, and starts from the stored one
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      run_index_wr_en_o && sym_valid_o |-> run_index_o == index_q - (index_q != 0))
+      run_index_wr_en_o && sym_valid_o && !eol_o |-> run_index_o == index_q - (index_q != 0))
   else $error("run: RUNindex not decremented by one");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == 2'd1 && $past(
-      state_q
-  ) == 2'd0 |-> index_q == $past(
-      run_index_i
-  ))
-  else $error("run: RUNindex not taken from the store");
+  // RUNindex only grows while a run is scanned, by at most eight segments a step
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && state_q == 2'd1 |=> index_q >= $past(
+      index_q
+  ) && index_q <= $past(
+      index_q
+  ) + 8)
+  else $error("run: RUNindex moved wrongly while scanning");
 
-  // an end-of-line run emits nothing
-  assert property (@(posedge clk_i) disable iff (!rst_ni) eol_o |-> !sym_valid_o)
+  // an end-of-line run emits nothing; only the previous run's last symbol may share its cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eol_o |-> !sym_valid_o || sym_o[59:57] == 3'd4)
   else $error("run: symbol at an end-of-line run");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) advance_i && eol_o);

@@ -133,6 +133,15 @@ module tb_fb_ctx;
   int line_start_cycle;
   int cycle_count;
 
+  // throughput: fixed stand-in latencies while measuring, the line period from one line start
+  // to the next, and the last line up to its packer result
+  bit measuring;
+  int result_delay;
+  int frame_start_cycle;
+  int frame_end_cycle;
+  int previous_start_cycle;
+  int worst_period;
+
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
   function automatic int default_factor(input int bits);
@@ -152,10 +161,51 @@ module tb_fb_ctx;
     return cfg;
   endfunction
 
+  // ellipses of soft tissue and bone over a noisy field, as in a fluoroscopy frame
+  function automatic real phantom_level(input int x, input int y, input int w, input int h);
+    real ellipse[8][6] = '{
+        '{0.0, 0.0, 0.92, 0.897, 0.0, 0.45},
+        '{0.0, -0.02, 0.87, 0.858, 0.0, -0.15},
+        '{0.22, 0.0, 0.31, 0.33, -18.0, -0.05},
+        '{-0.22, 0.0, 0.41, 0.48, 18.0, -0.05},
+        '{0.0, 0.35, 0.25, 0.42, 0.0, 0.08},
+        '{0.0, 0.1, 0.046, 0.184, 0.0, 0.10},
+        '{-0.08, -0.6, 0.046, 0.092, 0.0, 0.10},
+        '{0.06, -0.6, 0.023, 0.184, 0.0, 0.10}
+    };
+    int period = (w < 2 * h) ? w : 2 * h;
+    real ys = (real'(y) - h / 2.0) / (h / 2.0);
+    real xs = (real'(x % period) - period / 2.0) / (period / 2.0);
+    real level = 0.0;
+    foreach (ellipse[e]) begin
+      real theta = ellipse[e][4] * 3.14159265358979 / 180.0;
+      real u = (xs - ellipse[e][0]) * $cos(theta) + (ys - ellipse[e][1]) * $sin(theta);
+      real v = -(xs - ellipse[e][0]) * $sin(theta) + (ys - ellipse[e][1]) * $cos(theta);
+      if ((u / ellipse[e][2]) ** 2 + (v / ellipse[e][3]) ** 2 <= 1.0) level += ellipse[e][5];
+    end
+    return level;
+  endfunction
+
+  // sum of twelve uniforms, about normal with unit deviation
+  function automatic real about_normal();
+    real sum = 0.0;
+    repeat (12) sum += real'($urandom % 65536) / 65536.0;
+    return sum - 6.0;
+  endfunction
+
   // frames of each class
   task automatic make_frame();
     int maxval = (1 << plan.bits) - 1;
     int w = plan.width;
+    real phantom_peak = 1e-9;
+    if (plan.kind == "phantom") begin
+      for (int y = 0; y < plan.height; y++) begin
+        for (int x = 0; x < w; x++) begin
+          real level = phantom_level(x, y, w, plan.height);
+          if (level > phantom_peak) phantom_peak = level;
+        end
+      end
+    end
     source = new[plan.height];
     for (int y = 0; y < plan.height; y++) begin
       source[y] = new[w];
@@ -172,6 +222,11 @@ module tb_fb_ctx;
           "sparse": v = (($urandom % 40) == 0) ? ($urandom & maxval) : 100;
           "checker": v = ((x + y) % 2 == 0) ? maxval : 0;
           "edge": v = (x == w - 1 || x == w - 2) ? maxval / 2 : 7;
+          "phantom": begin
+            real level = phantom_level(x, y, w, plan.height) / phantom_peak * 0.8 * maxval +
+                maxval * 0.05 + about_normal() * maxval / 400.0;
+            v = (level < 0.0) ? 0 : ((level > maxval) ? maxval : int'(level));
+          end
           default: v = (($urandom % 3) == 0) ? ($urandom & maxval) : ((x + y) & maxval);
         endcase
         source[y][x] = v;
@@ -285,7 +340,7 @@ module tb_fb_ctx;
         near_ack   <= 1'b1;
         near_value <= near_of_line[stream_line];
         if (near_parity !== 1'(frame_number % 2)) fail("near request", "wrong parity");
-        ack_delay = rand_range(0, 6);
+        ack_delay = measuring ? 0 : rand_range(0, 6);
       end else begin
         ack_delay--;
       end
@@ -301,6 +356,7 @@ module tb_fb_ctx;
         line_done <= 1'b1;
         line_raw  <= raw_of_line[eol_seen_line];
         done_pending = 0;
+        frame_end_cycle = cycle_count + 1;
       end else begin
         done_delay--;
       end
@@ -379,7 +435,7 @@ module tb_fb_ctx;
       if (sym[59:57] == 3'(SYM_EOL)) begin
         eol_seen_line = symbol_line;
         done_pending = 1;
-        done_delay = rand_range(0, 12);
+        done_delay = measuring ? result_delay : rand_range(0, 12);
       end
     end
   end
@@ -502,7 +558,7 @@ module tb_fb_ctx;
   // presents the frame's lines one after another
   task automatic run_frame(input int stop_after);
     int sw = plan.width / LANES;
-    cfg_t1 = chance(50) ? 0 : rand_range(1, 10);
+    cfg_t1 = (measuring || chance(50)) ? 0 : rand_range(1, 10);
     cfg_t2 = (cfg_t1 == 0) ? 0 : rand_range(cfg_t1, 40);
     cfg_t3 = (cfg_t1 == 0) ? 0 : rand_range(cfg_t2, 200);
     make_frame();
@@ -521,15 +577,20 @@ module tb_fb_ctx;
     model_band_lines = 0;
     cycles_total = 0;
     pixels_total = 0;
+    worst_period = 0;
     for (int y = 0; y < plan.height; y++) begin
       stream_line = y;
       lb_line_frame <= frame_number;
       lb_line_num   <= y;
       lb_line_last  <= (y == plan.height - 1);
-      repeat (rand_range(0, 3)) @(posedge clk);
+      if (!measuring) repeat (rand_range(0, 3)) @(posedge clk);
       lb_line_valid <= 1'b1;
       @(posedge clk iff lb_line_start);
       line_start_cycle = cycle_count;
+      if (y == 0) frame_start_cycle = cycle_count;
+      else if (cycle_count - previous_start_cycle > worst_period)
+        worst_period = cycle_count - previous_start_cycle;
+      previous_start_cycle = cycle_count;
       lb_line_valid <= 1'b0;
       lines_left = 1;
       if (stop_after == y) begin
@@ -547,9 +608,11 @@ module tb_fb_ctx;
         end
       join_any
       disable fork;
-      // the next line starts only after the line result
-      while (done_pending || line_done) @(posedge clk);
     end
+    // the last line ends with its packer result
+    while (done_pending || line_done) @(posedge clk);
+    if (frame_end_cycle - previous_start_cycle > worst_period)
+      worst_period = frame_end_cycle - previous_start_cycle;
     repeat (20) @(posedge clk);
     if (expected_symbols.size() != 0) fail("symbols", "missing symbols at frame end");
     if (expected_pixels.size() != 0) fail("pixels", "missing pixels at frame end");
@@ -569,9 +632,12 @@ module tb_fb_ctx;
 
   task automatic report_frame();
     if (pixels_total > 0) begin
-      $display("NOTE %s B=%0d SW=%0d: %0d lines, %0.3f cycles a pixel with line overhead",
-               plan.kind, plan.bits, plan.width / LANES, plan.height,
-               real'(cycles_total) / real'(pixels_total));
+      string near_text = (forced_near >= 0) ? $sformatf("%0d", forced_near) : "mixed";
+      $display("NOTE rate %-7s B=%0d SW=%0d NEAR %s: %0d lines, cycles a pixel %0.3f %s, %0.3f %s, %0.3f %s",
+               plan.kind, plan.bits, plan.width / LANES, near_text, plan.height,
+               real'(cycles_total) / real'(pixels_total), "line start to line done",
+               real'(frame_end_cycle - frame_start_cycle) / real'(pixels_total), "with line overhead",
+               real'(worst_period) / real'(plan.width / LANES), "worst line");
     end
   endtask
 
@@ -583,6 +649,13 @@ module tb_fb_ctx;
   int seen_interrupt[2];
   int seen_raw_reset;
   int seen_long_run;
+  int seen_keep;
+  int seen_short;
+  int seen_double_pop;
+  int seen_back_to_back;
+  int seen_first_step_end;
+  int seen_late_result;
+  int seen_late_raw;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.advance) begin
@@ -595,8 +668,15 @@ module tb_fb_ctx;
       if (u_dut.run_sym_valid && u_dut.run_sym[59:57] == 3'd4) seen_interrupt[u_dut.run_sym[52]]++;
       if (u_dut.run_sym_valid && u_dut.run_sym[59:57] == 3'd2 && u_dut.run_sym[3:0] == 4'd8)
         seen_long_run++;
+      if (u_dut.run_taken && u_dut.run_keep) seen_keep++;
+      if (u_dut.run_taken && u_dut.run_stopped && !u_dut.run_keep) seen_short++;
+      if (u_dut.pop_count == 2'd2) seen_double_pop++;
+      if (u_dut.run_taken && u_dut.u_run.emit_interrupt) seen_back_to_back++;
+      if (u_dut.run_taken && u_dut.run_eol) seen_first_step_end++;
     end
     if (rst_n && line_done && line_raw) seen_raw_reset++;
+    if (rst_n && line_done && u_dut.seq_q == 3'd1) seen_late_result++;
+    if (rst_n && line_done && line_raw && u_dut.seq_q == 3'd1) seen_late_raw++;
   end
 
   task automatic report_coverage();
@@ -612,9 +692,24 @@ module tb_fb_ctx;
       fail("coverage", "an interruption type missing");
     if (seen_long_run == 0) fail("coverage", "no run of eight segments");
     if (seen_raw_reset == 0) fail("coverage", "no reset after a raw line");
+    $display("NOTE runs stopped at the first pixel %0d, within the first word %0d, two words left %0d",
+             seen_keep, seen_short, seen_double_pop);
+    $display("NOTE runs started beside the last symbol of the previous one %0d, ended in the first step %0d",
+             seen_back_to_back, seen_first_step_end);
+    if (seen_keep == 0) fail("coverage", "no run stopped at its first pixel");
+    if (seen_short == 0) fail("coverage", "no run stopped within its first word");
+    if (seen_double_pop == 0) fail("coverage", "no run that left two words");
+    if (seen_back_to_back == 0) fail("coverage", "no run started beside the previous one's last symbol");
+    if (seen_first_step_end == 0) fail("coverage", "no run reaching the line end in its first step");
+    $display("NOTE line results after the next line started %0d, of them raw %0d", seen_late_result,
+             seen_late_raw);
+    if (seen_late_result == 0) fail("coverage", "no line result after the next line started");
+    if (seen_late_raw == 0) fail("coverage", "no raw result after the next line started");
   endtask
 
-  static string kinds[] = '{"noise", "ramp", "flat", "text", "sparse", "checker", "edge", "mixed"};
+  static string kinds[] = '{
+      "noise", "ramp", "flat", "text", "sparse", "checker", "edge", "mixed", "phantom"
+  };
   int seed_errors;
 
   initial begin
@@ -641,11 +736,15 @@ module tb_fb_ctx;
     #1 rst_n = 1'b1;
 
     // every class at full width, no stalls, to measure the rate
+    if (!$value$plusargs("result_delay=%d", result_delay)) result_delay = 8;
+    if (!$value$plusargs("near=%d", forced_near)) forced_near = -1;
+    measuring = 1;
     foreach (kinds[k]) begin
       plan.width = 480;
       if (!$value$plusargs("rate_height=%d", rate_height)) rate_height = 16;
       plan.height = rate_height;
       plan.bits   = (k % 3 == 0) ? 8 : ((k % 3 == 1) ? 12 : 16);
+      if (kinds[k] == "phantom") plan.bits = 12;
       if (plan.bits > MAX_BITS) plan.bits = MAX_BITS;
       plan.restart = 16;
       plan.kind = kinds[k];
@@ -657,6 +756,7 @@ module tb_fb_ctx;
     end
 
     // random geometry, depths, thresholds, bands, stalls and late words
+    measuring = 0;
     for (int f = 0; f < ($test$plusargs("rate_only") ? 0 : 40); f++) begin
       plan.width = 8 * rand_range(1, 60);
       if (chance(20)) plan.width = 8;
