@@ -1,0 +1,101 @@
+module fb_dlane_chk #(
+    parameter int MAX_BITS   = 16,
+    parameter int PKT_DESC_W = 175,
+    parameter int PD_LEN_LSB = 35,
+    parameter int PKT_LEN_W  = 13
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // receive store
+    input logic rxp_pkt_valid_i,
+    input logic [PKT_DESC_W-1:0] rxp_pkt_desc_i,
+    input logic dln_pkt_release_o,
+    input logic dln_rd_en_o,
+    input logic [5:0] dln_rd_addr_o,
+
+    // line buffer
+    input logic lb_line_valid_i,
+    input logic lb_line_start_o,
+    input logic lb_word_valid_i,
+    input logic lb_word_ready_o,
+    input logic [8*MAX_BITS-1:0] lb_word_above_i,
+    input logic lb_wr_en_o,
+    input logic [7:0] lb_wr_mask_o,
+    input logic lb_line_done_o,
+    input logic [41:0] lb_done_desc_o,
+    input logic evt_lost_o,
+    input logic dlane_busy_o
+);
+
+  logic line_open;
+  logic [PKT_LEN_W-1:0] length;
+
+  assign length = rxp_pkt_desc_i[PD_LEN_LSB+:PKT_LEN_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_open <= 1'b0;
+    end else if (lb_line_start_o) begin
+      line_open <= 1'b1;
+    end else if (lb_line_done_o) begin
+      line_open <= 1'b0;
+    end
+  end
+
+  // controls are known out of reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        dln_pkt_release_o,
+        dln_rd_en_o,
+        lb_line_start_o,
+        lb_word_ready_o,
+        lb_wr_en_o,
+        lb_line_done_o,
+        evt_lost_o,
+        dlane_busy_o
+      }
+  ))
+  else $error("dlane: unknown control output");
+
+  // packet side: reads and the release only while a packet is committed
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dln_rd_en_o |-> rxp_pkt_valid_i)
+  else $error("dlane: payload read without a committed packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dln_rd_en_o |-> (dln_rd_addr_o < ((length + 127) >> 7)))
+  else $error("dlane: payload read past the packet length");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dln_pkt_release_o |-> rxp_pkt_valid_i)
+  else $error("dlane: release without a committed packet");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dln_pkt_release_o |=> !dln_pkt_release_o)
+  else $error("dlane: release longer than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rxp_pkt_valid_i && !dln_pkt_release_o |=> rxp_pkt_valid_i && $stable(
+      rxp_pkt_desc_i
+  ))
+  else $error("dlane: committed packet changed before its release");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dln_pkt_release_o |-> !line_open)
+  else $error("dlane: packet released with its line open");
+
+  // line buffer side
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_start_o |-> lb_line_valid_i && !line_open)
+  else $error("dlane: line started without a free slot or inside a line");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_wr_en_o |-> line_open && (lb_wr_mask_o != 8'd0))
+  else $error("dlane: write outside a line or with an empty mask");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o |-> line_open && !lb_done_desc_o[41])
+  else $error("dlane: line done outside a line or marked concealed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o |=> !lb_line_done_o)
+  else $error("dlane: line done longer than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lb_word_valid_i && !lb_word_ready_o |=> lb_word_valid_i && $stable(
+      lb_word_above_i
+  ))
+  else $error("dlane: word stream changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_open |-> dlane_busy_o)
+  else $error("dlane: not busy with a line open");
+
+  // cover the interesting outcomes
+  cover property (@(posedge clk_i) disable iff (!rst_ni) evt_lost_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lb_wr_en_o && (lb_wr_mask_o == 8'hff));
+
+endmodule

@@ -1,0 +1,35 @@
++incdir+../../../rtl/include
++incdir+.
+../../tb/fb_tb_pkg.sv
+tb_dlane_pkg.sv
+../../../rtl/fb_ram_flops.v
+../../../rtl/fb_ram_tile.v
+../../../rtl/fb_ram_macros.v
+../../../rtl/fb_ram_1r1w.v
+../../../rtl/fb_range.v
+../../../rtl/fb_ksel.v
+../../../rtl/fb_jtab.v
+../../../rtl/fb_med.v
+../../../rtl/fb_gradq.v
+../../../rtl/fb_gradq_bound.v
+../../../rtl/fb_gradq_sel.v
+../../../rtl/fb_ctxupd.v
+../../../rtl/fb_ctxmem.v
+../../../rtl/fb_riupd.v
+../../../rtl/fb_nearmul.v
+../../../rtl/fb_nearrec.v
+../../../rtl/fb_errunmap.v
+../../../rtl/fb_dlane_fetch.v
+../../../rtl/fb_dlane_above.v
+../../../rtl/fb_dlane_nbr.v
+../../../rtl/fb_dlane_row.v
+../../../rtl/fb_dlane_kmem.v
+../../../rtl/fb_dlane_fwd.v
+../../../rtl/fb_dlane_rec.v
+../../../rtl/fb_dlane_loop.v
+../../../rtl/fb_dlane_run.v
+../../../rtl/fb_dlane_ri.v
+../../../rtl/fb_dlane.v
+../../checkers/fb_dlane_chk.sv
+tb_dlane_lane.sv
+tb_fb_dlane.sv

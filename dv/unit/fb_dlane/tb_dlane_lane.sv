@@ -1,0 +1,287 @@
+// one decoder lane with behavioural stand-ins for its receive store and line buffer
+module tb_dlane_lane #(
+    parameter int LANES = 2,
+    parameter int MAX_BITS = 16,
+    parameter int LANE = 0
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic busy_o
+);
+
+  import fb_tb_pkg::*;
+  import tb_dlane_pkg::*;
+  `include "tb_dlane_dpi.svh"
+  `include "fb_defs.vh"
+  `include "fb_pkt.vh"
+
+  localparam int PX_W = MAX_BITS;
+  localparam int WORD_W = 8 * MAX_BITS;
+
+  // receive store stand-in
+  logic [127:0] packet[$];
+  logic held;
+  logic rxp_pkt_valid;
+  logic [PKT_DESC_W-1:0] desc;
+  logic dln_pkt_release;
+  logic dln_rd_en;
+  logic [PKT_BEAT_ADDR_W-1:0] dln_rd_addr;
+  logic [BEAT_W-1:0] rxp_rd_data;
+  int presented_at;
+  bit line_decoded;
+  bit last_decoded;
+
+  // line buffer stand-in
+  logic lb_line_valid;
+  logic lb_line_start;
+  logic [WORD_ADDR_W:0] lb_line_words;
+  logic lb_word_valid;
+  logic lb_word_ready;
+  logic [WORD_W-1:0] lb_word_above;
+  logic lb_word_last;
+  logic lb_wr_en;
+  logic [WORD_ADDR_W-1:0] lb_wr_word;
+  logic [7:0] lb_wr_mask;
+  logic [WORD_W-1:0] lb_wr_data;
+  logic lb_line_done;
+  logic [41:0] lb_done_desc;
+  logic evt_lost;
+  logic dlane_busy;
+
+  fb_dlane #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS),
+      .LANE(LANE)
+  ) u_dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rxp_pkt_valid_i(rxp_pkt_valid),
+      .rxp_pkt_desc_i(desc),
+      .dln_pkt_release_o(dln_pkt_release),
+      .dln_rd_en_o(dln_rd_en),
+      .dln_rd_addr_o(dln_rd_addr),
+      .rxp_rd_data_i(rxp_rd_data),
+      .lb_line_valid_i(lb_line_valid),
+      .lb_line_start_o(lb_line_start),
+      .lb_line_words_o(lb_line_words),
+      .lb_word_valid_i(lb_word_valid),
+      .lb_word_ready_o(lb_word_ready),
+      .lb_word_above_i(lb_word_above),
+      .lb_word_last_i(lb_word_last),
+      .lb_wr_en_o(lb_wr_en),
+      .lb_wr_word_o(lb_wr_word),
+      .lb_wr_mask_o(lb_wr_mask),
+      .lb_wr_data_o(lb_wr_data),
+      .lb_line_done_o(lb_line_done),
+      .lb_done_desc_o(lb_done_desc),
+      .evt_lost_o(evt_lost),
+      .dlane_busy_o(dlane_busy)
+  );
+
+  assign busy_o = held || dlane_busy || (lane_beats[LANE].size() != 0);
+
+  // header fields of the held packet
+  function automatic logic [PKT_DESC_W-1:0] make_desc(input logic [127:0] beat0,
+                                                      input logic [127:0] beat1);
+    logic [PKT_DESC_W-1:0] d;
+    d = '0;
+    d[PD_FRAME_LSB+:FRAME_W] = beat0[H0_FRAME_LSB+:FRAME_W];
+    d[PD_LINE_LSB+:LINE_W] = beat0[H0_LINE_LSB+:LINE_W];
+    d[PD_NEAR_LSB+:NEAR_W] = beat0[H0_NEAR_LSB+:NEAR_W];
+    d[PD_RAW_BIT] = beat0[H0_RAW_BIT];
+    d[PD_BAND_BIT] = beat0[H0_BAND_BIT];
+    d[PD_CTXRST_BIT] = beat0[H0_CTXRST_BIT];
+    d[PD_LEN_LSB+:PKT_LEN_W] = beat0[H0_LEN_LSB+:PKT_LEN_W];
+    d[PD_WIDTH_LSB+:WIDTH_W] = beat1[H1_WIDTH_LSB+:WIDTH_W];
+    d[PD_HEIGHT_LSB+:HEIGHT_W] = beat1[H1_HEIGHT_LSB+:HEIGHT_W];
+    d[PD_BITS_LSB+:BITS_W] = beat1[H1_BITS_LSB+:BITS_W];
+    d[PD_T1_LSB+:THRESH_W] = beat1[H1_T1_LSB+:THRESH_W];
+    d[PD_T2_LSB+:THRESH_W] = beat1[H1_T2_LSB+:THRESH_W];
+    d[PD_T3_LSB+:THRESH_W] = beat1[H1_T3_LSB+:THRESH_W];
+    d[PD_P0_LSB+:H1_P0_W] = beat1[H1_P0_LSB+:H1_P0_W];
+    return d;
+  endfunction
+
+  int cycle;
+  always_ff @(posedge clk_i) cycle <= cycle + 1;
+
+  // where the decoder's cycles go, by state and stall
+  int unsigned state_cycles[16];
+  int unsigned bit_stalls;
+  int unsigned bubbles;
+  always_ff @(posedge clk_i) begin
+    // the loop's own form of the updated context equals the context update leaf
+    if (rst_ni && u_dut.u_fwd.pend_valid_q && (u_dut.u_fwd.forward_ctx !== u_dut.u_fwd.pend_updated)) begin
+      fail($sformatf("lane %0d", LANE), $sformatf(
+           "forwarded context %h, update leaf %h", u_dut.u_fwd.forward_ctx, u_dut.u_fwd.pend_updated
+           ));
+    end
+    state_cycles[u_dut.state_q]++;
+    if (u_dut.state_q == 2 && u_dut.d_valid_q && !u_dut.fetch_ready) bit_stalls++;
+    if (u_dut.state_q == 2 && !u_dut.d_valid_q) bubbles++;
+  end
+
+  function automatic string profile();
+    string text;
+    text = $sformatf("bit stalls %0d, bubbles %0d, states", bit_stalls, bubbles);
+    for (int i = 0; i < 10; i++) text = {text, $sformatf(" %0d", state_cycles[i])};
+    foreach (state_cycles[i]) state_cycles[i] = 0;
+    bit_stalls = 0;
+    bubbles = 0;
+    return text;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held <= 1'b0;
+      rxp_pkt_valid <= 1'b0;
+      rxp_rd_data <= '0;
+    end else begin
+      if (dln_rd_en) begin
+        if (!held || (int'(dln_rd_addr) + 2 >= packet.size() - 1)) begin
+          fail($sformatf("lane %0d", LANE), $sformatf(
+               "payload beat %0d read outside the packet", dln_rd_addr));
+          rxp_rd_data <= 'x;
+        end else begin
+          rxp_rd_data <= packet[dln_rd_addr+2];
+        end
+      end else begin
+        rxp_rd_data <= 'x;
+      end
+      if (dln_pkt_release) begin
+        last_decoded = line_decoded;
+        held <= 1'b0;
+        rxp_pkt_valid <= 1'b0;
+        line_decoded = 1'b0;
+        if (last_decoded) begin
+          perf_cycles[LANE] += cycle - presented_at;
+          perf_pixels[LANE] += desc[PD_WIDTH_LSB+:WIDTH_W] / LANES;
+        end
+      end else if (!held && lane_beats[LANE].size() != 0 && !chance(rx_gap_percent)) begin
+        logic [128:0] beat;
+        packet.delete();
+        do begin
+          beat = lane_beats[LANE].pop_front();
+          packet.push_back(beat[127:0]);
+        end while (!beat[128]);
+        desc <= make_desc(packet[0], packet[1]);
+        held <= 1'b1;
+        rxp_pkt_valid <= 1'b1;
+        presented_at <= cycle + 1;
+      end
+    end
+  end
+
+  // line buffer: two reconstructed slots, the row above is the last finished line
+  logic [PX_W-1:0] above_line[480];
+  logic [PX_W-1:0] current_line[480];
+  int write_count[480];
+  int slots_free;
+  int release_at[$];
+  int words;
+  int word_index;
+  bit line_open;
+
+  assign lb_line_valid = slots_free > 0;
+  assign lb_word_last  = lb_word_valid && (word_index == words - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_free <= 2;
+      release_at.delete();
+      lb_word_valid <= 1'b0;
+      line_open <= 1'b0;
+      word_index <= 0;
+      words <= 0;
+      foreach (above_line[x]) above_line[x] <= $urandom;
+    end else begin
+      int freed;
+      freed = 0;
+      while (release_at.size() != 0 && release_at[0] <= cycle) begin
+        void'(release_at.pop_front());
+        freed++;
+      end
+
+      if (lb_line_start) begin
+        if (line_open) fail($sformatf("lane %0d", LANE), "line started inside a line");
+        line_open <= 1'b1;
+        words <= lb_line_words;
+        word_index <= 0;
+        lb_word_valid <= 1'b0;
+        foreach (write_count[x]) write_count[x] = 0;
+        foreach (current_line[x]) current_line[x] = 'x;
+      end else if (line_open && word_index < words) begin
+        if (lb_word_valid && lb_word_ready) begin
+          word_index <= word_index + 1;
+          lb_word_valid <= 1'b0;
+          if (word_index + 1 < words && !chance(word_gap_percent)) begin
+            lb_word_valid <= 1'b1;
+            for (int p = 0; p < 8; p++)
+            lb_word_above[p*PX_W+:PX_W] <= above_line[(word_index+1)*8+p];
+          end
+        end else if (!lb_word_valid && !chance(word_gap_percent)) begin
+          lb_word_valid <= 1'b1;
+          for (int p = 0; p < 8; p++) lb_word_above[p*PX_W+:PX_W] <= above_line[word_index*8+p];
+        end
+      end
+
+      if (lb_wr_en) begin
+        for (int p = 0; p < 8; p++) begin
+          if (lb_wr_mask[p]) begin
+            current_line[lb_wr_word*8+p] = lb_wr_data[p*PX_W+:PX_W];
+            write_count[lb_wr_word*8+p]++;
+          end
+        end
+      end
+
+      if (lb_line_done) begin
+        int frame;
+        int line;
+        int width;
+        int sw;
+        frame = lb_done_desc[15:0];
+        line = lb_done_desc[27:16];
+        width = lb_done_desc[40:28];
+        sw = width / LANES;
+        line_open <= 1'b0;
+        if (!held || line != desc[PD_LINE_LSB+:LINE_W] || frame != desc[PD_FRAME_LSB+:FRAME_W] ||
+            width != desc[PD_WIDTH_LSB+:WIDTH_W]) begin
+          fail($sformatf("lane %0d", LANE), $sformatf(
+               "line %0d done with a descriptor unlike its packet", line));
+        end
+        if (word_index != words) begin
+          fail($sformatf("lane %0d", LANE), $sformatf(
+               "line %0d done with %0d of %0d words taken", line, word_index, words));
+        end
+        for (int x = 0; x < sw; x++) begin
+          int expected;
+          if (write_count[x] != 1) begin
+            fail($sformatf("lane %0d", LANE), $sformatf(
+                 "line %0d pixel %0d written %0d times", line, x, write_count[x]));
+          end
+          expected = fbref_dpi_recon_pixel(LANE * sw + x, line);
+          if (current_line[x] !== PX_W'(expected)) begin
+            fail($sformatf("lane %0d", LANE), $sformatf(
+                 "frame %0d line %0d x %0d: got %0d, model %0d",
+                 frame,
+                 line,
+                 x,
+                 current_line[x],
+                 expected
+                 ));
+          end
+          pixels_checked[LANE]++;
+          above_line[x] <= current_line[x];
+        end
+        lines_checked[LANE]++;
+        line_decoded = 1'b1;
+        if (line < LINES_MAX && frame_index < FRAMES_MAX) line_done[frame_index][line][LANE] = 1'b1;
+        release_at.push_back(cycle + 1 + rand_range(0, slot_delay_max));
+      end
+
+      slots_free <= slots_free - (lb_line_start ? 1 : 0) + freed;
+      if (evt_lost) lost_events[LANE]++;
+    end
+  end
+
+endmodule

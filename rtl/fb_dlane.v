@@ -1,0 +1,910 @@
+module fb_dlane #(
+    parameter integer LANES = 8,
+    parameter integer MAX_BITS = 16,
+    // the stripe index names the instance; every lane has the same logic
+    // verilator lint_off UNUSEDPARAM
+    parameter integer LANE = 0
+    // verilator lint_on UNUSEDPARAM
+) (
+    clk_i,
+    rst_ni,
+    rxp_pkt_valid_i,
+    rxp_pkt_desc_i,
+    dln_pkt_release_o,
+    dln_rd_en_o,
+    dln_rd_addr_o,
+    rxp_rd_data_i,
+    lb_line_valid_i,
+    lb_line_start_o,
+    lb_line_words_o,
+    lb_word_valid_i,
+    lb_word_ready_o,
+    lb_word_above_i,
+    lb_word_last_i,
+    lb_wr_en_o,
+    lb_wr_word_o,
+    lb_wr_mask_o,
+    lb_wr_data_o,
+    lb_line_done_o,
+    lb_done_desc_o,
+    evt_lost_o,
+    dlane_busy_o
+);
+
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+  `include "fb_pkt.vh"
+
+  localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
+  localparam integer LANES_LOG2 = (LANES > 1) ? $clog2(LANES) : 0;
+  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
+  localparam integer ZEROS_W = 7;
+  localparam integer MOD_W = NEAR_W + 1;
+  localparam integer RANGE_W = MAX_BITS + 1;
+  localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer POS_SUM_W = 8;
+  localparam integer X_W = PX_X_W + 1;
+  localparam integer TARGET_W = 17;
+  localparam integer LOST_W = HEIGHT_W + 2;
+  localparam integer K_BOUNDS = CTX_A_W + 1;
+  localparam integer BOUND_W = CTX_A_W + CTX_N_W + 3;
+
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_SLOT = 4'd1;
+  localparam [3:0] S_REG = 4'd2;
+  localparam [3:0] S_RUN = 4'd3;
+  localparam [3:0] S_RI_CODE = 4'd5;
+  localparam [3:0] S_RAW = 4'd6;
+  localparam [3:0] S_DONE = 4'd7;
+  localparam [3:0] S_RELEASE = 4'd8;
+  localparam [3:0] S_GAP = 4'd9;
+  localparam [3:0] S_RI_REC = 4'd10;
+  localparam [3:0] S_CHECK = 4'd11;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  input wire rxp_pkt_valid_i;
+  input wire [PKT_DESC_W-1:0] rxp_pkt_desc_i;
+  output wire dln_pkt_release_o;
+  output wire dln_rd_en_o;
+  output wire [PKT_BEAT_ADDR_W-1:0] dln_rd_addr_o;
+  input wire [BEAT_W-1:0] rxp_rd_data_i;
+
+  input wire lb_line_valid_i;
+  output wire lb_line_start_o;
+  output wire [WORD_ADDR_W:0] lb_line_words_o;
+  input wire lb_word_valid_i;
+  output wire lb_word_ready_o;
+  input wire [WORD_W-1:0] lb_word_above_i;
+  input wire lb_word_last_i;
+  output reg lb_wr_en_o;
+  output reg [WORD_ADDR_W-1:0] lb_wr_word_o;
+  output reg [PX_PER_WORD-1:0] lb_wr_mask_o;
+  output wire [WORD_W-1:0] lb_wr_data_o;
+  output wire lb_line_done_o;
+  output wire [DLINE_W-1:0] lb_done_desc_o;
+
+  output wire evt_lost_o;
+  output wire dlane_busy_o;
+
+  reg [3:0] state_q;
+
+  // packet descriptor fields, registered when the packet is taken
+  reg [PKT_DESC_W-1:0] desc_q;
+  wire [FRAME_W-1:0] desc_frame;
+  wire [LINE_W-1:0] desc_line;
+  wire [NEAR_W-1:0] desc_near;
+  wire desc_raw;
+  wire desc_band;
+  wire desc_ctx_reset;
+  wire [PKT_LEN_W-1:0] desc_length;
+  wire [WIDTH_W-1:0] desc_width;
+  wire [HEIGHT_W-1:0] desc_height;
+  wire [BITS_W-1:0] desc_bits;
+
+  assign desc_frame = desc_q[PD_FRAME_LSB+:FRAME_W];
+  assign desc_line = desc_q[PD_LINE_LSB+:LINE_W];
+  assign desc_near = desc_q[PD_NEAR_LSB+:NEAR_W];
+  assign desc_raw = desc_q[PD_RAW_BIT];
+  assign desc_band = desc_q[PD_BAND_BIT];
+  assign desc_ctx_reset = desc_q[PD_CTXRST_BIT];
+  assign desc_length = desc_q[PD_LEN_LSB+:PKT_LEN_W];
+  assign desc_width = desc_q[PD_WIDTH_LSB+:WIDTH_W];
+  assign desc_height = desc_q[PD_HEIGHT_LSB+:HEIGHT_W];
+  assign desc_bits = desc_q[PD_BITS_LSB+:BITS_W];
+
+  // line constants
+  reg [FRAME_W-1:0] line_frame_q;
+  reg [LINE_W-1:0] line_num_q;
+  reg [WIDTH_W-1:0] line_width_q;
+  reg line_raw_q;
+  reg line_band_q;
+  reg line_reset_q;
+  reg [PKT_LEN_W-1:0] line_length_q;
+  reg [BITS_W-1:0] bits_q;
+  reg [NEAR_W-1:0] near_q;
+  reg [THRESH_W-1:0] t1_q;
+  reg [THRESH_W-1:0] t2_q;
+  reg [THRESH_W-1:0] t3_q;
+  reg [PX_W-1:0] p0_q;
+  reg [PX_W-1:0] maxval_q;
+  reg [GOLOMB_K_W-1:0] qbpp_q;
+  reg [ZEROS_W-1:0] limit_q;
+  reg [SCALED_W-1:0] range_scaled_q;
+  reg [ZEROS_W-1:0] escape_shift_q;
+  reg [X_W-1:0] sw_q;
+  reg [WORD_ADDR_W:0] words_q;
+  reg error_q;
+
+  // frame and line tracking
+  reg have_frame_q;
+  reg [FRAME_W-1:0] frame_q;
+  reg [LINE_W:0] expect_q;
+  reg [HEIGHT_W-1:0] height_q;
+  reg in_step_q;
+  reg raw_pending_q;
+  reg [LOST_W-1:0] lost_q;
+  reg lost_pulse_q;
+
+  wire accept;
+  wire check;
+  wire new_frame;
+  wire [LINE_W:0] expect_base;
+  wire [LOST_W-1:0] old_rest;
+  wire [LOST_W-1:0] skipped;
+  wire step_ok;
+  wire [LOST_W-1:0] lost_add;
+
+  assign accept = (state_q == S_IDLE) && rxp_pkt_valid_i;
+  assign check = state_q == S_CHECK;
+  assign new_frame = !have_frame_q || (desc_frame != frame_q) || ({1'b0, desc_line} < expect_q) ||
+      (desc_width != line_width_q) || (desc_height != height_q) || (desc_bits != bits_q);
+  assign expect_base = new_frame ? {(LINE_W + 1) {1'b0}} : expect_q;
+  assign old_rest = (have_frame_q && new_frame && ({1'b0, height_q} > expect_q)) ?
+      {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
+  assign skipped = {1'b0, {1'b0, desc_line} - expect_base};
+  assign step_ok = desc_band || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
+  assign lost_add = old_rest + skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
+
+  wire [PX_W-1:0] table_maxval;
+  wire [MOD_W-1:0] table_mod;
+  wire [RANGE_W-1:0] table_range;
+  wire [RANGE_W-1:0] table_range_half;
+  wire [SCALED_W-1:0] table_range_scaled;
+  wire [SCALED_W-1:0] table_half_scaled;
+  wire [GOLOMB_K_W-1:0] table_qbpp;
+  wire [ZEROS_W-1:0] table_limit;
+  wire [CTX_A_W-1:0] table_init_a;
+  wire [SCALED_W-1:0] table_inverse;
+  wire [ZEROS_W-1:0] escape_zeros;
+  wire [WIDTH_W-1:0] stripe_width;
+
+  fb_range #(
+      .MAX_BITS(MAX_BITS)
+  ) u_range (
+      .bits_i(desc_bits),
+      .near_i(desc_near),
+      .maxval_o(table_maxval),
+      .mod_o(table_mod),
+      .range_o(table_range),
+      .range_half_o(table_range_half),
+      .range_scaled_o(table_range_scaled),
+      .half_scaled_o(table_half_scaled),
+      .qbpp_o(table_qbpp),
+      .limit_o(table_limit),
+      .init_a_o(table_init_a),
+      .inverse_o(table_inverse)
+  );
+
+  assign stripe_width = desc_width >> LANES_LOG2;
+  assign escape_zeros = limit_q - {2'b00, qbpp_q} - 1'b1;
+
+  // line start
+  wire line_start;
+  wire ctx_clear;
+  reg  ctx_clear_q;
+
+  // the context clear follows the line start by a cycle, before the first row read
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_clear_q <= 1'b0;
+    end else begin
+      ctx_clear_q <= line_start && line_reset_q;
+    end
+  end
+
+  assign line_start = (state_q == S_SLOT) && lb_line_valid_i;
+  assign ctx_clear = ctx_clear_q;
+  assign lb_line_start_o = line_start;
+  assign lb_line_words_o = words_q;
+
+  // bit fetch
+  wire fetch_ready;
+  wire [BEAT_W-1:0] window;
+  wire [ZEROS_W-1:0] zeros;
+  wire exhausted;
+  wire overrun;
+  reg consume;
+  reg [POS_SUM_W-1:0] consume_bits;
+  wire fetch_active;
+
+  assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
+      (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
+
+  fb_dlane_fetch #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS)
+  ) u_fetch (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(line_start),
+      .length_i(line_length_q),
+      .active_i(fetch_active),
+      .dln_rd_en_o(dln_rd_en_o),
+      .dln_rd_addr_o(dln_rd_addr_o),
+      .rxp_rd_data_i(rxp_rd_data_i),
+      .ready_o(fetch_ready),
+      .window_o(window),
+      .zeros_o(zeros),
+      .exhausted_o(exhausted),
+      .overrun_o(overrun),
+      .consume_i(consume),
+      .consume_bits_i(consume_bits)
+  );
+
+  // row above and the neighbourhood stage at next_x_q
+  reg [X_W-1:0] x_q;
+  reg [X_W-1:0] next_x_q;
+  reg [PX_W-1:0] ra_q;
+  wire [X_W-1:0] low_x;
+  wire word_drop;
+  wire [WORD_ADDR_W:0] base_q;
+  wire slot_shift;
+  wire words_taken;
+  wire [PX_W-1:0] n_rb;
+  wire [PX_W-1:0] n_rc;
+  wire [PX_W-1:0] n_rd;
+  wire n_words_ok;
+  wire [3:0] n_q1;
+  wire [3:0] n_q2;
+  wire [8*CMP_W-1:0] n_threshold;
+  wire n_fire;
+  wire pipe_enable;
+  wire [PX_W-1:0] ri_rb_now;
+  wire ri_word_ok;
+  wire [TARGET_W-1:0] target;
+
+  assign low_x = (state_q == S_RUN) ? x_q :
+      ((next_x_q >= 2) ? next_x_q - {{(X_W - 2) {1'b0}}, 2'd2} : {X_W{1'b0}});
+  assign word_drop = line_raw_q || (state_q == S_DONE);
+
+  fb_dlane_above #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS)
+  ) u_above (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(line_start),
+      .band_i(line_band_q),
+      .p0_i(p0_q),
+      .words_i(words_q),
+      .sw_i(sw_q),
+      .drop_i(word_drop),
+      .active_i(fetch_active || (state_q == S_DONE)),
+      .lb_word_valid_i(lb_word_valid_i),
+      .lb_word_ready_o(lb_word_ready_o),
+      .lb_word_above_i(lb_word_above_i),
+      .low_x_i(low_x),
+      .next_x_i(next_x_q),
+      .target_x_i(target[X_W-1:0]),
+      .base_o(base_q),
+      .shift_o(slot_shift),
+      .taken_all_o(words_taken),
+      .n_rb_o(n_rb),
+      .n_rc_o(n_rc),
+      .n_rd_o(n_rd),
+      .n_words_ok_o(n_words_ok),
+      .ri_rb_o(ri_rb_now),
+      .ri_word_ok_o(ri_word_ok)
+  );
+
+  fb_dlane_nbr #(
+      .MAX_BITS(MAX_BITS)
+  ) u_nbr (
+      .rb_i(n_rb),
+      .rc_i(n_rc),
+      .rd_i(n_rd),
+      .t1_i(t1_q),
+      .t2_i(t2_q),
+      .t3_i(t3_q),
+      .near_i(near_q),
+      .q1_o(n_q1),
+      .q2_o(n_q2),
+      .bounds_o(n_threshold)
+  );
+
+  // row read stage and decode stage
+  reg r_valid_q;
+  reg [PX_W-1:0] r_rb_q;
+  reg [PX_W-1:0] r_rc_q;
+  reg [8*CMP_W-1:0] r_threshold_q;
+  reg [3:0] r_q1_q;
+  reg [3:0] r_q2_q;
+  wire [CTX_ROW_W-1:0] r_row;
+  wire r_negative;
+  reg d_valid_q;
+  reg [PX_W-1:0] d_rb_q;
+  reg [PX_W-1:0] d_rc_q;
+  reg [8*CMP_W-1:0] d_threshold_q;
+  reg [CTX_ROW_W-1:0] d_row_q;
+  reg d_negative_q;
+
+  wire d_fire;
+  wire r_move;
+  wire loop_run;
+  wire [PX_W-1:0] loop_rx;
+  wire [ZEROS_W-1:0] loop_length;
+  wire loop_error;
+  wire [CTX_BANK_W-1:0] loop_bank;
+  wire [CTX_W-1:0] loop_ctx;
+  wire [ERR_W-1:0] loop_err;
+  wire [SCALED_W-1:0] loop_scaled;
+  wire [CTX_BANKS*CTX_W-1:0] cand;
+  wire regular_done;
+
+  // row of the read stage from its quantized gradients
+  fb_dlane_row u_row (
+      .q1_i(r_q1_q),
+      .q2_i(r_q2_q),
+      .row_o(r_row),
+      .negative_o(r_negative)
+  );
+
+  assign pipe_enable = (state_q == S_REG) || (state_q == S_RI_CODE) || (state_q == S_RI_REC);
+  assign d_fire = (state_q == S_REG) && d_valid_q && fetch_ready;
+  assign r_move = r_valid_q && (!d_valid_q || d_fire);
+  assign n_fire = pipe_enable && (next_x_q < sw_q) && n_words_ok && (!r_valid_q || r_move);
+  assign regular_done = d_fire && !loop_run;
+
+  // context store with the update of the last pixel forwarded
+  wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k;
+  wire [CTX_BANKS-1:0] forward_hit;
+  wire [CTX_W-1:0] forward_ctx;
+  wire [GOLOMB_K_W-1:0] forward_k;
+  wire forward_invert;
+  wire [ERR_W-1:0] loop_magnitude;
+  wire [K_BOUNDS*BOUND_W-1:0] loop_bound;
+  wire [2*CTX_A_W-1:0] ri_a;
+  wire [2*CTX_N_W-1:0] ri_n;
+  wire [2*CTX_N_W-1:0] ri_nn;
+  wire ri_write;
+  wire ri_write_type;
+  wire [CTX_A_W-1:0] ri_write_a;
+  wire [CTX_N_W-1:0] ri_write_n;
+  wire [CTX_N_W-1:0] ri_write_nn;
+  wire [RUN_INDEX_W-1:0] run_index;
+  reg run_index_write;
+  reg [RUN_INDEX_W-1:0] run_index_next;
+  reg [CTX_A_W-1:0] line_init_a_q;
+
+  fb_dlane_fwd #(
+      .MAX_BITS(MAX_BITS)
+  ) u_fwd (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(ctx_clear),
+      .bits_i(bits_q),
+      .near_i(near_q),
+      .init_a_i(line_init_a_q),
+      .rd_en_i(r_move),
+      .rd_row_i(r_row),
+      .view_o(cand),
+      .view_k_o(view_k),
+      .d_row_i(d_row_q),
+      .upd_en_i(regular_done),
+      .upd_bank_i(loop_bank),
+      .upd_ctx_i(loop_ctx),
+      .upd_err_i(loop_err),
+      .upd_scaled_i(loop_scaled),
+      .upd_magnitude_i(loop_magnitude),
+      .upd_bound_i(loop_bound),
+      .forward_hit_o(forward_hit),
+      .forward_ctx_o(forward_ctx),
+      .forward_k_o(forward_k),
+      .forward_invert_o(forward_invert),
+      .ri_a_o(ri_a),
+      .ri_n_o(ri_n),
+      .ri_nn_o(ri_nn),
+      .ri_wr_en_i(ri_write),
+      .ri_wr_type_i(ri_write_type),
+      .ri_wr_a_i(ri_write_a),
+      .ri_wr_n_i(ri_write_n),
+      .ri_wr_nn_i(ri_write_nn),
+      .run_index_o(run_index),
+      .run_index_wr_en_i(run_index_write),
+      .run_index_i(run_index_next)
+  );
+
+  fb_dlane_loop #(
+      .MAX_BITS(MAX_BITS)
+  ) u_loop (
+      .ra_i(ra_q),
+      .rb_i(d_rb_q),
+      .rc_i(d_rc_q),
+      .threshold_i(d_threshold_q),
+      .row_i(d_row_q),
+      .negative_i(d_negative_q),
+      .view_i(cand),
+      .view_k_i(view_k),
+      .forward_hit_i(forward_hit),
+      .forward_ctx_i(forward_ctx),
+      .forward_k_i(forward_k),
+      .forward_c_i(forward_ctx[CTX_C_LSB+:CTX_C_W]),
+      .forward_invert_i(forward_invert),
+      .window_i(window[BEAT_W-1-:64]),
+      .zeros_i(zeros),
+      .near_zero_i(near_q == {NEAR_W{1'b0}}),
+      .near_i(near_q),
+      .maxval_i(maxval_q),
+      .range_scaled_i(range_scaled_q),
+      .qbpp_i(qbpp_q),
+      .limit_i(limit_q),
+      .escape_zeros_i(escape_zeros),
+      .escape_shift_i(escape_shift_q),
+      .run_o(loop_run),
+      .rx_o(loop_rx),
+      .length_o(loop_length),
+      .error_o(loop_error),
+      .bank_o(loop_bank),
+      .ctx_o(loop_ctx),
+      .err_o(loop_err),
+      .scaled_o(loop_scaled),
+      .magnitude_o(loop_magnitude),
+      .k_bound_o(loop_bound)
+  );
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+    end else if (line_start || (d_fire && loop_run) || (state_q == S_DONE)) begin
+      r_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+    end else begin
+      if (n_fire) begin
+        r_valid_q <= 1'b1;
+      end else if (r_move) begin
+        r_valid_q <= 1'b0;
+      end
+      if (r_move) begin
+        d_valid_q <= 1'b1;
+      end else if (d_fire) begin
+        d_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (n_fire) begin
+      r_rb_q <= n_rb;
+      r_rc_q <= n_rc;
+      r_threshold_q <= n_threshold;
+      r_q1_q <= n_q1;
+      r_q2_q <= n_q2;
+    end
+    if (r_move) begin
+      d_rb_q <= r_rb_q;
+      d_rc_q <= r_rc_q;
+      d_threshold_q <= r_threshold_q;
+      d_row_q <= r_row;
+      d_negative_q <= r_negative;
+    end
+  end
+
+  // run mode
+  wire [RUN_J_W-1:0] run_j;
+  wire run_bit_fire;
+  wire [POS_SUM_W-1:0] run_bits;
+  wire run_overflow;
+  wire [TARGET_W-1:0] target_q;
+  wire run_bits_done_q;
+  wire run_end_of_line_q;
+  wire fill_fire;
+  wire [X_W-1:0] chunk_end;
+  wire [PX_PER_WORD-1:0] fill_mask;
+  wire run_line_end;
+  wire run_index_busy_q;
+  wire ri_fire;
+
+  assign target = target_q;
+
+  fb_dlane_run u_run (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enter_i(d_fire && loop_run),
+      .active_i(state_q == S_RUN),
+      .x_i(x_q),
+      .sw_i(sw_q),
+      .base_i(base_q),
+      .shift_i(slot_shift),
+      .code_i(window[BEAT_W-1-:16]),
+      .ready_i(fetch_ready),
+      .exhausted_i(exhausted),
+      .run_index_i(run_index),
+      .interrupt_i(ri_fire),
+      .run_j_o(run_j),
+      .consume_o(run_bit_fire),
+      .consume_bits_o(run_bits),
+      .overflow_o(run_overflow),
+      .target_o(target_q),
+      .bits_done_o(run_bits_done_q),
+      .end_of_line_o(run_end_of_line_q),
+      .fill_o(fill_fire),
+      .chunk_end_o(chunk_end),
+      .fill_mask_o(fill_mask),
+      .line_end_o(run_line_end),
+      .index_busy_o(run_index_busy_q),
+      .run_index_wr_o(run_index_write),
+      .run_index_o(run_index_next)
+  );
+
+  // run interruption
+  wire [PX_W-1:0] ri_rx;
+  wire [ZEROS_W-1:0] ri_length;
+  wire ri_error;
+  wire ri_setup;
+  wire ri_code;
+  reg [PX_W-1:0] ri_rb_q;
+  reg [X_W-1:0] ri_rb_x_q;
+  reg ri_rb_valid_q;
+  wire ri_type;
+  wire ri_ready;
+  wire [PX_W:0] ri_difference;
+  reg [PX_W-1:0] run_value_q;
+
+  // a copy of Ra for the run, away from the loads of the decode loop
+  always @(posedge clk_i) begin
+    if (d_fire && loop_run) begin
+      run_value_q <= ra_q;
+    end
+  end
+
+  // Rb at the run's end as it stands, taken every cycle of the run; it serves once the length is
+  // known and the end has not moved since
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ri_rb_valid_q <= 1'b0;
+    end else begin
+      ri_rb_valid_q <= (state_q == S_RUN) && ri_word_ok;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if ((state_q == S_RUN) && ri_word_ok) begin
+      ri_rb_q   <= ri_rb_now;
+      ri_rb_x_q <= target_q[X_W-1:0];
+    end
+  end
+
+  // RItype from |Ra - Rb| against NEAR, with Ra the run value
+  assign ri_difference = (run_value_q > ri_rb_q) ? ({1'b0, run_value_q} - {1'b0, ri_rb_q}) :
+      ({1'b0, ri_rb_q} - {1'b0, run_value_q});
+  assign ri_type = ri_difference <= {{(PX_W + 1 - NEAR_W) {1'b0}}, near_q};
+  assign ri_ready = ri_rb_valid_q && ({{(TARGET_W - X_W) {1'b0}}, ri_rb_x_q} == target_q);
+
+  // the interruption pixel is set up in the run's last cycle
+  assign ri_setup = (state_q == S_RUN) && run_bits_done_q && !run_end_of_line_q && !fill_fire &&
+      ({{(TARGET_W - X_W) {1'b0}}, x_q} == target_q) && ri_ready;
+  assign ri_code = (state_q == S_RI_CODE) && fetch_ready;
+  assign ri_fire = state_q == S_RI_REC;
+
+  fb_dlane_ri #(
+      .MAX_BITS(MAX_BITS)
+  ) u_ri (
+      .clk_i(clk_i),
+      .setup_i(ri_setup),
+      .code_i(ri_code),
+      .ra_i(run_value_q),
+      .rb_i(ri_rb_q),
+      .ritype_i(ri_type),
+      .near_i(near_q),
+      .run_j_i(run_j),
+      .limit_i(limit_q),
+      .qbpp_i(qbpp_q),
+      .maxval_i(maxval_q),
+      .range_scaled_i(range_scaled_q),
+      .ri_a_i(ri_a),
+      .ri_n_i(ri_n),
+      .ri_nn_i(ri_nn),
+      .window_i(window[BEAT_W-1-:64]),
+      .zeros_i(zeros),
+      .rx_o(ri_rx),
+      .length_o(ri_length),
+      .error_o(ri_error),
+      .ri_type_o(ri_write_type),
+      .ri_a_o(ri_write_a),
+      .ri_n_o(ri_write_n),
+      .ri_nn_o(ri_write_nn)
+  );
+
+  assign ri_write = ri_fire;
+
+  // raw lines: eight pixels of B bits a cycle
+  wire raw_fire;
+  wire [WORD_W-1:0] raw_word;
+
+  assign raw_fire = (state_q == S_RAW) && fetch_ready;
+
+  genvar m;
+  generate
+    for (m = 0; m < PX_PER_WORD; m = m + 1) begin : g_raw
+      wire [BEAT_W-1:0] aligned;
+      assign aligned = window << (m * bits_q);
+      assign raw_word[m*PX_W+:PX_W] = aligned[BEAT_W-1-:PX_W] >> (PX_W[BITS_W-1:0] - bits_q);
+      wire unused_aligned;
+      assign unused_aligned = ^aligned[BEAT_W-PX_W-1:0];
+    end
+  endgenerate
+
+  // bit consumption
+  always @(*) begin
+    consume = 1'b0;
+    consume_bits = {POS_SUM_W{1'b0}};
+    case (state_q)
+      S_REG: begin
+        consume = regular_done;
+        consume_bits = {1'b0, loop_length};
+      end
+      S_RUN: begin
+        consume = run_bit_fire;
+        consume_bits = run_bits;
+      end
+      S_RI_CODE: begin
+        consume = ri_code;
+        consume_bits = {1'b0, ri_length};
+      end
+      S_RAW: begin
+        consume = raw_fire;
+        consume_bits = {bits_q, 3'b000};
+      end
+      default: begin
+        consume = 1'b0;
+      end
+    endcase
+  end
+
+  // line state machine
+  wire done_ready;
+
+  assign done_ready = words_taken && !run_index_busy_q;
+  assign lb_line_done_o = (state_q == S_DONE) && done_ready;
+  assign lb_done_desc_o = {1'b0, line_width_q, line_num_q, line_frame_q};
+  assign dln_pkt_release_o = state_q == S_RELEASE;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+      have_frame_q <= 1'b0;
+      frame_q <= {FRAME_W{1'b0}};
+      expect_q <= {(LINE_W + 1) {1'b0}};
+      height_q <= {HEIGHT_W{1'b0}};
+      in_step_q <= 1'b0;
+      raw_pending_q <= 1'b0;
+      lost_q <= {LOST_W{1'b0}};
+      lost_pulse_q <= 1'b0;
+      error_q <= 1'b0;
+      x_q <= {X_W{1'b0}};
+      next_x_q <= {X_W{1'b0}};
+      lb_wr_en_o <= 1'b0;
+    end else begin
+      lb_wr_en_o <= 1'b0;
+
+      // lost line events, one pulse a cycle
+      lost_pulse_q <= lost_q != {LOST_W{1'b0}};
+      lost_q <= lost_q - {{(LOST_W - 1) {1'b0}}, (lost_q != {LOST_W{1'b0}})} +
+          (check ? lost_add : {LOST_W{1'b0}});
+
+      case (state_q)
+        S_IDLE: begin
+          if (accept) begin
+            state_q <= S_CHECK;
+          end
+        end
+
+        S_CHECK: begin
+          have_frame_q <= 1'b1;
+          frame_q <= desc_frame;
+          expect_q <= {1'b0, desc_line} + 1'b1;
+          height_q <= desc_height;
+          in_step_q <= step_ok;
+          state_q <= step_ok ? S_SLOT : S_RELEASE;
+        end
+
+        S_SLOT: begin
+          if (line_start) begin
+            raw_pending_q <= 1'b0;
+            error_q <= 1'b0;
+            x_q <= {X_W{1'b0}};
+            next_x_q <= {X_W{1'b0}};
+            state_q <= line_raw_q ? S_RAW : S_REG;
+          end
+        end
+
+        S_REG: begin
+          if (n_fire) begin
+            next_x_q <= next_x_q + 1'b1;
+          end
+          if (d_fire) begin
+            if (loop_run) begin
+              state_q <= S_RUN;
+            end else begin
+              lb_wr_en_o <= 1'b1;
+              x_q <= x_q + 1'b1;
+              if (loop_error) begin
+                error_q <= 1'b1;
+              end
+              if (x_q == sw_q - 1'b1) begin
+                state_q <= S_DONE;
+              end
+            end
+          end
+        end
+
+        S_RUN: begin
+          if (run_overflow) begin
+            error_q <= 1'b1;
+            state_q <= S_DONE;
+          end
+          if (fill_fire) begin
+            lb_wr_en_o <= 1'b1;
+            x_q <= chunk_end;
+          end
+          if (run_line_end) begin
+            state_q <= S_DONE;
+          end
+          if (ri_setup) begin
+            next_x_q <= x_q + 1'b1;
+            state_q  <= S_RI_CODE;
+          end
+        end
+
+        S_RI_CODE: begin
+          if (n_fire) begin
+            next_x_q <= next_x_q + 1'b1;
+          end
+          if (ri_code) begin
+            if (ri_error) begin
+              error_q <= 1'b1;
+            end
+            state_q <= S_RI_REC;
+          end
+        end
+
+        S_RI_REC: begin
+          if (n_fire) begin
+            next_x_q <= next_x_q + 1'b1;
+          end
+          lb_wr_en_o <= 1'b1;
+          x_q <= x_q + 1'b1;
+          state_q <= (x_q == sw_q - 1'b1) ? S_DONE : S_REG;
+        end
+
+        S_RAW: begin
+          if (raw_fire) begin
+            lb_wr_en_o <= 1'b1;
+            x_q <= x_q + {{(X_W - 4) {1'b0}}, 4'd8};
+            if (x_q + {{(X_W - 4) {1'b0}}, 4'd8} == sw_q) begin
+              state_q <= S_DONE;
+            end
+          end
+        end
+
+        S_DONE: begin
+          if (done_ready) begin
+            if (error_q || !exhausted) begin
+              in_step_q <= 1'b0;
+            end
+            if (line_raw_q) begin
+              raw_pending_q <= 1'b1;
+            end
+            state_q <= S_RELEASE;
+          end
+        end
+
+        S_RELEASE: begin
+          state_q <= S_GAP;
+        end
+
+        default: begin
+          state_q <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Ra loop register
+  always @(posedge clk_i) begin
+    if ((state_q == S_REG) && n_fire && (next_x_q == {X_W{1'b0}})) begin
+      ra_q <= n_rb;
+    end else if (regular_done) begin
+      ra_q <= loop_rx;
+    end else if (ri_fire) begin
+      ra_q <= ri_rx;
+    end
+  end
+
+  // reconstructed pixel writes: one pixel value for every position of the mask, or a raw word
+  reg [PX_W-1:0] wr_pixel_q;
+  reg [WORD_W-1:0] wr_raw_word_q;
+  reg wr_raw_q;
+
+  assign lb_wr_data_o = wr_raw_q ? wr_raw_word_q : {PX_PER_WORD{wr_pixel_q}};
+
+  always @(posedge clk_i) begin
+    wr_raw_q <= state_q == S_RAW;
+  end
+
+  always @(posedge clk_i) begin
+    lb_wr_word_o <= x_q[X_W-2:3];
+    case (state_q)
+      S_RUN: begin
+        lb_wr_mask_o <= fill_mask;
+        wr_pixel_q   <= ra_q;
+      end
+      S_RI_REC: begin
+        lb_wr_mask_o <= 8'd1 << x_q[2:0];
+        wr_pixel_q   <= ri_rx;
+      end
+      S_RAW: begin
+        lb_wr_mask_o  <= 8'hff;
+        wr_raw_word_q <= raw_word;
+      end
+      default: begin
+        lb_wr_mask_o <= 8'd1 << x_q[2:0];
+        wr_pixel_q   <= loop_rx;
+      end
+    endcase
+  end
+
+  // per-line constants, taken with the packet
+  always @(posedge clk_i) begin
+    if (accept) begin
+      desc_q <= rxp_pkt_desc_i;
+    end
+    if (check) begin
+      line_frame_q <= desc_frame;
+      line_num_q <= desc_line;
+      line_width_q <= desc_width;
+      line_raw_q <= desc_raw;
+      line_band_q <= desc_band;
+      line_reset_q <= desc_band || desc_ctx_reset || raw_pending_q;
+      line_length_q <= desc_length;
+      bits_q <= desc_bits;
+      near_q <= desc_near;
+      t1_q <= desc_q[PD_T1_LSB+:THRESH_W];
+      t2_q <= desc_q[PD_T2_LSB+:THRESH_W];
+      t3_q <= desc_q[PD_T3_LSB+:THRESH_W];
+      p0_q <= desc_q[PD_P0_LSB+:PX_W];
+      maxval_q <= table_maxval;
+      range_scaled_q <= table_range_scaled;
+      qbpp_q <= table_qbpp;
+      limit_q <= table_limit;
+      escape_shift_q <= 7'd64 - table_limit;
+      line_init_a_q <= table_init_a;
+      sw_q <= stripe_width[X_W-1:0];
+      words_q <= stripe_width[X_W-1:3];
+    end
+  end
+
+  assign evt_lost_o = lost_pulse_q;
+
+  // table values and fields this lane has no use for
+  wire unused_fields;
+  assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
+                           table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
+                           target[TARGET_W-1:X_W]};
+  assign dlane_busy_o = (state_q != S_IDLE) || (lost_q != {LOST_W{1'b0}}) || lost_pulse_q;
+
+endmodule

@@ -1,0 +1,203 @@
+module fb_dlane_fetch #(
+    parameter integer LANES = 8,
+    parameter integer MAX_BITS = 16
+) (
+    clk_i,
+    rst_ni,
+    start_i,
+    length_i,
+    active_i,
+    dln_rd_en_o,
+    dln_rd_addr_o,
+    rxp_rd_data_i,
+    ready_o,
+    window_o,
+    zeros_o,
+    exhausted_o,
+    overrun_o,
+    consume_i,
+    consume_bits_i
+);
+
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+
+  localparam integer POS_W = 7;
+  localparam integer POS_SUM_W = POS_W + 1;
+  localparam integer SLOTS = 3;
+  localparam integer BEAT_IDX_W = PKT_BEAT_ADDR_W + 1;
+  localparam integer ZEROS_W = 7;
+  localparam integer CODE_W = 64;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  input wire start_i;
+  input wire [PKT_LEN_W-1:0] length_i;
+  input wire active_i;
+
+  output wire dln_rd_en_o;
+  output wire [PKT_BEAT_ADDR_W-1:0] dln_rd_addr_o;
+  input wire [BEAT_W-1:0] rxp_rd_data_i;
+
+  output wire ready_o;
+  output reg [BEAT_W-1:0] window_o;
+  output reg [ZEROS_W-1:0] zeros_o;
+  output wire exhausted_o;
+  output wire overrun_o;
+
+  input wire consume_i;
+  input wire [POS_SUM_W-1:0] consume_bits_i;
+
+  reg [BEAT_W-1:0] slot_q[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_valid_q;
+  reg [POS_W-1:0] pos_q;
+  reg [BEAT_IDX_W-1:0] base_q;
+  reg [BEAT_IDX_W-1:0] read_q;
+  reg [BEAT_IDX_W-1:0] beats_q;
+  reg [PKT_LEN_W-1:0] length_q;
+  reg inflight_q;
+
+  wire [POS_SUM_W-1:0] pos_sum;
+  wire shift;
+  wire [2:0] occupancy;
+  wire issue;
+  wire [2*BEAT_W-1:0] pair_next;
+  wire [2*BEAT_W-1:0] pair_shifted;
+  wire [POS_W-1:0] pos_next;
+  wire [BEAT_IDX_W-1:0] base_next;
+  wire [1:0] avail_next;
+  reg ready_q;
+  reg [ZEROS_W-1:0] zeros_next;
+  reg zeros_found;
+  wire [PKT_LEN_W:0] position;
+  reg [SLOTS-1:0] valid_next;
+  reg [BEAT_W-1:0] slot_next[0:SLOTS-1];
+  reg placed;
+  integer i;
+
+  // payload beats in stream order, first bit at the msb
+  function automatic [BEAT_W-1:0] beat_msb_first;
+    input [BEAT_W-1:0] beat;
+    integer b;
+    begin
+      for (b = 0; b < BEAT_BYTES; b = b + 1) begin
+        beat_msb_first[BEAT_W-1-8*b-:8] = beat[8*b+:8];
+      end
+    end
+  endfunction
+
+  assign pos_sum = {1'b0, pos_q} + consume_bits_i;
+  assign shift = consume_i && pos_sum[POS_W];
+
+
+  // the window of 128 bits at the next bit position and its leading zeros are registered, so the
+  // decode loop starts from them
+  assign pos_next = consume_i ? pos_sum[POS_W-1:0] : pos_q;
+  assign base_next = shift ? base_q + 1'b1 : base_q;
+  assign pair_next = {
+    (valid_next[0] ? slot_next[0] : {BEAT_W{1'b0}}), (valid_next[1] ? slot_next[1] : {BEAT_W{1'b0}})
+  };
+  assign pair_shifted = pair_next << pos_next;
+  assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
+  assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
+  assign ready_o = ready_q;
+
+  always @(*) begin
+    zeros_next  = CODE_W[ZEROS_W-1:0];
+    zeros_found = 1'b0;
+    for (i = 0; i < CODE_W; i = i + 1) begin
+      if (pair_shifted[2*BEAT_W-1-i] && !zeros_found) begin
+        zeros_next  = i[ZEROS_W-1:0];
+        zeros_found = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else if (start_i) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= avail_next[0] && avail_next[1];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    window_o <= pair_shifted[2*BEAT_W-1-:BEAT_W];
+    zeros_o  <= zeros_next;
+  end
+
+  assign position = {base_q, pos_q};
+  assign exhausted_o = position == {1'b0, length_q};
+  assign overrun_o = position > {1'b0, length_q};
+
+  // beat reads, at most three beats held or in flight
+  assign occupancy = {2'b00, slot_valid_q[0]} + {2'b00, slot_valid_q[1]} + {2'b00, slot_valid_q[2]} +
+      {2'b00, inflight_q};
+  assign issue = active_i && !start_i && (read_q < beats_q) && (occupancy < 3'd3);
+  assign dln_rd_en_o = issue;
+  assign dln_rd_addr_o = read_q[PKT_BEAT_ADDR_W-1:0];
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_next[i] = slot_q[i];
+    end
+    valid_next = slot_valid_q;
+    if (shift) begin
+      for (i = 0; i < SLOTS - 1; i = i + 1) begin
+        slot_next[i] = slot_q[i+1];
+      end
+      valid_next = {1'b0, slot_valid_q[SLOTS-1:1]};
+    end
+    placed = 1'b0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (inflight_q && !placed && !valid_next[i]) begin
+        slot_next[i] = beat_msb_first(rxp_rd_data_i);
+        valid_next[i] = 1'b1;
+        placed = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= {SLOTS{1'b0}};
+      pos_q <= {POS_W{1'b0}};
+      base_q <= {BEAT_IDX_W{1'b0}};
+      read_q <= {BEAT_IDX_W{1'b0}};
+      beats_q <= {BEAT_IDX_W{1'b0}};
+      length_q <= {PKT_LEN_W{1'b0}};
+      inflight_q <= 1'b0;
+    end else if (start_i) begin
+      slot_valid_q <= {SLOTS{1'b0}};
+      pos_q <= {POS_W{1'b0}};
+      base_q <= {BEAT_IDX_W{1'b0}};
+      read_q <= {BEAT_IDX_W{1'b0}};
+      beats_q <= length_i[PKT_LEN_W-1:7] + (length_i[6:0] != 7'd0);
+      length_q <= length_i;
+      inflight_q <= 1'b0;
+    end else begin
+      slot_valid_q <= valid_next;
+      inflight_q   <= issue;
+      if (issue) begin
+        read_q <= read_q + 1'b1;
+      end
+      if (consume_i) begin
+        pos_q <= pos_sum[POS_W-1:0];
+      end
+      if (shift) begin
+        base_q <= base_q + 1'b1;
+      end
+    end
+  end
+
+  // beat slots, data only
+  always @(posedge clk_i) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_q[i] <= slot_next[i];
+    end
+  end
+
+endmodule

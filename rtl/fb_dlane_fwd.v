@@ -1,0 +1,280 @@
+module fb_dlane_fwd #(
+    parameter integer MAX_BITS = 16
+) (
+    clk_i,
+    rst_ni,
+    clear_i,
+    bits_i,
+    near_i,
+    init_a_i,
+    rd_en_i,
+    rd_row_i,
+    view_o,
+    view_k_o,
+    d_row_i,
+    upd_en_i,
+    upd_bank_i,
+    upd_ctx_i,
+    upd_err_i,
+    upd_scaled_i,
+    upd_magnitude_i,
+    upd_bound_i,
+    forward_hit_o,
+    forward_ctx_o,
+    forward_k_o,
+    forward_invert_o,
+    ri_a_o,
+    ri_n_o,
+    ri_nn_o,
+    ri_wr_en_i,
+    ri_wr_type_i,
+    ri_wr_a_i,
+    ri_wr_n_i,
+    ri_wr_nn_i,
+    run_index_o,
+    run_index_wr_en_i,
+    run_index_i
+);
+
+  `include "fb_defs.vh"
+
+  localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer K_BOUNDS = CTX_A_W + 1;
+  localparam integer BOUND_W = CTX_A_W + CTX_N_W + 3;
+  localparam integer BIAS_W = MAX_BITS + 4;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  input wire clear_i;
+  input wire [BITS_W-1:0] bits_i;
+  input wire [NEAR_W-1:0] near_i;
+  input wire [CTX_A_W-1:0] init_a_i;
+
+  input wire rd_en_i;
+  input wire [CTX_ROW_W-1:0] rd_row_i;
+  output wire [CTX_BANKS*CTX_W-1:0] view_o;
+  output wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k_o;
+  input wire [CTX_ROW_W-1:0] d_row_i;
+
+  input wire upd_en_i;
+  input wire [CTX_BANK_W-1:0] upd_bank_i;
+  input wire [CTX_W-1:0] upd_ctx_i;
+  input wire [ERR_W-1:0] upd_err_i;
+  input wire [SCALED_W-1:0] upd_scaled_i;
+  input wire [ERR_W-1:0] upd_magnitude_i;
+  input wire [K_BOUNDS*BOUND_W-1:0] upd_bound_i;
+
+  output wire [CTX_BANKS-1:0] forward_hit_o;
+  output wire [CTX_W-1:0] forward_ctx_o;
+  output wire [GOLOMB_K_W-1:0] forward_k_o;
+  output wire forward_invert_o;
+
+  output wire [2*CTX_A_W-1:0] ri_a_o;
+  output wire [2*CTX_N_W-1:0] ri_n_o;
+  output wire [2*CTX_N_W-1:0] ri_nn_o;
+  input wire ri_wr_en_i;
+  input wire ri_wr_type_i;
+  input wire [CTX_A_W-1:0] ri_wr_a_i;
+  input wire [CTX_N_W-1:0] ri_wr_n_i;
+  input wire [CTX_N_W-1:0] ri_wr_nn_i;
+
+  output wire [RUN_INDEX_W-1:0] run_index_o;
+  input wire run_index_wr_en_i;
+  input wire [RUN_INDEX_W-1:0] run_index_i;
+
+  // pending update of the last decoded pixel
+  reg pend_valid_q;
+  reg [CTX_BANK_W-1:0] pend_bank_q;
+  reg [CTX_ROW_W-1:0] pend_row_q;
+  reg [CTX_W-1:0] pend_ctx_q;
+  reg [ERR_W-1:0] pend_err_q;
+  reg [SCALED_W-1:0] pend_scaled_q;
+  reg [ERR_W-1:0] pend_magnitude_q;
+  reg [K_BOUNDS*BOUND_W-1:0] pend_bound_q;
+  reg written_valid_q;
+  reg [CTX_BANK_W-1:0] written_bank_q;
+  reg [CTX_ROW_W-1:0] written_row_q;
+  reg [CTX_W-1:0] written_ctx_q;
+  reg [GOLOMB_K_W-1:0] written_k_q;
+  wire signed [BIAS_W-1:0] pend_bound[0:5];
+  wire signed [BIAS_W-1:0] pend_scaled_wide;
+  wire [5:0] pend_below;
+  wire pend_down;
+  wire pend_up;
+  wire pend_invert;
+  wire [CTX_A_W:0] forward_a_sum;
+  wire [CTX_N_W-1:0] pend_n;
+  wire pend_halve;
+  wire [CTX_N_W-1:0] forward_n;
+  wire signed [BIAS_W-1:0] forward_n_wide;
+  wire signed [BIAS_W-1:0] forward_b_sum;
+  wire signed [BIAS_W-1:0] forward_b_kept;
+  wire signed [BIAS_W-1:0] forward_b;
+  wire signed [CTX_C_W-1:0] pend_c;
+  wire [GOLOMB_K_W-1:0] init_k;
+  wire [CTX_W-1:0] pend_updated;
+  reg [GOLOMB_K_W-1:0] forward_k;
+  wire [CTX_C_W-1:0] forward_c;
+  wire forward_invert;
+  wire [CTX_W-1:0] forward_ctx;
+  reg forward_k_found;
+  integer kb;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      written_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= upd_en_i;
+      written_valid_q <= pend_valid_q;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    pend_bank_q <= upd_bank_i;
+    pend_row_q <= d_row_i;
+    pend_ctx_q <= upd_ctx_i;
+    pend_err_q <= upd_err_i;
+    pend_scaled_q <= upd_scaled_i;
+    pend_magnitude_q <= upd_magnitude_i;
+    pend_bound_q <= upd_bound_i;
+    written_bank_q <= pend_bank_q;
+    written_row_q <= pend_row_q;
+    written_ctx_q <= pend_updated;
+    written_k_q <= forward_k;
+  end
+
+  genvar fb;
+
+  // bias C and map inversion of the last pixel's update, from S, the sum B + scaled error halved
+  // with N: the step is down when S <= -N' and up when S > 0; 2 B' <= -N' after the step when
+  // S <= -2 N' or 2 S <= -3 N' stepping down, 2 S <= N' stepping up, else 2 S <= -N'
+  assign pend_scaled_wide = {{(BIAS_W - SCALED_W) {pend_scaled_q[SCALED_W-1]}}, pend_scaled_q};
+  assign pend_bound[0] = -forward_n_wide;
+  assign pend_bound[1] = {BIAS_W{1'b0}};
+  assign pend_bound[2] = -(forward_n_wide <<< 1);
+  assign pend_bound[3] = (-(forward_n_wide + (forward_n_wide <<< 1))) >>> 1;
+  assign pend_bound[4] = forward_n_wide >>> 1;
+  assign pend_bound[5] = (-forward_n_wide) >>> 1;
+  generate
+    for (fb = 0; fb < 6; fb = fb + 1) begin : g_pend_below
+      assign pend_below[fb] = forward_b_kept <= pend_bound[fb];
+    end
+  endgenerate
+  assign pend_down = pend_below[0];
+  assign pend_up = !pend_below[1];
+  assign pend_invert = pend_down ? (pend_below[2] || pend_below[3]) :
+      (pend_up ? pend_below[4] : pend_below[5]);
+  assign pend_c = pend_ctx_q[CTX_C_LSB+:CTX_C_W];
+  assign forward_c = (pend_down && (pend_c != -128)) ? pend_c - 1'b1 :
+      (pend_up && (pend_c != 127)) ? pend_c + 1'b1 : pend_c;
+
+  assign forward_invert = (near_i == {NEAR_W{1'b0}}) && (forward_k == {GOLOMB_K_W{1'b0}}) && pend_invert;
+
+  // the updated context for the next pixel, formed from the registered error and the step flags
+  // above; the context update leaf forms the same value for the store a cycle later
+  assign pend_n = pend_ctx_q[CTX_N_LSB+:CTX_N_W];
+  assign pend_halve = pend_n == CTX_RESET[CTX_N_W-1:0];
+  assign forward_n = (pend_halve ? (pend_n >> 1) : pend_n) + 1'b1;
+  assign forward_n_wide = {{(BIAS_W - CTX_N_W) {1'b0}}, forward_n};
+  assign forward_a_sum = {1'b0, pend_ctx_q[CTX_A_LSB+:CTX_A_W]} +
+      {{(CTX_A_W + 1 - ERR_W) {1'b0}}, pend_magnitude_q};
+  assign forward_b_sum = {{(BIAS_W - CTX_B_W) {pend_ctx_q[CTX_B_LSB+CTX_B_W-1]}},
+                          pend_ctx_q[CTX_B_LSB+:CTX_B_W]} + pend_scaled_wide;
+  assign forward_b_kept = pend_halve ? (forward_b_sum >>> 1) : forward_b_sum;
+  assign forward_b = pend_down ? (pend_below[2] ? (1 - forward_n_wide) : (forward_b_kept + forward_n_wide)) :
+      pend_up ? ((forward_b_kept > forward_n_wide) ? {BIAS_W{1'b0}} : (forward_b_kept - forward_n_wide)) :
+      forward_b_kept;
+  assign forward_ctx[CTX_A_LSB+:CTX_A_W] = pend_halve ? forward_a_sum[CTX_A_W:1] : forward_a_sum[CTX_A_W-1:0];
+  assign forward_ctx[CTX_B_LSB+:CTX_B_W] = forward_b[CTX_B_W-1:0];
+  assign forward_ctx[CTX_C_LSB+:CTX_C_W] = forward_c;
+  assign forward_ctx[CTX_N_LSB+:CTX_N_W] = forward_n;
+
+  // the last pixel's update reaches the next pixel here, and the store a cycle later
+  generate
+    for (fb = 0; fb < CTX_BANKS; fb = fb + 1) begin : g_forward
+      assign forward_hit_o[fb] = pend_valid_q && (pend_bank_q == fb) && (pend_row_q == d_row_i);
+    end
+  endgenerate
+
+  always @(*) begin
+    forward_k = K_BOUNDS[GOLOMB_K_W-1:0];
+    forward_k_found = 1'b0;
+    for (kb = 0; kb < K_BOUNDS; kb = kb + 1) begin
+      if (!forward_k_found && ($signed(
+              pend_bound_q[kb*BOUND_W+:BOUND_W]
+          ) >= $signed(
+              {{(BOUND_W - ERR_W) {1'b0}}, pend_magnitude_q}
+          ))) begin
+        forward_k = kb[GOLOMB_K_W-1:0];
+        forward_k_found = 1'b1;
+      end
+    end
+  end
+
+  fb_ctxupd #(
+      .MAX_BITS(MAX_BITS)
+  ) u_ctxupd (
+      .ctx_i(pend_ctx_q),
+      .err_i(pend_err_q),
+      .err_scaled_i(pend_scaled_q),
+      .ctx_o(pend_updated)
+  );
+
+  fb_ksel u_init_k (
+      .a_i({1'b0, init_a_i}),
+      .n_i({{(CTX_N_W - 1) {1'b0}}, 1'b1}),
+      .k_o(init_k)
+  );
+
+  fb_dlane_kmem u_kmem (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(clear_i),
+      .init_k_i(init_k),
+      .rd_en_i(rd_en_i),
+      .rd_row_i(rd_row_i),
+      .rd_k_o(view_k_o),
+      .wr_en_i(written_valid_q),
+      .wr_bank_i(written_bank_q),
+      .wr_row_i(written_row_q),
+      .wr_k_i(written_k_q)
+  );
+
+  fb_ctxmem #(
+      .MAX_BITS(MAX_BITS)
+  ) u_ctxmem (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(clear_i),
+      .clear_bits_i(bits_i),
+      .clear_near_i(near_i),
+      .rd_en_i(rd_en_i),
+      .rd_row_i(rd_row_i),
+      .rd_ctx_o(view_o),
+      .wr_en_i(written_valid_q),
+      .wr_bank_i(written_bank_q),
+      .wr_row_i(written_row_q),
+      .wr_ctx_i(written_ctx_q),
+      .ri_a_o(ri_a_o),
+      .ri_n_o(ri_n_o),
+      .ri_nn_o(ri_nn_o),
+      .ri_wr_en_i(ri_wr_en_i),
+      .ri_wr_type_i(ri_wr_type_i),
+      .ri_wr_a_i(ri_wr_a_i),
+      .ri_wr_n_i(ri_wr_n_i),
+      .ri_wr_nn_i(ri_wr_nn_i),
+      .run_index_o(run_index_o),
+      .run_index_wr_en_i(run_index_wr_en_i),
+      .run_index_i(run_index_i)
+  );
+
+  assign forward_ctx_o = forward_ctx;
+
+  wire unused_b;
+  assign unused_b = ^forward_b[BIAS_W-1:CTX_B_W];
+  assign forward_k_o = forward_k;
+  assign forward_invert_o = forward_invert;
+
+endmodule

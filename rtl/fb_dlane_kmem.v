@@ -1,0 +1,126 @@
+module fb_dlane_kmem (
+    clk_i,
+    rst_ni,
+    clear_i,
+    init_k_i,
+    rd_en_i,
+    rd_row_i,
+    rd_k_o,
+    wr_en_i,
+    wr_bank_i,
+    wr_row_i,
+    wr_k_i
+);
+
+  `include "fb_defs.vh"
+
+  localparam integer ROW_K_W = CTX_BANKS * GOLOMB_K_W;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire clear_i;
+  input wire [GOLOMB_K_W-1:0] init_k_i;
+  input wire rd_en_i;
+  input wire [CTX_ROW_W-1:0] rd_row_i;
+  output reg [ROW_K_W-1:0] rd_k_o;
+  input wire wr_en_i;
+  input wire [CTX_BANK_W-1:0] wr_bank_i;
+  input wire [CTX_ROW_W-1:0] wr_row_i;
+  input wire [GOLOMB_K_W-1:0] wr_k_i;
+
+  reg [CTX_ROWS-1:0] valid_q[0:CTX_BANKS-1];
+  reg [CTX_BANKS-1:0] rd_valid_q;
+  reg [GOLOMB_K_W-1:0] init_k_q;
+  reg [CTX_ROW_W-1:0] view_row_q;
+  reg [CTX_BANKS-1:0] override_valid_q;
+  reg [ROW_K_W-1:0] override_q;
+  wire [ROW_K_W-1:0] array_row;
+  wire write_kept;
+  integer bank;
+
+  assign write_kept = wr_en_i && !clear_i;
+
+  // k of every context, kept beside the context store with the same view of one row
+  genvar g;
+  generate
+    for (g = 0; g < CTX_BANKS; g = g + 1) begin : g_bank
+      fb_ram_1r1w #(
+          .WIDTH  (GOLOMB_K_W),
+          .DEPTH  (CTX_ROWS),
+          .MASK_EN(0)
+      ) u_ram (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(write_kept && (wr_bank_i == g)),
+          .wr_addr_i(wr_row_i),
+          .wr_data_i(wr_k_i),
+          .wr_mask_i({GOLOMB_K_W{1'b1}}),
+          .rd_en_i(rd_en_i),
+          .rd_addr_i(rd_row_i),
+          .rd_data_o(array_row[g*GOLOMB_K_W+:GOLOMB_K_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
+        valid_q[bank] <= {CTX_ROWS{1'b0}};
+      end
+      rd_valid_q <= {CTX_BANKS{1'b0}};
+      init_k_q <= {GOLOMB_K_W{1'b0}};
+      view_row_q <= {CTX_ROW_W{1'b0}};
+      override_valid_q <= {CTX_BANKS{1'b0}};
+    end else begin
+      if (rd_en_i) begin
+        view_row_q <= rd_row_i;
+      end
+      if (clear_i) begin
+        for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
+          valid_q[bank] <= {CTX_ROWS{1'b0}};
+        end
+        rd_valid_q <= {CTX_BANKS{1'b0}};
+        override_valid_q <= {CTX_BANKS{1'b0}};
+        init_k_q <= init_k_i;
+      end else begin
+        for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
+          if (rd_en_i) begin
+            rd_valid_q[bank] <= valid_q[bank][rd_row_i];
+          end
+          if (wr_en_i && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == (rd_en_i ? rd_row_i : view_row_q))) begin
+            override_valid_q[bank] <= 1'b1;
+          end else if (rd_en_i) begin
+            override_valid_q[bank] <= 1'b0;
+          end
+        end
+        if (wr_en_i) begin
+          valid_q[wr_bank_i][wr_row_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
+      if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == (rd_en_i ? rd_row_i : view_row_q))) begin
+        override_q[bank*GOLOMB_K_W+:GOLOMB_K_W] <= wr_k_i;
+      end
+    end
+  end
+
+  // this cycle's write, then later writes, then the array
+  always @(*) begin
+    for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
+      if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == view_row_q)) begin
+        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = wr_k_i;
+      end else if (override_valid_q[bank]) begin
+        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = override_q[bank*GOLOMB_K_W+:GOLOMB_K_W];
+      end else if (rd_valid_q[bank]) begin
+        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = array_row[bank*GOLOMB_K_W+:GOLOMB_K_W];
+      end else begin
+        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = init_k_q;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,74 @@
+module fb_dlane_nbr #(
+    parameter integer MAX_BITS = 16
+) (
+    rb_i,
+    rc_i,
+    rd_i,
+    t1_i,
+    t2_i,
+    t3_i,
+    near_i,
+    q1_o,
+    q2_o,
+    bounds_o
+);
+
+  `include "fb_defs.vh"
+
+  localparam integer PX_W = MAX_BITS;
+  localparam integer DIFF_W = MAX_BITS + 1;
+  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
+  localparam integer Q_W = 4;
+
+  input wire [PX_W-1:0] rb_i;
+  input wire [PX_W-1:0] rc_i;
+  input wire [PX_W-1:0] rd_i;
+  input wire [THRESH_W-1:0] t1_i;
+  input wire [THRESH_W-1:0] t2_i;
+  input wire [THRESH_W-1:0] t3_i;
+  input wire [NEAR_W-1:0] near_i;
+  output wire [Q_W-1:0] q1_o;
+  output wire [Q_W-1:0] q2_o;
+  output wire [8*CMP_W-1:0] bounds_o;
+
+  wire [DIFF_W-1:0] d1;
+  wire [DIFF_W-1:0] d2;
+
+  assign d1 = {1'b0, rd_i} - {1'b0, rb_i};
+  assign d2 = {1'b0, rb_i} - {1'b0, rc_i};
+
+  fb_gradq #(
+      .MAX_BITS(MAX_BITS)
+  ) u_q1 (
+      .diff_i(d1),
+      .near_i(near_i),
+      .t1_i(t1_i),
+      .t2_i(t2_i),
+      .t3_i(t3_i),
+      .q_o(q1_o)
+  );
+
+  fb_gradq #(
+      .MAX_BITS(MAX_BITS)
+  ) u_q2 (
+      .diff_i(d2),
+      .near_i(near_i),
+      .t1_i(t1_i),
+      .t2_i(t2_i),
+      .t3_i(t3_i),
+      .q_o(q2_o)
+  );
+
+  // q3 bounds against Ra, from Rc
+  fb_gradq_bound #(
+      .MAX_BITS(MAX_BITS)
+  ) u_bounds (
+      .ref_i(rc_i),
+      .near_i(near_i),
+      .t1_i(t1_i),
+      .t2_i(t2_i),
+      .t3_i(t3_i),
+      .bounds_o(bounds_o)
+  );
+
+endmodule

@@ -1,0 +1,188 @@
+module fb_dlane_run (
+    clk_i,
+    rst_ni,
+    enter_i,
+    active_i,
+    x_i,
+    sw_i,
+    base_i,
+    shift_i,
+    code_i,
+    ready_i,
+    exhausted_i,
+    run_index_i,
+    interrupt_i,
+    run_j_o,
+    consume_o,
+    consume_bits_o,
+    overflow_o,
+    target_o,
+    bits_done_o,
+    end_of_line_o,
+    fill_o,
+    chunk_end_o,
+    fill_mask_o,
+    line_end_o,
+    index_busy_o,
+    run_index_wr_o,
+    run_index_o
+);
+
+  `include "fb_defs.vh"
+
+  localparam integer X_W = PX_X_W + 1;
+  localparam integer TARGET_W = 17;
+  localparam integer REMAINDER_W = 15;
+  localparam integer CONSUME_W = 8;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  input wire enter_i;
+  input wire active_i;
+  input wire [X_W-1:0] x_i;
+  input wire [X_W-1:0] sw_i;
+  input wire [WORD_ADDR_W:0] base_i;
+  input wire shift_i;
+
+  input wire [REMAINDER_W:0] code_i;
+  input wire ready_i;
+  input wire exhausted_i;
+
+  input wire [RUN_INDEX_W-1:0] run_index_i;
+  input wire interrupt_i;
+
+  output wire [RUN_J_W-1:0] run_j_o;
+  output wire consume_o;
+  output wire [CONSUME_W-1:0] consume_bits_o;
+  output wire overflow_o;
+  output wire [TARGET_W-1:0] target_o;
+  output wire bits_done_o;
+  output wire end_of_line_o;
+  output wire fill_o;
+  output wire [X_W-1:0] chunk_end_o;
+  output wire [PX_PER_WORD-1:0] fill_mask_o;
+  output wire line_end_o;
+  output wire index_busy_o;
+  output reg run_index_wr_o;
+  output reg [RUN_INDEX_W-1:0] run_index_o;
+
+  reg [TARGET_W-1:0] target_q;
+  reg bits_done_q;
+  reg first_q;
+  reg end_of_line_q;
+  reg [TARGET_W-1:0] left_q;
+  reg index_busy_q;
+
+  wire [TARGET_W-1:0] segment;
+  wire eol_start;
+  wire one;
+  wire [TARGET_W-1:0] remainder;
+  wire [TARGET_W-1:0] target_next;
+  wire overflow;
+  wire [X_W-1:0] chunk_end_word;
+  wire [X_W-4:0] x_word;
+  wire [X_W-4:0] base_word;
+  wire fill_ok;
+  wire [TARGET_W-1:0] x_wide;
+
+  fb_jtab u_jtab (
+      .index_i(run_index_i),
+      .j_o(run_j_o)
+  );
+
+  // segments of 2^J[RUNindex] pixels for each '1', a '0' and J bits end the run
+  assign segment = {{(TARGET_W - 1) {1'b0}}, 1'b1} << run_j_o;
+  assign eol_start = first_q && exhausted_i;
+  assign consume_o = active_i && !bits_done_q && !eol_start && ready_i;
+  assign one = code_i[REMAINDER_W];
+  assign remainder = (run_j_o == {RUN_J_W{1'b0}}) ? {TARGET_W{1'b0}} :
+      ({{(TARGET_W - REMAINDER_W) {1'b0}}, code_i[REMAINDER_W-1:0]} >>
+       (4'd15 - run_j_o));
+  assign target_next = target_q + (one ? segment : remainder);
+  assign overflow = target_next >= {{(TARGET_W - X_W) {1'b0}}, sw_i};
+  assign overflow_o = consume_o && overflow;
+  assign consume_bits_o = one ? 8'd1 : ({4'd0, run_j_o} + 8'd1);
+
+  // the run's pixels are written up to a word boundary a cycle; the row above must keep up, except
+  // for a run to the end of the line, which no interruption pixel follows
+  assign x_wide = {{(TARGET_W - X_W) {1'b0}}, x_i};
+  assign x_word = x_i[X_W-1:3];
+  assign base_word = {{(X_W - 4 - WORD_ADDR_W) {1'b0}}, base_i};
+  assign chunk_end_word = {x_word + 1'b1, 3'b000};
+  assign chunk_end_o = ({{(TARGET_W - X_W) {1'b0}}, chunk_end_word} < target_q) ? chunk_end_word :
+      target_q[X_W-1:0];
+  assign fill_ok = (x_word == base_word) || ((x_word == base_word + 1'b1) && shift_i);
+  assign fill_o = active_i && (x_wide < target_q) && (fill_ok || end_of_line_q);
+  assign line_end_o = active_i && bits_done_q && end_of_line_q && !fill_o && (x_wide == target_q);
+
+  genvar m;
+  generate
+    for (m = 0; m < PX_PER_WORD; m = m + 1) begin : g_fill_mask
+      wire [X_W-1:0] position;
+      assign position = {x_word, 3'b000} + m;
+      assign fill_mask_o[m] = (position >= x_i) && (position < chunk_end_o);
+    end
+  endgenerate
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_q <= {TARGET_W{1'b0}};
+      bits_done_q <= 1'b0;
+      first_q <= 1'b0;
+      end_of_line_q <= 1'b0;
+      left_q <= {TARGET_W{1'b0}};
+      index_busy_q <= 1'b0;
+    end else begin
+      if (index_busy_q) begin
+        if (left_q >= segment) begin
+          left_q <= left_q - segment;
+        end else begin
+          index_busy_q <= 1'b0;
+        end
+      end
+      if (enter_i) begin
+        target_q <= x_wide;
+        bits_done_q <= 1'b0;
+        first_q <= 1'b1;
+        end_of_line_q <= 1'b0;
+      end else if (active_i) begin
+        first_q <= 1'b0;
+        if (eol_start) begin
+          target_q <= {{(TARGET_W - X_W) {1'b0}}, sw_i};
+          left_q <= {{(TARGET_W - X_W) {1'b0}}, sw_i - x_i};
+          index_busy_q <= 1'b1;
+          bits_done_q <= 1'b1;
+          end_of_line_q <= 1'b1;
+        end else if (consume_o && !overflow) begin
+          target_q <= target_next;
+          if (!one) begin
+            bits_done_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // run index: segments of a run, the interruption pixel, runs to the end of the line
+  always @(*) begin
+    run_index_wr_o = 1'b0;
+    run_index_o = run_index_i;
+    if (index_busy_q && (left_q >= segment)) begin
+      run_index_wr_o = run_index_i != 5'd31;
+      run_index_o = run_index_i + 1'b1;
+    end else if (consume_o && one && !overflow) begin
+      run_index_wr_o = run_index_i != 5'd31;
+      run_index_o = run_index_i + 1'b1;
+    end else if (interrupt_i) begin
+      run_index_wr_o = run_index_i != {RUN_INDEX_W{1'b0}};
+      run_index_o = run_index_i - 1'b1;
+    end
+  end
+
+  assign target_o = target_q;
+  assign bits_done_o = bits_done_q;
+  assign end_of_line_o = end_of_line_q;
+  assign index_busy_o = index_busy_q;
+
+endmodule
