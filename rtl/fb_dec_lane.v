@@ -1,0 +1,150 @@
+module fb_dec_lane #(
+    parameter integer LANES = 8,
+    parameter integer MAX_BITS = 16,
+    parameter integer LANE = 0
+) (
+    clk_i,
+    rst_ni,
+    rxp_pkt_valid_i,
+    rxp_pkt_desc_i,
+    dln_pkt_release_o,
+    dln_rd_en_o,
+    dln_rd_addr_o,
+    rxp_rd_data_i,
+    lb_wb_valid_o,
+    lb_wb_desc_o,
+    lb_wb_height_o,
+    wdma_rd_req_i,
+    wdma_rd_word_i,
+    lb_rd_gnt_o,
+    lb_rd_valid_o,
+    lb_rd_data_o,
+    wdma_wb_done_i,
+    evt_lost_o,
+    lane_busy_o
+);
+
+`include "fb_defs.vh"
+`include "fb_widths.vh"
+`include "fb_pkt.vh"
+
+  localparam integer DLINE_W = `FB_DLINE_W;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire rxp_pkt_valid_i;
+  input wire [PKT_DESC_W-1:0] rxp_pkt_desc_i;
+  output wire dln_pkt_release_o;
+  output wire dln_rd_en_o;
+  output wire [PKT_BEAT_ADDR_W-1:0] dln_rd_addr_o;
+  input wire [BEAT_W-1:0] rxp_rd_data_i;
+  output wire lb_wb_valid_o;
+  output wire [DLINE_W-1:0] lb_wb_desc_o;
+  output wire [HEIGHT_W-1:0] lb_wb_height_o;
+  input wire wdma_rd_req_i;
+  input wire [WORD_ADDR_W-1:0] wdma_rd_word_i;
+  output wire lb_rd_gnt_o;
+  output wire lb_rd_valid_o;
+  output wire [WORD_W-1:0] lb_rd_data_o;
+  input wire wdma_wb_done_i;
+  output wire evt_lost_o;
+  output wire lane_busy_o;
+
+  wire lb_line_valid;
+  wire lb_line_start;
+  wire [WORD_ADDR_W:0] lb_line_words;
+  wire lb_word_valid;
+  wire lb_word_ready;
+  wire [WORD_W-1:0] lb_word_above;
+  wire lb_word_last;
+  wire lb_wr_en;
+  wire [WORD_ADDR_W-1:0] lb_wr_word;
+  wire [PX_PER_WORD-1:0] lb_wr_mask;
+  wire [WORD_W-1:0] lb_wr_data;
+  wire lb_line_done;
+  wire [DLINE_W-1:0] lb_done_desc;
+  wire dlane_busy;
+
+  fb_dlane #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS),
+      .LANE(LANE)
+  ) u_dlane (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rxp_pkt_valid_i(rxp_pkt_valid_i),
+      .rxp_pkt_desc_i(rxp_pkt_desc_i),
+      .dln_pkt_release_o(dln_pkt_release_o),
+      .dln_rd_en_o(dln_rd_en_o),
+      .dln_rd_addr_o(dln_rd_addr_o),
+      .rxp_rd_data_i(rxp_rd_data_i),
+      .lb_line_valid_i(lb_line_valid),
+      .lb_line_start_o(lb_line_start),
+      .lb_line_words_o(lb_line_words),
+      .lb_word_valid_i(lb_word_valid),
+      .lb_word_ready_o(lb_word_ready),
+      .lb_word_above_i(lb_word_above),
+      .lb_word_last_i(lb_word_last),
+      .lb_wr_en_o(lb_wr_en),
+      .lb_wr_word_o(lb_wr_word),
+      .lb_wr_mask_o(lb_wr_mask),
+      .lb_wr_data_o(lb_wr_data),
+      .lb_line_done_o(lb_line_done),
+      .lb_done_desc_o(lb_done_desc),
+      .evt_lost_o(evt_lost_o),
+      .dlane_busy_o(dlane_busy)
+  );
+
+  fb_linebuf #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS),
+      .DECODER(1)
+  ) u_linebuf (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .lb_line_valid_o(lb_line_valid),
+      .lb_line_frame_o(),
+      .lb_line_num_o(),
+      .lb_line_last_o(),
+      .lb_line_start_i(lb_line_start),
+      .lb_line_words_i(lb_line_words),
+      .lb_word_valid_o(lb_word_valid),
+      .lb_word_ready_i(lb_word_ready),
+      .lb_word_src_o(),
+      .lb_word_above_o(lb_word_above),
+      .lb_word_last_o(lb_word_last),
+      .lb_wr_en_i(lb_wr_en),
+      .lb_wr_word_i(lb_wr_word),
+      .lb_wr_mask_i(lb_wr_mask),
+      .lb_wr_data_i(lb_wr_data),
+      .lb_line_done_i(lb_line_done),
+      .lb_done_desc_i(lb_done_desc),
+      .lb_done_height_i(rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W]),
+      .lb_src_free_o(),
+      .lb_src_slot_o(),
+      .lb_src_busy_o(),
+      .rdma_alloc_i(1'b0),
+      .rdma_alloc_frame_i({FRAME_W{1'b0}}),
+      .rdma_alloc_line_i({LINE_W{1'b0}}),
+      .rdma_alloc_last_i(1'b0),
+      .rdma_alloc_offset_i(5'd0),
+      .rdma_alloc_container_i({CONTAINER_W{1'b0}}),
+      .rdma_alloc_bits_i({BITS_W{1'b0}}),
+      .rdma_wr_en_i(1'b0),
+      .rdma_wr_slot_i(1'b0),
+      .rdma_wr_row_i(5'd0),
+      .rdma_wr_data_i({AXI_DATA_W{1'b0}}),
+      .lb_wb_valid_o(lb_wb_valid_o),
+      .lb_wb_desc_o(lb_wb_desc_o),
+      .lb_wb_height_o(lb_wb_height_o),
+      .wdma_rd_req_i(wdma_rd_req_i),
+      .wdma_rd_word_i(wdma_rd_word_i),
+      .lb_rd_gnt_o(lb_rd_gnt_o),
+      .lb_rd_valid_o(lb_rd_valid_o),
+      .lb_rd_data_o(lb_rd_data_o),
+      .wdma_wb_done_i(wdma_wb_done_i)
+  );
+
+  assign lane_busy_o = dlane_busy;
+
+endmodule
