@@ -259,7 +259,7 @@ fails:
 
 * SYNC and VERSION match,
 * STRIPE is below LANES, the LANES field equals the build's LANES,
-* BITS is 8 to MAX_BITS, WIDTH is a multiple of 8 x LANES with WIDTH / LANES at most 480, LINE is below HEIGHT,
+* BITS is 8 to MAX_BITS, WIDTH is a multiple of 8 x LANES with WIDTH / LANES 8 to 480, LINE is below HEIGHT,
 * LENGTH is at most SW x BITS, and exactly SW x BITS when RAW is set,
 * ``rx_tlast_i`` comes on the beat that LENGTH implies and on no earlier beat,
 * the CRC in the trailer equals the CRC computed over the received header and payload.
@@ -354,6 +354,7 @@ that counter
 IRQ event in the same cycle as a write of one     The bit stays set
 to its IRQ_STATUS bit
 Register write in the cycle of a frame start      The new value is applied to the copy
+Configuration error in the cycle of a CTRL write  The error wins: CTRL.ENC_EN ends at 0 and STATUS.ENC_CFG_ERR is set
 ``lines_ready_i`` pulse while in reset            Lost
 ``lines_ready_i`` pulse with ``frame_start_i``    Discarded when it arrives before the current frame's last line
 before the current frame's last line is fetched   has been fetched (see `Source sideband`_)

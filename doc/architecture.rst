@@ -1,0 +1,151 @@
+Frogbit-LS design
+=================
+
+Frogbit-LS is built as LANES independent encoder lanes and LANES independent decoder lanes between shared
+memory and stream units. Every unit runs on ``clk_i`` and on the synchronized reset. This document describes
+the units and the interfaces between them. What is seen at the block's ports is specified in *Frogbit-LS
+interface specification*, and the coding in *Frogbit-LS bitstream specification*.
+
+Hierarchy
+---------
+
+=============  =============================================================================================
+Module         Contents
+=============  =============================================================================================
+fb_top         Reset synchronizer, fb_csr, fb_rdma, LANES x fb_enc_lane, fb_rate, fb_txmux, fb_rxparse,
+               LANES x fb_dec_lane, fb_wdma
+fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_loop, fb_run and fb_ctxmem, fb_genc, fb_pack
+               with fb_pack_read and fb_crc32
+fb_dec_lane    fb_dlane with its loop sub-modules and fb_ctxmem, fb_linebuf (decoder mode)
+=============  =============================================================================================
+
+Shared leaves keep the encoder and the decoder bit-exact. Both lanes instantiate the same gradient quantizer
+(fb_gradq, fb_gradq_bound, fb_gradq_sel), predictor (fb_med), RANGE and LIMIT table (fb_range), run-length
+table (fb_jtab), context update (fb_ctxupd, fb_riupd), error multiplication and reconstruction (fb_nearmul,
+fb_nearrec) and context store (fb_ctxmem). The encoder adds the residue-based quantizer (fb_nearq, fb_resid),
+modulo reduction (fb_modred), bias thresholds (fb_ctxthr, fb_ctxbias), k selection (fb_ksel) and error mapping
+(fb_errmap). The decoder adds the error unmapping (fb_errunmap).
+
+Memories sit behind ``fb_ram_1r1w``, which keeps arrays of 4,096 bits or fewer in flops and builds larger ones
+from IHP SG13G2 two-port SRAM macros. A macro write is delayed by one register, so a read of the address
+being written returns the old data on both kinds, and a macro read is always a pipeline stage of its own.
+``fb_fifo`` and ``fb_rst_sync`` are the FIFO and reset synchronizer wrappers.
+
+Configuration
+-------------
+
+fb_csr holds the APB registers. At an encoder frame start fb_rdma pulses ``rdma_frame_start_o`` with the
+frame parity, and fb_csr copies the encoder fields into applied copy 0 or 1. The copies are flat buses laid
+out by ``fb_cfg.vh``, and every line carries its frame number, so each unit selects the copy of the line it
+is working on. The decoder copies work the same way, started by fb_rxparse. Effective gradient thresholds are
+computed into the copy when it is applied.
+
+Encoder lane
+------------
+
+Read DMA and line buffer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+fb_rdma credits ``lines_ready_i`` pulses, applies the frame-start rules and, for each credited line, allocates
+one source slot in every lane's line buffer before it issues a read. Each source slot holds the stripe's
+container bytes as up to 31 beats of 256 bits with a landed bit per beat, so a beat lands in one cycle without
+a central unpacker and ``axi_rready_o`` never falls. Bursts of up to 16 beats go round-robin across the lanes.
+The line buffer unpacks its own words with a fixed byte shift and streams them to the loop unit as 8-pixel
+words, together with the matching words of the reconstructed row above.
+
+Loop unit
+~~~~~~~~~
+
+fb_ctx sequences the lane. It starts a line when the line buffer has one, the packer has a free packet half and
+fb_rate has answered with the line's NEAR, and emits the line symbol. fb_ctx_loop codes one regular pixel a
+cycle. The gradients q1 and q2 depend only on the row above, so the row of 9 candidate contexts for the next
+pixel is read from fb_ctxmem ahead of time. Ra, once known, selects q3 by comparing it against bounds that
+were computed from Rc ahead of the loop. The context update of pixel i reaches pixel i+1 through the store's
+forwarding, including the halving step. In near-lossless mode the reconstruction is formed from residues
+modulo 2 x NEAR + 1, so the loop has no divider.
+
+fb_run takes over when the gradients quantize to zero. It compares up to 8 source pixels a cycle against the
+run value, completes up to 8 run segments a cycle, and ends a run inside its first word without a rewind. A
+run that reaches the end of the stripe-line only advances RUNindex. The interruption pixel is coded with the
+two run-interruption contexts, which fb_ctxmem keeps beside the regular ones.
+
+Coder and packer
+~~~~~~~~~~~~~~~~
+
+fb_genc turns each symbol into a token of up to 64 bits, split into a k-selection stage and a coding stage.
+fb_pack packs tokens most significant bit first into 128-bit words in the current half of its packet store,
+and writes the reconstructed pixels into the raw region of the same half as the line is coded. When the coded
+length passes SW x B the half is marked raw and the coded words are dropped, so a raw packet is ready at the end
+of its line. fb_pack reports the raw decision to fb_ctx, which resets the contexts after a raw line, and the
+line's size to fb_rate. fb_pack_read streams a ready half to fb_txmux and computes the CRC on the way.
+
+Transmit mux
+~~~~~~~~~~~~
+
+fb_txmux takes the packets of line n from lanes 0 to LANES-1 in turn, then those of line n+1, and passes
+each at one beat a cycle. Every lane codes every line, and each lane's next packet uses its other half, so a
+slow lane only delays the stream and the mux cannot deadlock.
+
+Decoder lane
+------------
+
+fb_rxparse parses each packet, writes it into a free half of the addressed lane's receive store and checks
+the CRC on the way. A packet is committed to the lane at ``tlast`` when every check holds, and discarded
+otherwise. ``rx_tready_o`` falls only after header beat 0 of a packet whose lane has both halves in use.
+
+fb_dlane tracks the frame and line of its stripe and decodes each committed packet. Its loop has two
+registers, the reconstruction Ra and the bit position. The code window and its leading-zero count are
+registered, every candidate code value is formed per k ahead of the loop, and the forwarded context's k, bias
+and map inversion come from bounds found a cycle earlier. A raw packet is copied at 8 pixels a cycle. The
+reconstructed words go to the decoder line buffer, which hands each finished line to fb_wdma and keeps it as
+the row above of the next line.
+
+fb_wdma collects finished stripe-lines from the lanes, packs them into the destination container and writes
+them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.
+
+Internal interfaces
+-------------------
+
+Every handshake is valid and ready: a transfer happens on a clock edge with both high, and valid, once high,
+stays high with stable data until ready. Bound checkers in ``dv/checkers`` assert these rules on every
+interface below.
+
+===================  ==========================  =============================================================
+Interface            Between                     Contents
+===================  ==========================  =============================================================
+Line                 fb_linebuf, fb_ctx or       A line to start with its frame and line number, a stream of
+                     fb_dlane                    8-pixel source and row-above words, masked writes of
+                                                 reconstructed pixels, and line done
+Symbol               fb_ctx, fb_genc             One symbol a cycle in pixel order: line start, regular pixel
+                                                 (error, A, B, N), run segments, run end, interruption pixel,
+                                                 end of line. Layout in ``fb_sym.vh``
+Pixel                fb_ctx, fb_pack             Up to 8 reconstructed pixels a cycle for the raw payload
+Half                 fb_pack, fb_ctx             A free packet half, its claim at line start, and the line's
+                                                 raw decision
+NEAR                 fb_ctx, fb_rate             Request with the line's frame parity, answered within a few
+                                                 cycles
+Token                fb_genc, fb_pack            Up to 64 right-aligned bits and their length
+Packet               fb_pack, fb_txmux           One beat stream per lane with ``tlast``
+Receive              fb_rxparse, fb_dlane        The head packet's parsed header, a one-cycle payload read port
+                                                 and release
+Write-back           fb_linebuf, fb_wdma         A finished line's descriptor, an 8-pixel read port and slot
+                                                 release
+===================  ==========================  =============================================================
+
+Memories
+--------
+
+=====================  =====================================  ==========================================
+Store                  Size a lane                            Built from
+=====================  =====================================  ==========================================
+Source slots           2 slots of up to 31 x 256 bits         SRAM macros, two half-beat banks
+Reconstructed slots    2 x 60 x 128 bits                      SRAM macros
+Context store          9 banks x 41 rows x 44 bits            Flops, one bank a q3 value
+Packet store           2 halves x 128 x 128 bits              SRAM macros
+Receive store          2 halves x 64 x 128 bits               SRAM macros
+=====================  =====================================  ==========================================
+
+The output buffer and the raw fallback are sized by the reasoning of *Final Technical Report for Low-Cost
+Packet Radio Decoders*, Appendix I, section 1.1.2 (General Coding Objectives): a variable-rate engine that feeds a fixed buffer is bounded by falling back
+to raw symbols for a known window. Here the window is one stripe-line, so a packet half holds the worst raw
+line and the double buffer lets the mux wait for a slow lane without stopping the others.
