@@ -282,8 +282,20 @@ frame for its lane when its FRAME differs from the lane's current frame, or when
 the lane expects. Duplicated and reordered packets are outside the link's fault model, so a lower line number
 can only mean a restarted encoder. A packet whose LINE is above the expected line means that the lines between
 were lost: each of them increments LOST_LINES and sets IRQ_STATUS.LOST. After a lost line, the lane decodes
-again from the next packet with BAND set, because the contexts of the lines in between are unknown. Packets
-of that lane up to that band start are taken and dropped, and each of their lines counts in LOST_LINES.
+again from the next packet with BAND set, because the contexts of the lines in between are unknown. When the
+packet that reveals the loss has BAND set, decoding resumes with that packet. Packets of that lane up to the
+band start are taken and dropped, and each of their lines counts in LOST_LINES.
+
+Concealment
+~~~~~~~~~~~
+
+Every line of a frame that a lane does not decode is concealed: it is written to the destination as a copy of
+the last line that the lane decoded or concealed above it in the same frame, or as zeros for line 0, and it
+increments CONCEALED_LINES. This covers lost lines, lines dropped while the lane waits for a band start, and
+the lines of a frame that is cut short by a packet of a new frame. Reception never waits on concealment. A
+lane keeps a copy of its last good line and writes the lines it owes in the background while it decodes the
+next band. When a lane starts a new frame, the lines it still owes for the old frame are not written, so they
+can never overwrite lines of the newer frame, and each of them counts in LOST_LINES only.
 
 The first packet of a new frame in the whole decoder, by arrival order, is the decoder frame start for the
 purpose of `Configuration shadowing`_. Its frame parity is FRAME bit 0.
@@ -310,7 +322,9 @@ Stopping
 ~~~~~~~~
 
 Clearing CTRL.DEC_EN makes the receive port drop every following packet. Lines already received are decoded
-and written, and STATUS.DEC_BUSY falls when the last write response has returned.
+and written, the lines of each lane's current frame that have not been received are concealed, and
+STATUS.DEC_BUSY falls when the last write response has returned. The decoder therefore reaches idle even when
+the link has gone quiet in mid-frame.
 
 Rate control and NEAR
 ---------------------

@@ -11,7 +11,10 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - Reason
    * - Concealment of lost lines
      - Not built. A decoder lane counts lost lines and resumes at the next band start, but writes nothing for the
-       missing lines, so the destination keeps old pixels there and CONCEALED_LINES stays zero.
+       missing lines, so the destination keeps old pixels there and CONCEALED_LINES stays zero. For the same
+       reason a decoder disabled in mid-frame leaves the frame's missing lines unwritten. The tests
+       ``loopback_drop``, ``loopback_flip``, ``loopback_drop_flip``, ``loss_at_band_end`` and
+       ``outage_all_lanes`` fail on this and are listed as known failures.
    * - Adaptive rate control
      - Not built. With RATE.ENABLE set, the NEAR of unlocked stripes does not yet follow the budget.
    * - Compression at RESTART_LINES 16
