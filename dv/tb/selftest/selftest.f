@@ -1,0 +1,2 @@
+-F ../tb.f
+tb_selftest.sv

@@ -1,0 +1,464 @@
+// tests of tb_top, selected by +test=NAME
+
+localparam logic [31:0] STATUS_IDLE_VALUE = (32'd1 << STATUS_ENC_IDLE_BIT) | (32'd1 << STATUS_DEC_IDLE_BIT);
+localparam int STOP_TIMEOUT_CYCLES = 65536;
+
+logic [11:0] unmapped_offsets[8] = '{12'h018, 12'h01C, 12'h028, 12'h02C, 12'h068, 12'h07C, 12'h0B4, 12'hFFC};
+
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] mask;
+  string name;
+} rw_t;
+
+task automatic check_register(input logic [11:0] addr, input logic [31:0] expected, input string what);
+  u_apb.apb_check(addr, expected, 32'hFFFF_FFFF, what);
+endtask
+
+task automatic check_counter(input logic [11:0] addr, input int unsigned expected, input string what);
+  logic [31:0] value;
+  reg_read(addr, value);
+  if (value != expected) fb_tb_pkg::fail("counters", $sformatf("%s is %0d, expected %0d", what, value, expected));
+endtask
+
+task automatic check_irq_bit(input int bit_index, input string what);
+  logic [31:0] value;
+  reg_read(REG_IRQ_STATUS, value);
+  if (!value[bit_index]) fb_tb_pkg::fail("irq", {what, " not set in IRQ_STATUS"});
+  if (irq !== 1'b1) fb_tb_pkg::fail("irq", {"interrupt low with ", what, " set and enabled"});
+endtask
+
+task automatic report_counters();
+  logic [31:0] values[COUNTERS];
+  for (int i = 0; i < COUNTERS; i++) reg_read(REG_ENC_LINES + 12'(4 * i), values[i]);
+  fb_tb_pkg::note("counters", $sformatf(
+                  "enc_lines %0d dec_lines %0d enc_frames %0d dec_frames %0d raw %0d crc %0d hdr %0d lost %0d concealed %0d rd_err %0d wr_err %0d sync %0d",
+                  values[0],
+                  values[1],
+                  values[2],
+                  values[3],
+                  values[4],
+                  values[5],
+                  values[6],
+                  values[7],
+                  values[8],
+                  values[9],
+                  values[10],
+                  values[11]
+                  ));
+endtask
+
+task automatic check_clean_counters();
+  logic [11:0] counters[7] = '{
+      REG_CRC_ERRORS,
+      REG_HDR_ERRORS,
+      REG_LOST_LINES,
+      REG_CONCEALED_LINES,
+      REG_RD_ERRORS,
+      REG_WR_ERRORS,
+      REG_SYNC_ERRORS
+  };
+  foreach (counters[i]) check_counter(counters[i], 0, $sformatf("error counter at %h", counters[i]));
+endtask
+
+task automatic wait_status_bit(input int bit_index, input bit value, input int unsigned limit, input string what);
+  logic [31:0] status;
+  for (int unsigned i = 0; i < limit; i++) begin
+    reg_read(REG_STATUS, status);
+    if (status[bit_index] == value) return;
+    repeat (20) @(posedge clk);
+  end
+  fb_tb_pkg::fail("status", {what, " not reached"});
+endtask
+
+// writable bits of each RW register, ones written then a pattern then zeros
+task automatic check_register_table();
+  rw_t table_rw[$];
+  logic [31:0] lock_bits;
+  lock_bits = ((32'd1 << LANES) - 1) << NEAR_LOCK_LSB;
+  table_rw.push_back('{REG_CTRL, 32'h0000_0003, "CTRL"});
+  table_rw.push_back('{REG_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE"});
+  table_rw.push_back('{REG_FRAME_SIZE, 32'h0FFF_1FFF, "FRAME_SIZE"});
+  table_rw.push_back('{REG_FRAME_FMT, 32'h0000_001F, "FRAME_FMT"});
+  table_rw.push_back('{REG_SRC_BASE_LO, 32'hFFFF_FFE0, "SRC_BASE_LO"});
+  table_rw.push_back('{REG_SRC_BASE_HI, 32'h0000_0000, "SRC_BASE_HI"});
+  table_rw.push_back('{REG_SRC_STRIDE, 32'hFFFF_FFE0, "SRC_STRIDE"});
+  table_rw.push_back('{REG_SRC_FMT, 32'h0000_0003, "SRC_FMT"});
+  table_rw.push_back('{REG_DST_BASE_LO, 32'hFFFF_FFE0, "DST_BASE_LO"});
+  table_rw.push_back('{REG_DST_BASE_HI, 32'h0000_0000, "DST_BASE_HI"});
+  table_rw.push_back('{REG_DST_STRIDE, 32'hFFFF_FFE0, "DST_STRIDE"});
+  table_rw.push_back('{REG_DST_FMT, 32'h0000_0003, "DST_FMT"});
+  table_rw.push_back('{REG_NEAR, 32'h0000_000F | lock_bits, "NEAR"});
+  table_rw.push_back('{REG_BUDGET, 32'h00FF_FFFF, "BUDGET"});
+  table_rw.push_back('{REG_RATE, 32'h0000_FF01, "RATE"});
+  table_rw.push_back('{REG_RATE_THRESH, 32'hFFFF_FFFF, "RATE_THRESH"});
+  table_rw.push_back('{REG_THRESH_A, 32'hFFFF_FFFF, "THRESH_A"});
+  table_rw.push_back('{REG_THRESH_B, 32'h0000_FFFF, "THRESH_B"});
+
+  // reset values of the configuration registers, all zero
+  foreach (table_rw[i]) check_register(table_rw[i].addr, 32'h0, {table_rw[i].name, " reset value"});
+  check_register(REG_STATUS, STATUS_IDLE_VALUE, "STATUS reset value");
+
+  foreach (table_rw[i]) begin
+    u_apb.apb_write(table_rw[i].addr, 32'hFFFF_FFFF);
+    if (u_apb.last_wait_cycles != 0) fb_tb_pkg::fail("registers", {table_rw[i].name, " write had wait states"});
+    check_register(table_rw[i].addr, table_rw[i].mask, {table_rw[i].name, " after writing ones"});
+    if (u_apb.last_wait_cycles != 0) fb_tb_pkg::fail("registers", {table_rw[i].name, " read had wait states"});
+    u_apb.apb_write(table_rw[i].addr, 32'h5A5A_A5A5);
+    check_register(table_rw[i].addr, 32'h5A5A_A5A5 & table_rw[i].mask, {table_rw[i].name, " after a pattern"});
+    u_apb.apb_write(table_rw[i].addr, 32'h0);
+    check_register(table_rw[i].addr, 32'h0, {table_rw[i].name, " after writing zeros"});
+  end
+
+  // read-only, write-one-to-clear and counters keep zero under writes of ones
+  u_apb.apb_write(REG_STATUS, 32'hFFFF_FFFF);
+  check_register(REG_STATUS, STATUS_IDLE_VALUE, "STATUS after a write");
+  u_apb.apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  check_register(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after writing ones");
+  for (int i = 0; i < COUNTERS; i++) begin
+    u_apb.apb_write(REG_ENC_LINES + 12'(4 * i), 32'hFFFF_FFFF);
+    check_register(REG_ENC_LINES + 12'(4 * i), 32'h0, $sformatf("counter %0d after a write", i));
+  end
+  u_apb.apb_write(REG_NEAR_MAX_SEEN, 32'hFFFF_FFFF);
+  check_register(REG_NEAR_MAX_SEEN, 32'h0, "NEAR_MAX_SEEN after a write");
+
+  // holes in the map
+  foreach (unmapped_offsets[i]) begin
+    logic [31:0] value;
+    u_apb.apb_read(unmapped_offsets[i], value, 1'b1);
+    if (value !== 32'h0)
+      fb_tb_pkg::fail("registers", $sformatf("unmapped read at %h returned %h", unmapped_offsets[i], value));
+    u_apb.apb_write(unmapped_offsets[i], 32'hFFFF_FFFF, 1'b1);
+  end
+endtask
+
+// reset values, access types and unmapped addresses, from the register map
+task automatic test_reg_reset();
+  logic [31:0] build;
+  build = (32'(FORMAT_VERSION) << BUILD_VERSION_LSB) | (32'(ADDR_W) << BUILD_ADDR_W_LSB) |
+      (32'(MAX_BITS) << BUILD_MAX_BITS_LSB) | (32'(LANES) << BUILD_LANES_LSB);
+  check_register(REG_ID, REG_ID_VALUE, "ID");
+  check_register(REG_BUILD, build, "BUILD");
+  check_register(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+  for (int i = 0; i < COUNTERS; i++) check_register(REG_ENC_LINES + 12'(4 * i), 32'h0, $sformatf("counter %0d", i));
+  check_register(REG_NEAR_MAX_SEEN, 32'h0, "NEAR_MAX_SEEN");
+  check_register_table();
+
+  // read-only registers keep their value
+  u_apb.apb_write(REG_ID, 32'h0);
+  check_register(REG_ID, REG_ID_VALUE, "ID after a write");
+  u_apb.apb_write(REG_BUILD, 32'h0);
+  check_register(REG_BUILD, build, "BUILD after a write");
+  if (irq !== 1'b0) fb_tb_pkg::fail("registers", "interrupt raised with no event");
+endtask
+
+// an access in the first cycle after reset, then after a second reset
+task automatic test_reg_after_reset();
+  check_register(REG_ID, REG_ID_VALUE, "ID in the first cycle after reset");
+  reg_write(REG_FRAME_SIZE, 32'h0040_0040);
+  reset_block(7);
+  check_register(REG_FRAME_SIZE, 32'h0, "FRAME_SIZE in the first cycle after a second reset");
+  test_reg_reset();
+endtask
+
+// checks made once after every test, as the test asks for them
+bit final_packets = 1'b0;
+bit final_destination = 1'b0;
+bit final_exact = 1'b0;
+bit final_encoder_latency = 1'b0;
+bit final_encoder_rate = 1'b0;
+bit final_decoder_latency = 1'b0;
+bit final_decoder_rate = 1'b0;
+
+task automatic final_checks();
+  if (final_packets) check_packets();
+  if (final_destination) check_destination(final_exact);
+  if (capture_path != "") write_captured_packets(capture_path);
+  if (destination_path != "") write_destination(destination_path);
+  if (final_encoder_latency || final_encoder_rate) measure_encoder(final_encoder_latency, final_encoder_rate);
+  if (final_decoder_latency || final_decoder_rate) measure_decoder(final_decoder_latency, final_decoder_rate);
+endtask
+
+task automatic start_encoder_frame();
+  program_encoder();
+endtask
+
+task automatic send_frames();
+  for (int i = 0; i < frames; i++) u_pacer.run_frame(height, line_period);
+endtask
+
+task automatic enable_loopback();
+  loopback = 1'b1;
+  u_sink.forward_enable = 1'b1;
+endtask
+
+task automatic test_encode();
+  start_encoder_frame();
+  set_enables(1'b1, 1'b0);
+  send_frames();
+  wait_packets(expected_packets, 20000);
+  final_packets = 1'b1;
+  final_encoder_latency = line_period >= 617;
+  final_encoder_rate = line_period == 0;
+  check_clean_counters();
+  check_counter(REG_ENC_FRAMES, frames, "ENC_FRAMES");
+  check_counter(REG_ENC_LINES, frames * height * LANES, "ENC_LINES");
+  check_irq_bit(IRQ_ENC_FRAME_BIT, "ENC_FRAME");
+  report_counters();
+endtask
+
+task automatic test_decode();
+  program_decoder();
+  set_enables(1'b0, 1'b1);
+  foreach (expected_beats[i]) u_source.push_beat(expected_beats[i], expected_last[i]);
+  wait_writes_done(20000);
+  final_destination = 1'b1;
+  final_exact = 1'b1;
+  final_decoder_rate = 1'b1;
+  check_clean_counters();
+  check_counter(REG_DEC_LINES, frames * height * LANES, "DEC_LINES");
+  check_irq_bit(IRQ_DEC_FRAME_BIT, "DEC_FRAME");
+  report_counters();
+endtask
+
+task automatic test_loopback();
+  start_encoder_frame();
+  program_decoder();
+  enable_loopback();
+  foreach (drop_list[i]) u_source.drop_packet(drop_list[i]);
+  // flips come as packet, beat, bit triples
+  for (int i = 0; i + 2 < flip_list.size(); i += 3) u_source.flip_bit(flip_list[i], flip_list[i+1], flip_list[i+2]);
+  set_enables(1'b1, 1'b1);
+  send_frames();
+  wait_packets(expected_packets, 20000);
+  wait_writes_done(20000);
+  final_packets = expected_beats.size() != 0;
+  final_destination = 1'b1;
+  final_exact = recon_pixels.size() != 0;
+  if (drop_list.size() == 0 && flip_list.size() == 0) begin
+    final_encoder_latency = line_period >= 617;
+    final_decoder_latency = line_period >= 617;
+    check_clean_counters();
+  end else begin
+    check_counter(REG_CRC_ERRORS, plusarg_int("exp_crc", 0), "CRC_ERRORS");
+    check_counter(REG_LOST_LINES, plusarg_int("exp_lost", 0), "LOST_LINES");
+    check_counter(REG_CONCEALED_LINES, plusarg_int("exp_concealed", 0), "CONCEALED_LINES");
+    if (plusarg_int("exp_crc", 0) != 0) check_irq_bit(IRQ_CRC_ERR_BIT, "CRC_ERR");
+    if (plusarg_int("exp_lost", 0) != 0) check_irq_bit(IRQ_LOST_BIT, "LOST");
+  end
+  report_counters();
+endtask
+
+// reset of the block and its bus models in mid-traffic, an access right after, then a clean frame
+task automatic test_reset_mid();
+  string side;
+  bit encoder;
+  bit decoder;
+  if (!$value$plusargs("side=%s", side)) side = "both";
+  encoder = (side != "decoder");
+  decoder = (side != "encoder");
+  start_encoder_frame();
+  program_decoder();
+  if (encoder && decoder) enable_loopback();
+  set_enables(encoder, decoder);
+  fork
+    begin
+      if (encoder) send_frames();
+      else foreach (expected_beats[i]) u_source.push_beat(expected_beats[i], expected_last[i]);
+      wait (0);
+    end
+    begin
+      repeat (reset_cycle) @(posedge clk);
+      if (!(arvalid || rvalid || tx_tvalid || wvalid || rx_tvalid)) fb_tb_pkg::note("reset", "no traffic at reset");
+      reset_block(5);
+      check_register(REG_CTRL, 32'h0, "CTRL in the first cycle after reset");
+    end
+  join_any
+  disable fork;
+  u_pacer.lines_ready_o = 1'b0;
+  u_pacer.frame_start_o = 1'b0;
+
+  // the models restart their bookkeeping with the block
+  u_sink.clear();
+  u_source.clear();
+  u_pacer.clear_log();
+  u_mem.write_log.delete();
+  u_mem.clear_region(dst_base, longint'(dst_stride) * height);
+  repeat (10) @(posedge clk);
+  check_register(REG_STATUS, STATUS_IDLE_VALUE, "STATUS after reset");
+  program_encoder();
+  program_decoder();
+  set_enables(encoder, decoder);
+  if (encoder) begin
+    send_frames();
+    wait_packets(expected_packets, 20000);
+    final_packets = 1'b1;
+  end else begin
+    foreach (expected_beats[i]) u_source.push_beat(expected_beats[i], expected_last[i]);
+  end
+  if (decoder) begin
+    wait_writes_done(20000);
+    final_destination = 1'b1;
+    final_exact = 1'b1;
+  end
+  check_clean_counters();
+  report_counters();
+endtask
+
+// a pulse lost in reset, then a clean frame
+task automatic test_pulse_in_reset();
+  start_encoder_frame();
+  rst_n = 1'b0;
+  u_pacer.run_frame(1, 0);
+  @(posedge clk);
+  #1 rst_n = 1'b1;
+  u_pacer.clear_log();
+  program_encoder();
+  set_enables(1'b1, 1'b0);
+  send_frames();
+  wait_packets(expected_packets, 20000);
+  final_packets = 1'b1;
+  check_clean_counters();
+endtask
+
+// a frame with a missing pulse or an early frame start, a frame that is skipped, then a clean frame
+task automatic test_sync_error();
+  string mode;
+  int unsigned first_packets = height * LANES;
+  if (!$value$plusargs("sync=%s", mode)) mode = "missing";
+  start_encoder_frame();
+  set_enables(1'b1, 1'b0);
+  if (mode == "early") u_pacer.run_frame(height / 2, line_period);
+  else u_pacer.run_frame(height, line_period, height / 2);
+  u_pacer.run_frame(height, line_period);
+  wait_packets(first_packets, 20000);
+  repeat (2000) @(posedge clk);
+  u_pacer.run_frame(height, line_period);
+  wait_packets(expected_packets, 20000);
+  final_packets = 1'b1;
+  check_counter(REG_SYNC_ERRORS, 1, "SYNC_ERRORS");
+  check_irq_bit(IRQ_SYNC_ERR_BIT, "SYNC_ERR");
+  report_counters();
+endtask
+
+// the enable cleared in mid-frame with the source gone quiet: the frame still completes
+task automatic test_stop_quiet_source();
+  start_encoder_frame();
+  set_enables(1'b1, 1'b0);
+  u_pacer.run_frame(height / 2, line_period);
+  repeat (100) @(posedge clk);
+  set_enables(1'b0, 1'b0);
+  u_watchdog.idle_limit = STOP_TIMEOUT_CYCLES + 20000;
+  wait_packets(expected_packets, STOP_TIMEOUT_CYCLES + 20000);
+  wait_status_bit(STATUS_ENC_IDLE_BIT, 1'b1, 1000, "encoder idle");
+  final_packets = 1'b1;
+  report_counters();
+endtask
+
+// frames with one configuration, the encoder stopped and started again with another, decoded throughout
+task automatic test_encoder_restart();
+  start_encoder_frame();
+  program_decoder();
+  enable_loopback();
+  set_enables(1'b1, 1'b1);
+  send_frames();
+  wait_packets(frames * height * LANES, 20000);
+  set_enables(1'b0, 1'b1);
+  wait_status_bit(STATUS_ENC_IDLE_BIT, 1'b1, 1000, "encoder idle");
+  near_ceiling = plusarg_int("near_b", near_ceiling);
+  lock_mask = plusarg_int("lock_b", lock_mask);
+  restart_lines = plusarg_int("restart_b", restart_lines);
+  program_encoder();
+  set_enables(1'b1, 1'b1);
+  u_pacer.run_frame(height, line_period);
+  wait_packets(expected_packets, 20000);
+  wait_writes_done(20000);
+  final_packets = 1'b1;
+  final_destination = 1'b1;
+  final_exact = 1'b1;
+  check_clean_counters();
+  report_counters();
+endtask
+
+// rate control moves NEAR; the packets and the decode are checked against the model after the run
+task automatic test_rate();
+  start_encoder_frame();
+  program_decoder();
+  reg_write(REG_BUDGET, (restart_lines << BUDGET_RESTART_LSB) | (plusarg_int("budget", stripe_width
+            ) << BUDGET_BITS_LSB));
+  reg_write(REG_RATE_THRESH, (plusarg_int("upper", 64) << RATE_UPPER_LSB) | (plusarg_int("lower", 16
+            ) << RATE_LOWER_LSB));
+  reg_write(REG_RATE, (plusarg_int("watermark", 255) << RATE_WATERMARK_LSB) | (1 << RATE_ENABLE_BIT));
+  enable_loopback();
+  set_enables(1'b1, 1'b1);
+  send_frames();
+  wait_packets(frames * height * LANES, 20000);
+  wait_writes_done(20000);
+  final_destination = 1'b1;
+  if (capture_path == "" || destination_path == "") fb_tb_pkg::fail("rate", "+capture= and +destination= are needed");
+  report_counters();
+endtask
+
+// error responses on part of the source and of the destination
+task automatic test_axi_errors();
+  logic [31:0] value;
+  start_encoder_frame();
+  program_decoder();
+  u_mem.add_error_window(src_base + src_stride, src_base + 2 * src_stride, 2'b10, 1'b1, 1'b0);
+  u_mem.add_error_window(dst_base + 2 * dst_stride, dst_base + 3 * dst_stride, 2'b11, 1'b0, 1'b1);
+  enable_loopback();
+  set_enables(1'b1, 1'b1);
+  send_frames();
+  wait_packets(expected_packets, 20000);
+  wait_writes_done(20000);
+  // read data is coded as returned, so the packets still match
+  final_packets = 1'b1;
+  if (u_mem.read_error_bursts == 0 || u_mem.write_errors_injected == 0) begin
+    fb_tb_pkg::fail("axi", "no error response was given");
+  end
+  check_counter(REG_RD_ERRORS, u_mem.read_error_bursts, "RD_ERRORS");
+  check_counter(REG_WR_ERRORS, u_mem.write_errors_injected, "WR_ERRORS");
+  check_irq_bit(IRQ_AXI_ERR_BIT, "AXI_ERR");
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_AXI_ERR_BIT);
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_AXI_ERR_BIT]) fb_tb_pkg::fail("irq", "AXI_ERR not cleared by writing one");
+  report_counters();
+endtask
+
+// an invalid width stops the encoder before the frame
+task automatic test_config_error();
+  logic [31:0] value;
+  int unsigned reads_before;
+  program_encoder();
+  reg_write(REG_FRAME_SIZE, (height << FRAME_HEIGHT_LSB) | ((8 * LANES + 4) << FRAME_WIDTH_LSB));
+  reads_before = u_mem.read_bursts;
+  set_enables(1'b1, 1'b0);
+  u_pacer.run_frame(height, 4);
+  repeat (500) @(posedge clk);
+  if (u_mem.read_bursts != reads_before) fb_tb_pkg::fail("config", "reads issued with an invalid configuration");
+  if (u_sink.packets != 0) fb_tb_pkg::fail("config", "packets sent with an invalid configuration");
+  reg_read(REG_CTRL, value);
+  if (value[CTRL_ENC_EN_BIT]) fb_tb_pkg::fail("config", "ENC_EN still set");
+  reg_read(REG_STATUS, value);
+  if (!value[STATUS_ENC_CFG_ERR_BIT]) fb_tb_pkg::fail("config", "STATUS.CFG_ERR not set");
+  check_irq_bit(IRQ_CFG_ERR_BIT, "CFG_ERR");
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "reg_reset": test_reg_reset();
+    "reg_after_reset": test_reg_after_reset();
+    "encode": test_encode();
+    "decode": test_decode();
+    "loopback": test_loopback();
+    "reset_mid": test_reset_mid();
+    "pulse_in_reset": test_pulse_in_reset();
+    "sync_error": test_sync_error();
+    "stop_quiet_source": test_stop_quiet_source();
+    "encoder_restart": test_encoder_restart();
+    "rate": test_rate();
+    "axi_errors": test_axi_errors();
+    "config_error": test_config_error();
+    default: fb_tb_pkg::fail("top", {"unknown test ", name});
+  endcase
+endtask

@@ -1,0 +1,856 @@
+`ifndef TB_LANES
+`define TB_LANES 8
+`endif
+`ifndef TB_MAX_BITS
+`define TB_MAX_BITS 16
+`endif
+
+module tb_top;
+
+  localparam int LANES = `TB_LANES;
+  localparam int MAX_BITS = `TB_MAX_BITS;
+  localparam int ADDR_W = 32;
+  localparam int ID_W = 4;
+  localparam int AXI_W = 256;
+  localparam int LATENCY_TARGET = 1234;
+  localparam int CPP_TARGET_MILLI = 1200;
+
+  `include "fb_defs.vh"
+  `include "fb_pkt.vh"
+  `include "fb_regs.vh"
+
+  logic clk = 1'b0;
+  // reset starts high for a moment so that its assertion is an edge the design sees
+  logic rst_n;
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+  always #6.25 clk = ~clk;
+
+  // apb
+  logic [11:0] paddr;
+  logic psel, penable, pwrite, pready, pslverr;
+  logic [31:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+
+  // sideband
+  logic lines_ready, frame_start;
+
+  // axi read
+  logic [ID_W-1:0] arid, rid;
+  logic [ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize, arprot;
+  logic [1:0] arburst, rresp;
+  logic [3:0] arcache;
+  logic arvalid, arready, rlast, rvalid, rready;
+  logic [AXI_W-1:0] rdata;
+
+  // axi write
+  logic [ID_W-1:0] awid, bid;
+  logic [ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize, awprot;
+  logic [1:0] awburst, bresp;
+  logic [3:0] awcache;
+  logic awvalid, awready, wlast, wvalid, wready, bvalid, bready;
+  logic [  AXI_W-1:0] wdata;
+  logic [AXI_W/8-1:0] wstrb;
+
+  // streams
+  logic [BEAT_W-1:0] tx_tdata, rx_tdata;
+  logic tx_tlast, tx_tvalid, tx_tready;
+  logic rx_tlast, rx_tvalid, rx_tready;
+  logic irq;
+
+  fb_top #(
+      .LANES   (LANES),
+      .MAX_BITS(MAX_BITS),
+      .ADDR_W  (ADDR_W)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .paddr_i      (paddr),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (pprot),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .lines_ready_i(lines_ready),
+      .frame_start_i(frame_start),
+      .axi_arid_o   (arid),
+      .axi_araddr_o (araddr),
+      .axi_arlen_o  (arlen),
+      .axi_arsize_o (arsize),
+      .axi_arburst_o(arburst),
+      .axi_arcache_o(arcache),
+      .axi_arprot_o (arprot),
+      .axi_arvalid_o(arvalid),
+      .axi_arready_i(arready),
+      .axi_rid_i    (rid),
+      .axi_rdata_i  (rdata),
+      .axi_rresp_i  (rresp),
+      .axi_rlast_i  (rlast),
+      .axi_rvalid_i (rvalid),
+      .axi_rready_o (rready),
+      .axi_awid_o   (awid),
+      .axi_awaddr_o (awaddr),
+      .axi_awlen_o  (awlen),
+      .axi_awsize_o (awsize),
+      .axi_awburst_o(awburst),
+      .axi_awcache_o(awcache),
+      .axi_awprot_o (awprot),
+      .axi_awvalid_o(awvalid),
+      .axi_awready_i(awready),
+      .axi_wdata_o  (wdata),
+      .axi_wstrb_o  (wstrb),
+      .axi_wlast_o  (wlast),
+      .axi_wvalid_o (wvalid),
+      .axi_wready_i (wready),
+      .axi_bid_i    (bid),
+      .axi_bresp_i  (bresp),
+      .axi_bvalid_i (bvalid),
+      .axi_bready_o (bready),
+      .tx_tdata_o   (tx_tdata),
+      .tx_tlast_o   (tx_tlast),
+      .tx_tvalid_o  (tx_tvalid),
+      .tx_tready_i  (tx_tready),
+      .rx_tdata_i   (rx_tdata),
+      .rx_tlast_i   (rx_tlast),
+      .rx_tvalid_i  (rx_tvalid),
+      .rx_tready_o  (rx_tready),
+      .irq_o        (irq)
+  );
+
+  fb_apb_master #(
+      .NAME("apb")
+  ) u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .paddr_o  (paddr),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  fb_axi_mem #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(AXI_W),
+      .ID_W  (ID_W),
+      .NAME  ("memory")
+  ) u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready)
+  );
+
+  fb_lines_pacer u_pacer (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .lines_ready_o(lines_ready),
+      .frame_start_o(frame_start)
+  );
+
+  logic sink_hold;
+
+  fb_stream_sink #(
+      .DATA_W(BEAT_W),
+      .NAME  ("transmit")
+  ) u_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tdata_i (tx_tdata),
+      .tlast_i (tx_tlast),
+      .tvalid_i(tx_tvalid),
+      .tready_o(tx_tready),
+      .hold_i  (sink_hold)
+  );
+
+  fb_stream_source #(
+      .DATA_W(BEAT_W),
+      .NAME  ("receive")
+  ) u_source (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tdata_o (rx_tdata),
+      .tlast_o (rx_tlast),
+      .tvalid_o(rx_tvalid),
+      .tready_i(rx_tready)
+  );
+
+  fb_watchdog u_watchdog (
+      .clk_i(clk),
+      .activity_i((arvalid && arready) || (rvalid && rready) || (wvalid && wready) || (bvalid && bready) ||
+                  (tx_tvalid && tx_tready) || (rx_tvalid && rx_tready) || psel || lines_ready)
+  );
+
+`ifdef TB_CONTEXT_PROBE
+  fb_context_probe #(.LANES(LANES)) u_probe (.clk_i(clk));
+`endif
+
+  // loopback channel: transmit beats queue into the receive source
+  int unsigned loopback_depth = 256;
+  bit loopback = 1'b0;
+  assign sink_hold = loopback && (u_source.pending_beats() >= loopback_depth);
+
+  always @(posedge clk) begin
+    if (loopback) begin
+      while (u_sink.forward_data.size() != 0) begin
+        u_source.push_beat(u_sink.forward_data.pop_front(), u_sink.forward_last.pop_front());
+      end
+    end
+  end
+
+  // idle ports are checked from the second edge of a reset, because a simulation from a random start state
+  // applies an asynchronous reset whose internal net starts low only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
+  // ports a test can see from outside
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_held |-> !tx_tvalid && !rx_tready && !irq && !pready)
+  else
+    fb_tb_pkg::fail(
+        "top", $sformatf(
+        "port active in reset: tx_tvalid %b rx_tready %b irq %b pready %b", tx_tvalid, rx_tready, irq, pready));
+
+  a_axi_idle_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_held |-> !arvalid && !awvalid && !wvalid && !rready && !bready)
+  else
+    fb_tb_pkg::fail("top", $sformatf(
+                    "AXI port active in reset: arvalid %b awvalid %b wvalid %b rready %b bready %b",
+                    arvalid,
+                    awvalid,
+                    wvalid,
+                    rready,
+                    bready
+                    ));
+
+  a_axi_attributes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arvalid |-> arcache == 4'b0011 && arprot == 3'b000 && arid == '0) and
+      (awvalid |-> awcache == 4'b0011 && awprot == 3'b000 && awid == '0))
+  else fb_tb_pkg::fail("top", "AXI cache, protection or ID differ from the specification");
+
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) ##4 1'b1 |-> rready && bready)
+  else fb_tb_pkg::fail("top", "RREADY or BREADY low out of reset");
+
+  a_tx_packet_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tlast |=> tx_tvalid)
+  else fb_tb_pkg::fail("top", "TVALID fell inside a transmit packet");
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else fb_tb_pkg::fail("top", "interrupt unknown");
+
+  // settings
+  string test;
+  string frame_path;
+  string expect_path;
+  string recon_path;
+  string make_target;
+  string capture_path;
+  string destination_path;
+  int frames;
+  int width;
+  int height;
+  int bits;
+  int stripe_width;
+  int src_fmt;
+  int dst_fmt;
+  int restart_lines;
+  int near_ceiling;
+  int lock_mask;
+  int thresh[3];
+  int line_period;
+  int latency_min;
+  int latency_max;
+  int ready_percent;
+  int tx_stall_percent;
+  int rx_gap_percent;
+  int reset_cycle;
+  int drop_list[$];
+  int flip_list[$];
+  bit check_targets;
+  bit garbage_bits;
+  logic [ADDR_W-1:0] src_base;
+  logic [ADDR_W-1:0] dst_base;
+  int src_stride;
+  int dst_stride;
+  int unsigned source_pixels[];
+  int unsigned recon_pixels[];
+  logic [BEAT_W-1:0] expected_beats[$];
+  bit expected_last[$];
+  int unsigned expected_packets;
+
+  function automatic int container_bits(input int fmt);
+    case (fmt)
+      0: return 8;
+      1: return 10;
+      2: return 12;
+      default: return 16;
+    endcase
+  endfunction
+
+  function automatic int default_container(input int pixel_bits);
+    if (pixel_bits <= 8) return 0;
+    if (pixel_bits <= 10) return 1;
+    if (pixel_bits <= 12) return 2;
+    return 3;
+  endfunction
+
+  function automatic int line_bytes(input int fmt);
+    int bytes = (width * container_bits(fmt) + 7) / 8;
+    return ((bytes + 31) / 32) * 32;
+  endfunction
+
+  function automatic int plusarg_int(input string name, input int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  function automatic void parse_list(input string text, ref int values[$]);
+    int start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        if (i > start) values.push_back(text.substr(start, i - 1).atoi());
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  task automatic read_settings();
+    string text;
+    if (!$value$plusargs("test=%s", test)) test = "reg_reset";
+    fb_tb_pkg::test_name = test;
+    if (!$value$plusargs("frame=%s", frame_path)) frame_path = "";
+    if (!$value$plusargs("expect=%s", expect_path)) expect_path = "";
+    if (!$value$plusargs("recon=%s", recon_path)) recon_path = "";
+    if (!$value$plusargs("target=%s", make_target)) make_target = "test";
+    if (!$value$plusargs("capture=%s", capture_path)) capture_path = "";
+    if (!$value$plusargs("destination=%s", destination_path)) destination_path = "";
+    frames = plusarg_int("frames", 1);
+    restart_lines = plusarg_int("restart", 16);
+    near_ceiling = plusarg_int("near", 0);
+    lock_mask = plusarg_int("lock", 0);
+    thresh[0] = plusarg_int("t1", 0);
+    thresh[1] = plusarg_int("t2", 0);
+    thresh[2] = plusarg_int("t3", 0);
+    line_period = plusarg_int("period", 0);
+    latency_min = plusarg_int("lat_min", 20);
+    latency_max = plusarg_int("lat_max", 100);
+    ready_percent = plusarg_int("ready", 70);
+    tx_stall_percent = plusarg_int("tx_stall", 0);
+    rx_gap_percent = plusarg_int("rx_gap", 0);
+    reset_cycle = plusarg_int("reset_at", 3000);
+    check_targets = plusarg_int("check_targets", 0) != 0;
+    garbage_bits = plusarg_int("garbage", 1) != 0;
+    src_fmt = plusarg_int("src_fmt", -1);
+    dst_fmt = plusarg_int("dst_fmt", -1);
+    src_base = 32'h8000_0000;
+    dst_base = 32'h4000_0000;
+    if ($value$plusargs("drop=%s", text)) parse_list(text, drop_list);
+    if ($value$plusargs("flip=%s", text)) parse_list(text, flip_list);
+    u_mem.configure(latency_min, latency_max, ready_percent, plusarg_int("r_gap", 0));
+    u_sink.stall_percent  = tx_stall_percent;
+    u_source.gap_percent  = rx_gap_percent;
+    u_watchdog.idle_limit = plusarg_int("watchdog", 200000);
+  endtask
+
+  // register access
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    u_apb.apb_write(addr, data);
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    u_apb.apb_read(addr, data);
+  endtask
+
+  // frame files
+  task automatic load_frames();
+    int file_width, file_height, file_bits;
+    if (frame_path == "") begin
+      fb_tb_pkg::fail("top", "+frame= is needed by this test");
+      return;
+    end
+    void'(fb_tb_pkg::load_pixels(frame_path, source_pixels, width, height, bits));
+    if (recon_path != "") begin
+      void'(fb_tb_pkg::load_pixels(recon_path, recon_pixels, file_width, file_height, file_bits));
+      if (file_width != width || file_height != height) fb_tb_pkg::fail("top", "reconstruction size differs");
+    end
+    if (expect_path != "") begin
+      void'(fb_tb_pkg::load_beats(expect_path, expected_beats, expected_last));
+      expected_packets = 0;
+      foreach (expected_last[i]) if (expected_last[i]) expected_packets++;
+    end
+    stripe_width = width / LANES;
+    if (src_fmt < 0) src_fmt = default_container(bits);
+    if (dst_fmt < 0) dst_fmt = default_container(bits);
+    src_stride = line_bytes(src_fmt) + 64;
+    dst_stride = line_bytes(dst_fmt) + 32;
+  endtask
+
+  // lines in a little-endian bit stream, with random bits above BITS and in the stride padding
+  task automatic store_source_frame();
+    int bits_per_pixel = container_bits(src_fmt);
+    for (int y = 0; y < height; y++) begin
+      logic [7:0] bytes[];
+      logic [ADDR_W-1:0] line_base = src_base + y * src_stride;
+      bytes = new[src_stride];
+      foreach (bytes[i]) bytes[i] = 8'h00;
+      for (int x = 0; x < width; x++) begin
+        logic [31:0] value = source_pixels[y*width+x];
+        int position = x * bits_per_pixel;
+        if (garbage_bits && bits < bits_per_pixel) begin
+          value = value | (($urandom << bits) & ((32'd1 << bits_per_pixel) - 1));
+        end
+        value = value << (position % 8);
+        for (int k = 0; k < 4; k++) begin
+          if (position / 8 + k < src_stride) bytes[position/8+k] = bytes[position/8+k] | value[k*8+:8];
+        end
+      end
+      for (int i = (width * bits_per_pixel + 7) / 8; i < src_stride; i++) begin
+        if (garbage_bits) bytes[i] = 8'($urandom);
+      end
+      foreach (bytes[i]) u_mem.write_byte(line_base + i, bytes[i]);
+    end
+  endtask
+
+  function automatic int unsigned destination_pixel(input int x, input int y);
+    int bits_per_pixel = container_bits(dst_fmt);
+    int position = x * bits_per_pixel;
+    logic [31:0] word = '0;
+    logic [ADDR_W-1:0] line_base = dst_base + y * dst_stride;
+    for (int k = 0; k < 3; k++) word[k*8+:8] = u_mem.read_byte(line_base + position / 8 + k);
+    word = word >> (position % 8);
+    // the 16-bit container must carry zeros above BITS, the packed ones leave those bits open
+    if (dst_fmt == 3) return word & ((32'd1 << bits_per_pixel) - 1);
+    return word & ((32'd1 << bits) - 1);
+  endfunction
+
+  function automatic bit destination_written(input int x, input int y);
+    int bits_per_pixel = container_bits(dst_fmt);
+    int first = (x * bits_per_pixel) / 8;
+    int last = (x * bits_per_pixel + bits_per_pixel - 1) / 8;
+    logic [ADDR_W-1:0] line_base = dst_base + y * dst_stride;
+    for (int i = first; i <= last; i++) if (!u_mem.byte_written(line_base + i)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // configuration
+  // register writes go through one loop, so that each configuration step is a single call site
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] data;
+  } register_write_t;
+
+  task automatic write_registers(input register_write_t writes[$]);
+    foreach (writes[i]) reg_write(writes[i].addr, writes[i].data);
+  endtask
+
+  task automatic program_encoder();
+    register_write_t writes[$];
+    writes.push_back('{REG_FRAME_SIZE, (height << FRAME_HEIGHT_LSB) | (width << FRAME_WIDTH_LSB)});
+    writes.push_back('{REG_FRAME_FMT, bits << FRAME_BITS_LSB});
+    writes.push_back('{REG_SRC_BASE_LO, src_base});
+    writes.push_back('{REG_SRC_BASE_HI, 32'h0});
+    writes.push_back('{REG_SRC_STRIDE, src_stride});
+    writes.push_back('{REG_SRC_FMT, src_fmt << FMT_CONTAINER_LSB});
+    writes.push_back('{REG_NEAR, (lock_mask << NEAR_LOCK_LSB) | (near_ceiling << NEAR_CEILING_LSB)});
+    writes.push_back('{REG_BUDGET, (restart_lines << BUDGET_RESTART_LSB) | ((stripe_width * bits) << BUDGET_BITS_LSB)});
+    writes.push_back('{REG_RATE, 32'h0});
+    writes.push_back('{REG_THRESH_A, (thresh[1] << THRESH_T2_LSB) | (thresh[0] << THRESH_T1_LSB)});
+    writes.push_back('{REG_THRESH_B, thresh[2] << THRESH_T3_LSB});
+    writes.push_back('{REG_IRQ_ENABLE, 32'hFFFF_FFFF});
+    write_registers(writes);
+  endtask
+
+  task automatic program_decoder();
+    register_write_t writes[$];
+    writes.push_back('{REG_IRQ_ENABLE, 32'hFFFF_FFFF});
+    writes.push_back('{REG_DST_BASE_LO, dst_base});
+    writes.push_back('{REG_DST_BASE_HI, 32'h0});
+    writes.push_back('{REG_DST_STRIDE, dst_stride});
+    writes.push_back('{REG_DST_FMT, dst_fmt << FMT_CONTAINER_LSB});
+    write_registers(writes);
+  endtask
+
+  task automatic set_enables(input bit encoder, input bit decoder);
+    reg_write(REG_CTRL, (decoder << CTRL_DEC_EN_BIT) | (encoder << CTRL_ENC_EN_BIT));
+  endtask
+
+  task automatic reset_block(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    // released just after a rising edge, so an access can start in the first cycle
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // waits
+  task automatic wait_packets(input int unsigned packets, input int unsigned idle_limit);
+    longint unsigned idle = 0;
+    int unsigned seen = u_sink.packets;
+    while (u_sink.packets < packets && idle < idle_limit) begin
+      @(posedge clk);
+      if (u_sink.packets != seen) begin
+        seen = u_sink.packets;
+        idle = 0;
+      end else begin
+        idle++;
+      end
+    end
+    if (u_sink.packets < packets) begin
+      fb_tb_pkg::fail("top", $sformatf(
+                      "%0d packets after %0d idle cycles, expected %0d", u_sink.packets, idle_limit, packets));
+    end
+    // extra packets would land here
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic wait_writes_done(input int unsigned idle_limit);
+    longint unsigned idle = 0;
+    int unsigned seen = 0;
+    while (idle < idle_limit) begin
+      @(posedge clk);
+      if (u_mem.write_log.size() != seen || u_source.pending_beats() != 0 || rx_tvalid) begin
+        seen = u_mem.write_log.size();
+        idle = 0;
+      end else begin
+        idle++;
+      end
+    end
+  endtask
+
+  // checks
+  function automatic string header_text(input logic [BEAT_W-1:0] beat);
+    return $sformatf(
+        "line %0d stripe %0d near %0d raw %0b length %0d",
+        beat[H0_LINE_LSB+:LINE_W],
+        beat[H0_STRIPE_LSB+:LANE_W],
+        beat[H0_NEAR_LSB+:NEAR_W],
+        beat[H0_RAW_BIT],
+        beat[H0_LEN_LSB+:PKT_LEN_W]
+    );
+  endfunction
+
+  function automatic void check_packets();
+    int unsigned packet = 0;
+    int unsigned beat = 0;
+    int unsigned header_index = 0;
+    int unsigned mismatches = 0;
+    int unsigned count = u_sink.beat_queue.size();
+    if (count != expected_beats.size()) begin
+      fb_tb_pkg::fail("packets", $sformatf("%0d beats sent, %0d expected", count, expected_beats.size()));
+    end
+    for (int i = 0; i < count && i < expected_beats.size(); i++) begin
+      if (u_sink.beat_queue[i] !== expected_beats[i] || u_sink.last_queue[i] !== expected_last[i]) begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          fb_tb_pkg::fail("packets", $sformatf(
+                          "packet %0d (%s) beat %0d: got %h%s, expected %h%s",
+                          packet,
+                          header_text(
+                              expected_beats[header_index]
+                          ),
+                          beat,
+                          u_sink.beat_queue[i],
+                          u_sink.last_queue[i] ? " L" : "",
+                          expected_beats[i],
+                          expected_last[i] ? " L" : ""
+                          ));
+        end
+      end
+      if (expected_last[i]) begin
+        packet++;
+        beat = 0;
+        header_index = i + 1;
+      end else begin
+        beat++;
+      end
+    end
+    fb_tb_pkg::note("packets", $sformatf(
+                    "%0d packets, %0d beats compared, %0d beats differ",
+                    packet,
+                    count < expected_beats.size() ? count : expected_beats.size(),
+                    mismatches
+                    ));
+  endfunction
+
+  // NEAR of each stripe-line as sent, from the packet headers
+  function automatic void collect_near(ref logic [BEAT_W-1:0] beats[$], ref bit last[$], ref int near_of[]);
+    bit at_header = 1'b1;
+    near_of = new[height * LANES];
+    foreach (near_of[i]) near_of[i] = -1;
+    foreach (beats[i]) begin
+      if (at_header && beats[i][H0_SYNC_LSB+:H0_SYNC_W] == PKT_SYNC) begin
+        int line;
+        int stripe;
+        line   = beats[i][H0_LINE_LSB+:LINE_W];
+        stripe = beats[i][H0_STRIPE_LSB+:LANE_W];
+        if (line < height && stripe < LANES) near_of[line*LANES+stripe] = beats[i][H0_NEAR_LSB+:NEAR_W];
+      end
+      at_header = last[i];
+    end
+  endfunction
+
+  // NEAR of each stripe-line from the packets sent when the encoder ran, else from the expected packets
+  function automatic void check_destination(input bit exact);
+    int near_of[];
+    int unsigned mismatches = 0;
+    int unsigned unwritten = 0;
+    int unsigned bound_misses = 0;
+    int unsigned stray = 0;
+    int bits_per_pixel = container_bits(dst_fmt);
+    if (u_sink.beat_queue.size() != 0) collect_near(u_sink.beat_queue, u_sink.last_queue, near_of);
+    else collect_near(expected_beats, expected_last, near_of);
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        int stripe = x / stripe_width;
+        int unsigned got = destination_pixel(x, y);
+        int unsigned source = source_pixels[y*width+x];
+        int near = near_of[y*LANES+stripe];
+        int difference = int'(got) - int'(source);
+        if (!destination_written(x, y)) begin
+          unwritten++;
+          if (unwritten <= 4) fb_tb_pkg::fail("decode", $sformatf("pixel (%0d, %0d) never written", x, y));
+          continue;
+        end
+        if (recon_pixels.size() != 0 && got !== recon_pixels[y*width+x]) begin
+          mismatches++;
+          if (mismatches <= 8) begin
+            fb_tb_pkg::fail("decode", $sformatf(
+                            "pixel (%0d, %0d) stripe %0d: %0d, model %0d, source %0d",
+                            x,
+                            y,
+                            stripe,
+                            got,
+                            recon_pixels[y*width+x],
+                            source
+                            ));
+          end
+        end
+        if (near < 0) near = 0;
+        if (((lock_mask >> stripe) & 1) != 0) near = 0;
+        if (difference > near || -difference > near) begin
+          bound_misses++;
+          if (bound_misses <= 4) begin
+            fb_tb_pkg::fail("decode", $sformatf("pixel (%0d, %0d) off by %0d, NEAR %0d", x, y, difference, near));
+          end
+        end
+      end
+      // nothing beyond the line
+      for (int i = (width * bits_per_pixel + 7) / 8; i < dst_stride; i++) begin
+        if (u_mem.byte_written(dst_base + y * dst_stride + i)) stray++;
+      end
+    end
+    if (stray != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines", stray));
+    if (exact && recon_pixels.size() == 0) fb_tb_pkg::fail("decode", "no reconstruction to compare with");
+    fb_tb_pkg::note("decode", $sformatf(
+                    "%0d pixels compared, %0d differ from the model, %0d unwritten, %0d beyond NEAR",
+                    width * height,
+                    mismatches,
+                    unwritten,
+                    bound_misses
+                    ));
+  endfunction
+
+  // files for checks made after the run
+  function automatic void write_captured_packets(input string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fb_tb_pkg::fail("top", {"cannot write ", path});
+      return;
+    end
+    foreach (u_sink.beat_queue[i]) $fdisplay(fd, "%0d%032h", u_sink.last_queue[i], u_sink.beat_queue[i]);
+    $fclose(fd);
+  endfunction
+
+  function automatic void write_destination(input string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fb_tb_pkg::fail("top", {"cannot write ", path});
+      return;
+    end
+    $fdisplay(fd, "%0d %0d %0d", width, height, bits);
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) $fdisplay(fd, "%h", 16'(destination_pixel(x, y)));
+    end
+    $fclose(fd);
+  endfunction
+
+  // measurements
+  // latency is a target at the 617-cycle line pace, cycles a pixel with every line or packet available at once
+  function automatic void measure_encoder(input bit latency, input bit rate);
+    longint unsigned worst = 0;
+    int worst_line = -1;
+    int unsigned lines = 0;
+    if (u_pacer.pulse_cycle.size() < height || u_sink.packet_end_cycle.size() < height * LANES) begin
+      fb_tb_pkg::fail("measure", $sformatf(
+                      "encoder cannot be measured: %0d pulses, %0d packets",
+                      u_pacer.pulse_cycle.size(),
+                      u_sink.packet_end_cycle.size()
+                      ));
+      return;
+    end
+    if (latency) begin
+      for (int y = 0; y < height; y++) begin
+        longint unsigned start = u_pacer.pulse_cycle[y];
+        longint unsigned finish = u_sink.packet_end_cycle[(y+1)*LANES-1];
+        if (start == 0) continue;
+        lines++;
+        if (finish - start > worst) begin
+          worst = finish - start;
+          worst_line = y;
+        end
+      end
+      $display("MEASURE encoder_latency %0d cycles (worst of %0d lines, at line %0d), target %0d, make %s", worst,
+               lines, worst_line, LATENCY_TARGET, make_target);
+      if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("measure", "encoder latency over target");
+    end
+    if (rate) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        longint unsigned span;
+        longint unsigned milli;
+        span  = u_sink.packet_end_cycle[(height-1)*LANES+lane] - u_pacer.pulse_cycle[0];
+        milli = span * 1000 / (stripe_width * height);
+        $display("MEASURE encoder_cycles_per_pixel lane %0d %0d.%03d (upper bound), target 1.200, make %s", lane,
+                 milli / 1000, milli % 1000, make_target);
+        if (check_targets && milli > CPP_TARGET_MILLI) begin
+          fb_tb_pkg::fail("measure", $sformatf("encoder lane %0d over 1.2 cycles a pixel", lane));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void measure_decoder(input bit latency, input bit rate);
+    longint unsigned line_done[];
+    longint unsigned lane_done[];
+    longint unsigned worst = 0;
+    int worst_line = -1;
+    int bits_per_pixel = container_bits(dst_fmt);
+    if (u_source.packet_end_cycle.size() < height * LANES || u_mem.write_log.size() == 0) begin
+      fb_tb_pkg::fail("measure", $sformatf(
+                      "decoder cannot be measured: %0d packets, %0d responses",
+                      u_source.packet_end_cycle.size(),
+                      u_mem.write_log.size()
+                      ));
+      return;
+    end
+    line_done = new[height];
+    lane_done = new[LANES];
+    foreach (line_done[i]) line_done[i] = 0;
+    foreach (lane_done[i]) lane_done[i] = 0;
+
+    // the first byte a burst writes names its line and stripe
+    foreach (u_mem.write_log[i]) begin
+      longint offset;
+      int line;
+      int lane;
+      offset = longint'(u_mem.write_log[i].first_byte) - longint'(dst_base);
+      if (offset < 0) continue;
+      line = offset / dst_stride;
+      lane = ((offset % dst_stride) * 8 / bits_per_pixel) / stripe_width;
+      if (line >= height) continue;
+      if (lane >= LANES) lane = LANES - 1;
+      if (u_mem.write_log[i].cycle > line_done[line]) line_done[line] = u_mem.write_log[i].cycle;
+      if (line == height - 1 && u_mem.write_log[i].cycle > lane_done[lane]) lane_done[lane] = u_mem.write_log[i].cycle;
+    end
+    if (latency) begin
+      for (int y = 0; y < height; y++) begin
+        longint unsigned last_beat = u_source.packet_end_cycle[(y+1)*LANES-1];
+        if (line_done[y] <= last_beat) begin
+          fb_tb_pkg::fail("measure", $sformatf("no write response for line %0d after its last packet", y));
+          continue;
+        end
+        if (line_done[y] - last_beat > worst) begin
+          worst = line_done[y] - last_beat;
+          worst_line = y;
+        end
+      end
+      $display("MEASURE decoder_latency %0d cycles (worst of %0d lines, at line %0d), target %0d, make %s", worst,
+               height, worst_line, LATENCY_TARGET, make_target);
+      if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("measure", "decoder latency over target");
+    end
+    if (rate) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        longint unsigned span;
+        longint unsigned milli;
+        if (lane_done[lane] <= u_source.packet_end_cycle[0]) begin
+          fb_tb_pkg::fail("measure", $sformatf("no write response for lane %0d on the last line", lane));
+          continue;
+        end
+        span  = lane_done[lane] - u_source.packet_end_cycle[0];
+        milli = span * 1000 / (stripe_width * height);
+        $display("MEASURE decoder_cycles_per_pixel lane %0d %0d.%03d (upper bound), target 1.200, make %s", lane,
+                 milli / 1000, milli % 1000, make_target);
+        if (check_targets && milli > CPP_TARGET_MILLI) begin
+          fb_tb_pkg::fail("measure", $sformatf("decoder lane %0d over 1.2 cycles a pixel", lane));
+        end
+      end
+    end
+  endfunction
+
+  `include "tb_tests.svh"
+
+  initial begin
+    read_settings();
+    $display("NOTE test %s LANES %0d MAX_BITS %0d", test, LANES, MAX_BITS);
+    repeat (4) @(negedge clk);
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    if (frame_path != "") begin
+      load_frames();
+      store_source_frame();
+    end
+    run_test(test);
+    final_checks();
+    fb_tb_pkg::report_result($sformatf("LANES=%0d MAX_BITS=%0d", LANES, MAX_BITS));
+    if (fb_tb_pkg::error_count != 0) $fatal(1, "test %s failed", test);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+"""Test frames for the codec testbench and the reference model.
+
+Each frame is written as NAME.pgm (binary PGM, two bytes a sample above 8 bits) and NAME.hex (a line "W H B",
+then one pixel a line in hex, raster order). Every frame comes from a fixed seed, so a run is repeatable.
+"""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+FULL_WIDTH = 3840
+FULL_HEIGHT = 64
+DEPTHS = (8, 10, 12, 16)
+
+# 5 x 7 glyphs, one string of five bits a row
+FONT = {
+    "0": ("01110", "10001", "10011", "10101", "11001", "10001", "01110"),
+    "1": ("00100", "01100", "00100", "00100", "00100", "00100", "01110"),
+    "2": ("01110", "10001", "00001", "00010", "00100", "01000", "11111"),
+    "3": ("11110", "00001", "00001", "01110", "00001", "00001", "11110"),
+    "4": ("00010", "00110", "01010", "10010", "11111", "00010", "00010"),
+    "5": ("11111", "10000", "11110", "00001", "00001", "10001", "01110"),
+    "6": ("00110", "01000", "10000", "11110", "10001", "10001", "01110"),
+    "7": ("11111", "00001", "00010", "00100", "01000", "01000", "01000"),
+    "8": ("01110", "10001", "10001", "01110", "10001", "10001", "01110"),
+    "9": ("01110", "10001", "10001", "01111", "00001", "00010", "01100"),
+    "A": ("01110", "10001", "10001", "11111", "10001", "10001", "10001"),
+    "B": ("11110", "10001", "10001", "11110", "10001", "10001", "11110"),
+    "C": ("01110", "10001", "10000", "10000", "10000", "10001", "01110"),
+    "D": ("11110", "10001", "10001", "10001", "10001", "10001", "11110"),
+    "E": ("11111", "10000", "10000", "11110", "10000", "10000", "11111"),
+    "H": ("10001", "10001", "10001", "11111", "10001", "10001", "10001"),
+    "I": ("01110", "00100", "00100", "00100", "00100", "00100", "01110"),
+    "L": ("10000", "10000", "10000", "10000", "10000", "10000", "11111"),
+    "M": ("10001", "11011", "10101", "10101", "10001", "10001", "10001"),
+    "O": ("01110", "10001", "10001", "10001", "10001", "10001", "01110"),
+    "P": ("11110", "10001", "10001", "11110", "10000", "10000", "10000"),
+    "R": ("11110", "10001", "10001", "11110", "10100", "10010", "10001"),
+    "S": ("01111", "10000", "10000", "01110", "00001", "00001", "11110"),
+    "T": ("11111", "00100", "00100", "00100", "00100", "00100", "00100"),
+    "V": ("10001", "10001", "10001", "10001", "10001", "01010", "00100"),
+    "m": ("00000", "00000", "11010", "10101", "10101", "10101", "10101"),
+    ":": ("00000", "01100", "01100", "00000", "01100", "01100", "00000"),
+    ".": ("00000", "00000", "00000", "00000", "00000", "01100", "01100"),
+    "-": ("00000", "00000", "00000", "11111", "00000", "00000", "00000"),
+    "%": ("11001", "11010", "00010", "00100", "01000", "01011", "10011"),
+    " ": ("00000",) * 7,
+}
+GLYPHS = {key: np.array([[c == "1" for c in row] for row in rows]) for key, rows in FONT.items()}
+
+
+def draw_text(image, x, y, text, value, scale=1):
+    for index, char in enumerate(text):
+        glyph = np.kron(GLYPHS[char], np.ones((scale, scale), dtype=bool))
+        left = x + index * 6 * scale
+        height = min(glyph.shape[0], image.shape[0] - y)
+        width = min(glyph.shape[1], image.shape[1] - left)
+        if height <= 0 or width <= 0:
+            continue
+        region = image[y:y + height, left:left + width]
+        region[glyph[:height, :width]] = value
+
+
+def draw_line(image, x0, y0, x1, y1, value):
+    steps = int(max(abs(x1 - x0), abs(y1 - y0))) + 1
+    xs = np.rint(np.linspace(x0, x1, steps)).astype(int)
+    ys = np.rint(np.linspace(y0, y1, steps)).astype(int)
+    keep = (xs >= 0) & (xs < image.shape[1]) & (ys >= 0) & (ys < image.shape[0])
+    image[ys[keep], xs[keep]] = value
+
+
+def draw_circle(image, cx, cy, radius, value):
+    angles = np.linspace(0, 2 * np.pi, int(8 * radius) + 8)
+    xs = np.rint(cx + radius * np.cos(angles)).astype(int)
+    ys = np.rint(cy + radius * np.sin(angles)).astype(int)
+    keep = (xs >= 0) & (xs < image.shape[1]) & (ys >= 0) & (ys < image.shape[0])
+    image[ys[keep], xs[keep]] = value
+
+
+def overlay(width, height, bits, rng, background):
+    """Annotation plane: text, scale bars, crosshairs and outlines."""
+    maxval = (1 << bits) - 1
+    if background == "black":
+        image = np.zeros((height, width), dtype=np.int64)
+    else:
+        ramp = np.linspace(maxval // 8, maxval // 3, width)
+        image = np.tile(np.rint(ramp).astype(np.int64), (height, 1))
+    scale = 2 if height >= 32 else 1
+    labels = ("HR 72", "SPO2 98%", "BP 120-80", "T 37.2", "LEAD II", "25 mm", "DEPTH 14", "MAP 93")
+    pitch = max(6 * 10 * scale, width // 8)
+    for index, left in enumerate(range(2, width - 6 * scale, pitch)):
+        text = labels[index % len(labels)]
+        room = (width - left) // (6 * scale)
+        draw_text(image, left, 1, text[:max(room, 0)], maxval, scale)
+    middle = height // 2
+    for left in range(0, width, max(width // 6, 16)):
+        draw_line(image, left + 2, middle, left + min(40, width // 8), middle, maxval)
+        draw_line(image, left + 2, middle - 3, left + 2, middle + 3, maxval)
+    for _ in range(max(2, width // 400)):
+        cx = int(rng.integers(0, width))
+        cy = int(rng.integers(0, height))
+        radius = int(rng.integers(3, max(4, height // 3)))
+        draw_circle(image, cx, cy, radius, maxval * 3 // 4)
+        draw_line(image, cx - radius, cy, cx + radius, cy, maxval)
+        draw_line(image, cx, cy - radius, cx, cy + radius, maxval)
+    if height > 12:
+        draw_line(image, 0, height - 2, width - 1, height - 2, maxval // 2)
+        draw_line(image, 0, height - 8, width - 1, height - 12, maxval)
+    return image
+
+
+def flat(width, height, bits, value):
+    return np.full((height, width), value, dtype=np.int64)
+
+
+def ramp(width, height, bits, vertical):
+    maxval = (1 << bits) - 1
+    if vertical:
+        column = np.rint(np.linspace(0, maxval, height)).astype(np.int64)
+        return np.tile(column[:, None], (1, width))
+    row = np.rint(np.linspace(0, maxval, width)).astype(np.int64)
+    return np.tile(row, (height, 1))
+
+
+def noise(width, height, bits, rng, amplitude):
+    maxval = (1 << bits) - 1
+    if amplitude is None:
+        return rng.integers(0, maxval + 1, size=(height, width), dtype=np.int64)
+    middle = maxval // 2
+    values = middle + rng.normal(0.0, amplitude, size=(height, width))
+    return np.clip(np.rint(values), 0, maxval).astype(np.int64)
+
+
+def phantom(width, height, bits, rng):
+    """Ellipses of soft tissue and bone over a noisy field, as in a fluoroscopy frame."""
+    maxval = (1 << bits) - 1
+    # one phantom every period columns, so a wide frame holds a row of them
+    period = min(width, 2 * height)
+    ys, xs = np.mgrid[0:height, 0:width].astype(np.float64)
+    ys = (ys - height / 2) / (height / 2)
+    xs = (xs % period - period / 2) / (period / 2)
+    image = np.zeros((height, width))
+    ellipses = (
+        (0.0, 0.0, 0.92, 0.69 * 1.3, 0.0, 0.45),
+        (0.0, -0.02, 0.87, 0.66 * 1.3, 0.0, -0.15),
+        (0.22, 0.0, 0.31, 0.11 * 3, -18.0, -0.05),
+        (-0.22, 0.0, 0.41, 0.16 * 3, 18.0, -0.05),
+        (0.0, 0.35, 0.25, 0.21 * 2, 0.0, 0.08),
+        (0.0, 0.1, 0.046, 0.046 * 4, 0.0, 0.10),
+        (-0.08, -0.6, 0.046, 0.023 * 4, 0.0, 0.10),
+        (0.06, -0.6, 0.023, 0.046 * 4, 0.0, 0.10),
+    )
+    for cx, cy, axis_x, axis_y, angle, gain in ellipses:
+        theta = np.deg2rad(angle)
+        u = (xs - cx) * np.cos(theta) + (ys - cy) * np.sin(theta)
+        v = -(xs - cx) * np.sin(theta) + (ys - cy) * np.cos(theta)
+        image[(u / axis_x) ** 2 + (v / axis_y) ** 2 <= 1.0] += gain
+    image = image / max(image.max(), 1e-9)
+    image = image * 0.8 * maxval + maxval * 0.05
+    image += rng.normal(0.0, maxval / 400.0, size=image.shape)
+    return np.clip(np.rint(image), 0, maxval).astype(np.int64)
+
+
+def checkerboard(width, height, bits, cell, high):
+    ys, xs = np.mgrid[0:height, 0:width]
+    return np.where(((xs // cell) + (ys // cell)) % 2 == 0, 0, high).astype(np.int64)
+
+
+def run_to_edge(width, height, bits, lanes, rng):
+    """Rows whose run ends exactly at the stripe's last pixel, or one pixel before it."""
+    maxval = (1 << bits) - 1
+    stripe = width // lanes
+    image = rng.integers(0, maxval + 1, size=(height, width), dtype=np.int64)
+    for y in range(height):
+        for s in range(lanes):
+            left = s * stripe
+            start = left + int(rng.integers(1, max(2, stripe - 2)))
+            value = int(rng.integers(0, maxval + 1))
+            image[y, start:left + stripe] = value
+            if y % 3 == 1:
+                # run interrupted on the last pixel of the stripe
+                image[y, left + stripe - 1] = (value + maxval // 2) % (maxval + 1)
+            elif y % 3 == 2:
+                # the whole stripe-line is one run
+                image[y, left:left + stripe] = value
+    return image
+
+
+def escape_limit(width, height, bits, rng):
+    """Quiet texture that keeps k small, with sparse spikes whose codes need the escape."""
+    maxval = (1 << bits) - 1
+    image = maxval // 2 + rng.integers(-3, 4, size=(height, width))
+    spikes = rng.random(size=(height, width)) < 0.02
+    image[spikes] = np.where(rng.random(size=int(spikes.sum())) < 0.5, 0, maxval)
+    return np.clip(image, 0, maxval).astype(np.int64)
+
+
+def raw_then_coded(width, height, bits, rng):
+    """Smooth lines with a noise line every few lines, so coded lines follow raw ones inside a band."""
+    image = (ramp(width, height, bits, False) + ramp(width, height, bits, True)) // 2
+    maxval = (1 << bits) - 1
+    for y in range(2, height, 5):
+        image[y] = rng.integers(0, maxval + 1, size=width)
+    return image
+
+
+def catalogue():
+    """Every frame as (name, width, height, bits, builder taking a generator)."""
+    frames = []
+    sizes = [(FULL_WIDTH, FULL_HEIGHT, "full"), (64, 16, "s64"), (32, 16, "s32"), (128, 16, "s128"),
+             (960, 16, "s960")]
+    for width, height, tag in sizes:
+        for bits in DEPTHS:
+            maxval = (1 << bits) - 1
+            suffix = f"{tag}_b{bits}"
+            frames += [
+                (f"overlay_black_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: overlay(w, h, b, rng, "black")),
+                (f"overlay_ramp_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: overlay(w, h, b, rng, "ramp")),
+                (f"flat_zero_{suffix}", width, height, bits, lambda rng, w=width, h=height, b=bits: flat(w, h, b, 0)),
+                (f"flat_mid_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits, v=maxval // 2 + 1: flat(w, h, b, v)),
+                (f"flat_max_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits, v=maxval: flat(w, h, b, v)),
+                (f"ramp_h_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: ramp(w, h, b, False)),
+                (f"ramp_v_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: ramp(w, h, b, True)),
+                (f"noise_full_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: noise(w, h, b, rng, None)),
+                (f"noise_low_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: noise(w, h, b, rng, 4.0 * (1 << (b - 8)))),
+                (f"phantom_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: phantom(w, h, b, rng)),
+                # 0 and half scale: modulo reduction would turn 0 and MAXVAL into errors of one, and only
+                # half scale keeps every line above its raw size
+                (f"checker_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: checkerboard(w, h, b, 1, 1 << (b - 1))),
+                (f"checker_full_scale_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits, v=maxval: checkerboard(w, h, b, 1, v)),
+                (f"rawmix_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits: raw_then_coded(w, h, b, rng)),
+                (f"checker8_{suffix}", width, height, bits,
+                 lambda rng, w=width, h=height, b=bits, v=maxval: checkerboard(w, h, b, 8, v)),
+            ]
+        for lanes in (1, 2, 4, 8):
+            if width % (8 * lanes) or width // lanes > 480:
+                continue
+            for bits in (8, 16):
+                frames.append((f"runedge_{tag}_b{bits}_l{lanes}", width, height, bits,
+                               lambda rng, w=width, h=height, b=bits, n=lanes: run_to_edge(w, h, b, n, rng)))
+        frames.append((f"escape_{tag}_b16", width, height, 16,
+                       lambda rng, w=width, h=height: escape_limit(w, h, 16, rng)))
+    return frames
+
+
+def seed_of(name):
+    """Fixed seed from the name, independent of the catalogue order."""
+    value = 2166136261
+    for char in name.encode():
+        value = ((value ^ char) * 16777619) & 0xFFFFFFFF
+    return value
+
+
+def write_frame(directory, name, image, bits):
+    height, width = image.shape
+    maxval = (1 << bits) - 1
+    assert image.min() >= 0 and image.max() <= maxval, name
+    header = f"P5\n{width} {height}\n{maxval}\n".encode()
+    if maxval > 255:
+        body = image.astype(">u2").tobytes()
+    else:
+        body = image.astype(np.uint8).tobytes()
+    (directory / f"{name}.pgm").write_bytes(header + body)
+    digits = (bits + 3) // 4
+    lines = [f"{width} {height} {bits}"]
+    lines += [format(int(value), f"0{digits}x") for value in image.reshape(-1)]
+    (directory / f"{name}.hex").write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", help="output folder")
+    parser.add_argument("--only", nargs="*", help="frame names to write (all when absent)")
+    parser.add_argument("--list", action="store_true", help="print the frame names and stop")
+    args = parser.parse_args()
+
+    frames = catalogue()
+    if args.list:
+        for name, width, height, bits, _ in frames:
+            print(f"{name} {width} {height} {bits}")
+        return 0
+    if not args.out:
+        parser.error("--out is needed unless --list is given")
+    wanted = set(args.only) if args.only else None
+    known = {frame[0] for frame in frames}
+    if wanted and not wanted <= known:
+        print("unknown frames: " + " ".join(sorted(wanted - known)), file=sys.stderr)
+        return 1
+    directory = pathlib.Path(args.out)
+    directory.mkdir(parents=True, exist_ok=True)
+    for name, width, height, bits, build in frames:
+        if wanted and name not in wanted:
+            continue
+        image = build(np.random.default_rng(seed_of(name)))
+        write_frame(directory, name, image, bits)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

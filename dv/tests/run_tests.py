@@ -1,0 +1,457 @@
+#!/usr/bin/env python3
+"""Run the top-level test list in the simulator and count the results.
+
+Each test names a testbench test, a seed, the build parameters and, for coding tests, a frame and its
+configuration. The reference model turns the frame into the expected packets and reconstruction before the
+simulator runs. The closing line is "N passed, N failed". The exit status is 0 when every failure is listed in
+dv/known_failures.txt with a reason, and 1 on any other failure or on a test that could not run.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+GENERATOR = ROOT / "dv" / "tests" / "cases" / "gen_frames.py"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+SIM_MAKEFILE = "tools/sim.mk"
+
+
+def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
+         drop=(), flip=(), frames=1, second=None, group="quick"):
+    """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart."""
+    return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
+                lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
+                frames=frames, second=second, group=group)
+
+
+STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
+PACED = ("+period=617", "+check_targets=1")
+UP_FRONT = ("+period=0", "+check_targets=1")
+SLOW_MEMORY = ("+lat_min=100", "+lat_max=100")
+
+
+def test_list():
+    tests = [
+        test("reg_reset", "reg_reset"),
+        test("reg_after_reset", "reg_after_reset", seed=2),
+        test("config_error", "config_error", frame="flat_mid_s64_b8"),
+    ]
+
+    # encoder and decoder alone against the model, small frames of every class
+    small = ["overlay_black_s64_b8", "overlay_ramp_s64_b10", "flat_zero_s64_b8", "flat_max_s64_b16",
+             "ramp_h_s64_b12", "ramp_v_s64_b8", "noise_full_s64_b8", "noise_low_s64_b12", "phantom_s64_b12",
+             "checker_s64_b8", "checker_s64_b16", "checker8_s64_b10", "checker_full_scale_s64_b12",
+             "rawmix_s64_b10", "runedge_s64_b8_l8", "runedge_s64_b16_l8", "runedge_s128_b8_l8", "escape_s960_b16"]
+    for index, frame in enumerate(small):
+        tests.append(test(f"encode_{frame}", "encode", seed=10 + index, frame=frame))
+        tests.append(test(f"decode_{frame}", "decode", seed=40 + index, frame=frame))
+
+    # directed cases named in the design review
+    tests += [
+        test("overlay_near0", "loopback", seed=60, frame="overlay_black_s128_b8", lock=0x18, plusargs=STALLS),
+        test("overlay_near3", "loopback", seed=61, frame="overlay_black_s128_b8", near=3, lock=0x18,
+             plusargs=STALLS),
+        test("checkerboard_raw", "loopback", seed=62, frame="checker_s64_b12", restart=4, plusargs=STALLS),
+        test("raw_then_coded", "loopback", seed=63, frame="rawmix_s64_b12", restart=8, near=2),
+        test("run_to_edge", "loopback", seed=64, frame="runedge_s128_b8_l8", plusargs=STALLS),
+        test("escape_16bit", "loopback", seed=65, frame="escape_s960_b16"),
+        test("near_change", "rate", seed=66, frame="phantom_s64_b12", near=7, lock=0x18, restart=4,
+             plusargs=("+budget=40", "+upper=32", "+lower=8")),
+        test("pulse_lost_in_reset", "pulse_in_reset", seed=67, frame="ramp_v_s64_b8"),
+        test("missing_pulse", "sync_error", seed=68, frame="phantom_s64_b10", frames=2, plusargs=("+sync=missing",)),
+        test("early_frame_start", "sync_error", seed=69, frame="phantom_s64_b10", frames=2,
+             plusargs=("+sync=early",)),
+        test("stop_quiet_source", "stop_quiet_source", seed=70, frame="overlay_ramp_s64_b8"),
+        test("encoder_restart", "encoder_restart", seed=71, frame="phantom_s64_b12", frames=2,
+             second=dict(near=4, lock=0x01, restart=8)),
+        test("reset_mid_encode", "reset_mid", seed=72, frame="noise_full_s64_b12",
+             plusargs=("+side=encoder", "+reset_at=700") + STALLS),
+        test("reset_mid_decode", "reset_mid", seed=73, frame="overlay_black_s64_b8",
+             plusargs=("+side=decoder", "+reset_at=400")),
+        test("reset_mid_both", "reset_mid", seed=74, frame="phantom_s64_b12", plusargs=("+reset_at=1500",)),
+        test("loss_at_band_end", "loopback", seed=75, frame="phantom_s64_b12", restart=4, drop=(3 * 8 + 2,)),
+        test("outage_all_lanes", "loopback", seed=76, frame="phantom_s64_b12", restart=4,
+             drop=tuple(range(2 * 8, 10 * 8))),
+    ]
+
+    # near-lossless with locked stripes and a band every 4 lines
+    for index, (frame, near) in enumerate([("phantom_s64_b12", 7), ("noise_low_s64_b16", 15), ("ramp_h_s64_b10", 1)]):
+        tests.append(test(f"encode_{frame}_near{near}", "encode", seed=80 + index, frame=frame, near=near,
+                          lock=0x18, restart=4))
+        tests.append(test(f"loopback_{frame}_near{near}", "loopback", seed=85 + index, frame=frame, near=near,
+                          lock=0x18, restart=4, plusargs=STALLS))
+
+    # loopback with backpressure on every port, two frames back to back
+    for index, frame in enumerate(["overlay_ramp_s64_b8", "phantom_s64_b12", "noise_full_s64_b16"]):
+        tests.append(test(f"loopback_{frame}", "loopback", seed=90 + index, frame=frame, frames=2, plusargs=STALLS))
+    tests.append(test("loopback_one_band", "loopback", seed=95, frame="phantom_s64_b10", restart=0,
+                      plusargs=STALLS))
+
+    # link faults, expected from the model's decode of the same faulty stream
+    tests.append(test("loopback_drop", "loopback", seed=100, frame="phantom_s64_b12", restart=4, drop=(19,)))
+    tests.append(test("loopback_flip", "loopback", seed=101, frame="overlay_black_s64_b8", restart=4,
+                      flip=((12, 2, 37),)))
+    tests.append(test("loopback_drop_flip", "loopback", seed=102, frame="noise_low_s64_b10", restart=8,
+                      drop=(3, 64), flip=((40, 0, 100), (90, 3, 5))))
+
+    # errors on the memory ports
+    tests.append(test("axi_errors", "axi_errors", seed=110, frame="phantom_s64_b12"))
+
+    # other builds
+    for lanes, frame in [(1, "phantom_s32_b12"), (2, "overlay_black_s32_b8"), (4, "noise_low_s64_b10"),
+                         (1, "runedge_s32_b8_l1"), (2, "runedge_s32_b16_l2"), (4, "runedge_s64_b8_l4")]:
+        tests.append(test(f"loopback_l{lanes}_{frame}", "loopback", lanes=lanes, seed=120 + lanes, frame=frame,
+                          plusargs=STALLS))
+    for lanes in (1, 2, 4):
+        tests.append(test(f"reg_reset_l{lanes}", "reg_reset", lanes=lanes, seed=125 + lanes))
+    for max_bits, frame in [(8, "overlay_black_s64_b8"), (10, "phantom_s64_b10"), (12, "checker_s64_b12")]:
+        tests.append(test(f"loopback_m{max_bits}_{frame}", "loopback", max_bits=max_bits, seed=130 + max_bits,
+                          frame=frame, plusargs=STALLS))
+        tests.append(test(f"reg_reset_m{max_bits}", "reg_reset", max_bits=max_bits, seed=140 + max_bits))
+
+    # targets on full-width frames of each class
+    tests.append(test("latency_noise16", "loopback", seed=190, frame="noise_full_full_b16", group="perf",
+                      plusargs=PACED + SLOW_MEMORY))
+    tests.append(test("latency_checker12", "loopback", seed=191, frame="checker_full_b12", group="perf",
+                      plusargs=PACED + SLOW_MEMORY))
+    for index, frame in enumerate(["overlay_black_full_b8", "overlay_ramp_full_b12", "flat_mid_full_b8",
+                                   "ramp_h_full_b10", "ramp_v_full_b16", "noise_low_full_b12", "phantom_full_b12",
+                                   "noise_full_full_b16", "checker_full_b12"]):
+        tests.append(test(f"perf_encode_{frame}", "encode", seed=200 + index, frame=frame, plusargs=UP_FRONT,
+                          group="perf"))
+        tests.append(test(f"perf_decode_{frame}", "decode", seed=220 + index, frame=frame, plusargs=UP_FRONT,
+                          group="perf"))
+        tests.append(test(f"perf_latency_{frame}", "loopback", seed=240 + index, frame=frame, plusargs=PACED,
+                          group="perf"))
+    return tests
+
+
+def run(command, log=None, cwd=ROOT, timeout=None):
+    result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            timeout=timeout)
+    if log is not None:
+        log.write_text(result.stdout)
+    return result
+
+
+def frame_geometry(name):
+    listing = run([sys.executable, str(GENERATOR), "--list"]).stdout.split("\n")
+    for line in listing:
+        fields = line.split()
+        if fields and fields[0] == name:
+            return int(fields[1]), int(fields[2]), int(fields[3])
+    raise RuntimeError(f"frame {name} is not in the generator's catalogue")
+
+
+def raw_to_hex(raw_path, hex_path, width, height, bits):
+    data = raw_path.read_bytes()
+    pixels = width * height
+    if len(data) < pixels * 2:
+        raise RuntimeError(f"{raw_path} holds {len(data) // 2} pixels, {pixels} expected")
+    digits = (bits + 3) // 4
+    lines = [f"{width} {height} {bits}"]
+    for index in range(pixels):
+        lines.append(format(data[2 * index] | data[2 * index + 1] << 8, f"0{digits}x"))
+    hex_path.write_text("\n".join(lines) + "\n")
+
+
+def apply_faults(packets_path, out_path, drop, flip):
+    """Copy a model packet file with whole packets left out and single bits inverted."""
+    lines = packets_path.read_text().split()
+    packets = []
+    current = []
+    for line in lines:
+        current.append(line)
+        if line[0] == "1":
+            packets.append(current)
+            current = []
+    for packet, beat, bit in flip:
+        word = int(packets[packet][beat][1:], 16) ^ (1 << bit)
+        packets[packet][beat] = packets[packet][beat][0] + format(word, "032x")
+    kept = [packet for index, packet in enumerate(packets) if index not in set(drop)]
+    out_path.write_text("\n".join(line for packet in kept for line in packet) + "\n")
+
+
+def read_pgm(path):
+    data = path.read_bytes()
+    header = data.split(b"\n", 3)
+    width, height = (int(value) for value in header[1].split())
+    maxval = int(header[2])
+    body = header[3]
+    if maxval > 255:
+        return [body[2 * i] << 8 | body[2 * i + 1] for i in range(width * height)]
+    return list(body[:width * height])
+
+
+def write_raw_frames(pixels, copies, path):
+    one = b"".join(bytes((value & 0xFF, value >> 8)) for value in pixels)
+    path.write_bytes(one * copies)
+
+
+def model_encode(model, work, tag, entry, settings, width, height, bits, frames_raw, frame_number):
+    config = work / f"model_{tag}.cfg"
+    config.write_text(f"width {width}\nheight {height}\nbits {bits}\nlanes {entry['lanes']}\n"
+                      f"restart_lines {settings['restart']}\nnear_ceiling {settings['near']}\n"
+                      f"lock_mask {settings['lock']}\nframe_number {frame_number}\n")
+    packets = work / f"expected_{tag}.hex"
+    recon = work / f"recon_{tag}.raw"
+    command = [str(model), "encode", "--cfg", str(config), "--in", str(frames_raw), "--out", str(packets),
+               "--recon", str(recon), "--ctxdump", str(work / f"ctx_enc_{tag}.txt")]
+    if settings.get("near_from"):
+        command += ["--near-from", str(settings["near_from"])]
+    if run(command, log=work / f"model_encode_{tag}.log").returncode != 0:
+        raise RuntimeError("the model could not encode the frame")
+    return packets, recon
+
+
+def last_frame(raw_path, width, height):
+    data = raw_path.read_bytes()
+    size = width * height * 2
+    return data[len(data) - size:]
+
+
+def prepare(entry, work, frames, model):
+    """Frame, model configuration, expected packets and reconstruction; returns the extra plusargs."""
+    target = "test-perf" if entry["group"] == "perf" else "test"
+    plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
+    if entry["frame"] is None:
+        return plusargs
+    width, height, bits = frame_geometry(entry["frame"])
+    frame_hex = frames / f"{entry['frame']}.hex"
+    pixels = read_pgm(frames / f"{entry['frame']}.pgm")
+    copies = entry["frames"]
+    if entry["kind"] == "sync_error":
+        # the frame after the sync error is skipped, the third frame is coded as the second
+        copies = 2
+    frames_raw = work / "frames.raw"
+    write_raw_frames(pixels, copies, frames_raw)
+    first = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+    packets, recon_raw = model_encode(model, work, "a", entry, first, width, height, bits, frames_raw, 0)
+    expected = work / "expected.hex"
+    expected.write_text(packets.read_text())
+    if entry["second"]:
+        single = work / "frame.raw"
+        write_raw_frames(pixels, 1, single)
+        packets_b, recon_raw = model_encode(model, work, "b", entry, entry["second"], width, height, bits, single, 0)
+        expected.write_text(packets.read_text() + packets_b.read_text())
+        plusargs += [f"+near_b={entry['second']['near']}", f"+lock_b={entry['second']['lock']}",
+                     f"+restart_b={entry['second']['restart']}"]
+    recon_last = work / "recon_last.raw"
+    recon_last.write_bytes(last_frame(recon_raw, width, height))
+    if entry["drop"] or entry["flip"]:
+        faulty = work / "faulty.hex"
+        apply_faults(expected, faulty, entry["drop"], entry["flip"])
+        counters = work / "counters.txt"
+        decoded = work / "decoded.raw"
+        result = run([str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes",
+                      str(entry["lanes"]), "--max-bits", str(entry["max_bits"]), "--counters", str(counters)],
+                     log=work / "model_decode.log")
+        if result.returncode != 0:
+            raise RuntimeError("the model could not decode the faulty stream")
+        recon_last.write_bytes(last_frame(decoded, width, height))
+        values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
+        plusargs += [f"+exp_crc={values['crc_errors']}", f"+exp_lost={values['lost_lines']}",
+                     f"+exp_concealed={values['concealed_lines']}"]
+        plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
+        plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in entry["flip"])] if entry["flip"] else []
+    recon_hex = work / "recon.hex"
+    raw_to_hex(recon_last, recon_hex, width, height, bits)
+    plusargs += [f"+frame={frame_hex}", f"+recon={recon_hex}", f"+near={entry['near']}",
+                 f"+lock={entry['lock']}", f"+restart={entry['restart']}"]
+    if entry["kind"] == "rate":
+        # NEAR comes from the device, so the model is run after the simulation
+        plusargs += [f"+capture={work / 'captured.hex'}", f"+destination={work / 'destination.hex'}"]
+        plusargs = [arg for arg in plusargs if not arg.startswith("+recon=")]
+    else:
+        plusargs.append(f"+expect={expected}")
+    return plusargs
+
+
+def check_rate(entry, work, frames, model):
+    """Packets and decode of a rate-controlled run against the model fed with the device's NEAR choices."""
+    width, height, bits = frame_geometry(entry["frame"])
+    captured = work / "captured.hex"
+    if not captured.exists():
+        return "no captured packets"
+    nears = {}
+    header = True
+    for line in captured.read_text().split():
+        word = int(line[1:], 16)
+        if header:
+            nears[((word >> 40) & 0xFFF, (word >> 52) & 0x7)] = (word >> 20) & 0xF
+        header = line[0] == "1"
+    problems = []
+    changes = 0
+    for stripe in range(entry["lanes"]):
+        previous = None
+        for line in range(height):
+            near = nears.get((line, stripe))
+            if near is None:
+                problems.append(f"no packet for line {line} stripe {stripe}")
+                continue
+            if (entry["lock"] >> stripe) & 1 and near != 0:
+                problems.append(f"locked stripe {stripe} at NEAR {near}")
+            if near > entry["near"]:
+                problems.append(f"NEAR {near} above the ceiling on line {line} stripe {stripe}")
+            if previous is not None and abs(near - previous) > 1:
+                problems.append(f"NEAR moved by {near - previous} on line {line} stripe {stripe}")
+            if previous is not None and near != previous:
+                changes += 1
+            previous = near
+    if changes == 0:
+        problems.append("NEAR never changed, so the case was not reached")
+    pixels = read_pgm(frames / f"{entry['frame']}.pgm")
+    single = work / "frame.raw"
+    write_raw_frames(pixels, entry["frames"], single)
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], near_from=captured)
+    try:
+        packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, single, 0)
+    except RuntimeError as error:
+        return str(error)
+    if packets.read_text().split() != captured.read_text().split():
+        problems.append("packets differ from the model run with the device's NEAR")
+    expected_hex = work / "recon_rate.hex"
+    raw_to_hex(recon, expected_hex, width, height, bits)
+    destination = work / "destination.hex"
+    if not destination.exists() or [int(v, 16) for v in destination.read_text().split()[3:]] != \
+            [int(v, 16) for v in expected_hex.read_text().split()[3:]]:
+        problems.append("decoded frame differs from the model")
+    return "; ".join(problems[:4])
+
+
+def run_one(entry, args, frames, model):
+    work = pathlib.Path(args.build) / "tests" / entry["name"]
+    work.mkdir(parents=True, exist_ok=True)
+    try:
+        plusargs = prepare(entry, work, frames, model)
+    except (RuntimeError, OSError, KeyError, IndexError) as error:
+        return entry["name"], "NORUN", str(error)
+    plusargs += entry["plusargs"]
+    command = ["make", "--no-print-directory", "-f", SIM_MAKEFILE, "sim-run", f"LANES={entry['lanes']}",
+               f"MAX_BITS={entry['max_bits']}", f"SEED={entry['seed']}", f"TEST={entry['kind']}",
+               f"SIM_BUILD={args.build}", "PLUSARGS=" + " ".join(plusargs), f"SIM_TIMEOUT={args.timeout}"]
+    if args.sim:
+        command.append(f"SIM={args.sim}")
+    if args.design_files:
+        command.append(f"SIM_F={args.design_files}")
+    log = work / "sim.log"
+    try:
+        result = run(command, log=log, timeout=args.timeout + 600)
+    except subprocess.TimeoutExpired:
+        return entry["name"], "NORUN", "timed out"
+    text = result.stdout
+    for line in text.splitlines():
+        if line.startswith("MEASURE"):
+            with open(pathlib.Path(args.build) / "measurements.txt", "a") as out:
+                out.write(f"{entry['name']} {line}\n")
+    verdicts = re.findall(r"^(PASS|FAIL) (\S+)", text, re.MULTILINE)
+    if not verdicts:
+        tail = text.strip().splitlines()[-1:] or ["no output"]
+        return entry["name"], "NORUN", f"no result line ({tail[0][:120]}), log {log}"
+    if verdicts[-1][0] == "PASS" and result.returncode == 0:
+        if entry["kind"] == "rate":
+            problem = check_rate(entry, work, frames, model)
+            if problem:
+                return entry["name"], "FAIL", problem
+        return entry["name"], "PASS", ""
+    return entry["name"], "FAIL", f"log {log}"
+
+
+def known_failures():
+    known = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if reason.strip():
+                known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--group", default="quick", choices=("quick", "perf", "all"))
+    parser.add_argument("--only", nargs="*", help="test names (regular expressions)")
+    parser.add_argument("--sim", help="simulator for tools/sim.mk's SIM (its default when absent)")
+    parser.add_argument("--design-files", help="file list of the design, in place of the default")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds a simulation may take")
+    parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+    args.build = str(pathlib.Path(args.build).resolve())
+
+    tests = [entry for entry in test_list() if args.group == "all" or entry["group"] == args.group]
+    if args.only:
+        tests = [entry for entry in tests if any(re.fullmatch(pattern, entry["name"]) for pattern in args.only)]
+    if args.list:
+        for entry in tests:
+            print(entry["name"], entry["kind"], entry["lanes"], entry["max_bits"], entry["seed"], entry["frame"])
+        return 0
+    if not tests:
+        print("no test selected")
+        print("0 passed, 0 failed")
+        return 1
+
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    (build / "measurements.txt").write_text("")
+    model_build = build / "model"
+    frames = build / "frames"
+    wanted = sorted({entry["frame"] for entry in tests if entry["frame"]})
+    setup = [run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build.resolve()}"])]
+    if wanted:
+        setup.append(run([sys.executable, str(GENERATOR), "--out", str(frames), "--only"] + wanted))
+    configurations = sorted({(entry["lanes"], entry["max_bits"]) for entry in tests})
+    for lanes, max_bits in configurations:
+        command = ["make", "--no-print-directory", "-f", SIM_MAKEFILE, "sim-build", f"LANES={lanes}",
+                   f"MAX_BITS={max_bits}", f"SIM_BUILD={args.build}"]
+        if args.sim:
+            command.append(f"SIM={args.sim}")
+        if args.design_files:
+            command.append(f"SIM_F={args.design_files}")
+        setup.append(run(command))
+    broken = [result for result in setup if result.returncode != 0]
+    if broken:
+        for result in broken:
+            print(result.stdout[-3000:])
+        print("NORUN setup failed, no test could run")
+        print(f"0 passed, {len(tests)} failed")
+        return 1
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, entry, args, frames, model_build / "fbref") for entry in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, verdict, detail = future.result()
+            results.append((name, verdict, detail))
+            print(f"{verdict} {name} {detail}".rstrip(), flush=True)
+
+    known = known_failures()
+    passed = sum(1 for _, verdict, _ in results if verdict == "PASS")
+    failed = len(results) - passed
+    unexpected = []
+    for name, verdict, detail in sorted(results):
+        if verdict == "PASS":
+            continue
+        if verdict == "NORUN":
+            unexpected.append(f"{name} could not run: {detail}")
+        elif name in known:
+            print(f"known failure {name}: {known[name]}")
+        else:
+            unexpected.append(f"{name} failed: {detail}")
+    for line in unexpected:
+        print(f"unexpected: {line}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
