@@ -1,6 +1,197 @@
 Frogbit-LS verification
 =======================
 
+The block is verified at its ports. One module-based SystemVerilog testbench drives ``fb_top`` through bus
+functional models, compares every packet and every decoded pixel with the reference model, and measures the
+targets. The tests are written from *Frogbit-LS interface specification* and *Frogbit-LS bitstream
+specification* alone. Expected values come from the reference model, never from the design.
+
+Testbench
+---------
+
+``tb_top`` instantiates ``fb_top`` with LANES and MAX_BITS taken from the defines ``TB_LANES`` and
+``TB_MAX_BITS``, so one build serves every test of one configuration. A simulation runs one test, chosen by
+``+test=NAME``, and ends with one line ``PASS NAME`` or ``FAIL NAME``. Every model counts its findings in one
+error count, and any finding fails the test. A failed concurrent assertion, a simulator error or a missing
+closing line also fails it.
+
+The models share the block's reset, as an AXI interconnect shares ``ARESETn``, so a reset drops their
+outstanding transfers as well. All of them drive on the falling clock edge or from clocked processes, so the
+testbench behaves the same in the simulator of record and in Verilator.
+
+===================  ======================================================================================
+Model                Behaviour and checks
+===================  ======================================================================================
+fb_apb_master        Tasks ``apb_write``, ``apb_read`` and ``apb_check``. Every transfer checks PSLVERR
+                     against the expected value and counts wait states.
+fb_axi_mem           Sparse memory behind one AXI4 read slave and one write slave, 256 bits wide. Latency
+                     per burst is drawn from a range (20 to 100 cycles by default). ARREADY, AWREADY and
+                     WREADY are random, up to 16 bursts can be outstanding on each side, write data may
+                     come before its address, and responses return in order. Address windows answer with
+                     SLVERR or DECERR on request. It checks that no burst crosses 4 KB, that bursts are
+                     INCR of 32-byte beats at aligned addresses, that WLAST marks the last beat, and that
+                     every request is held stable until it is taken. It logs every write response for
+                     the latency measurements.
+fb_lines_pacer       ``lines_ready`` pulses with ``frame_start`` on line 0, every line at once or one line
+                     every N cycles. A pulse can be left out.
+fb_stream_sink       Takes transmit beats into packets with random TREADY stalls, checks that TDATA and
+                     TLAST are stable while stalled and that TVALID is low in reset.
+fb_stream_source     Sends packets on the receive port with random TVALID gaps, drops whole packets or
+                     inverts single bits on request.
+loopback             The sink passes each transmit beat to the source, through a queue of 256 beats that
+                     stalls the transmit port when full.
+fb_watchdog          Fails a test that makes no progress on any port for a set number of cycles.
+===================  ======================================================================================
+
+Source frames are written into memory in the container under test. Bits above BITS in a container and the
+bytes between the end of a line and the stride are filled with random values, which the block must ignore.
+The destination frame is read back from the memory model, which also records which bytes the block wrote.
+
+Test flow
+---------
+
+``dv/tests/cases/gen_frames.py`` makes the test frames with NumPy at build time, each from a seed derived from
+its name. The classes are overlay text and vector graphics (white on black and over a ramp), flat fills,
+horizontal and vertical ramps, full-range and low-amplitude noise, phantoms, checkerboards, and directed
+frames: runs that end exactly at the stripe edge or one pixel before it, quiet texture with spikes whose codes
+need the length-limited escape at 16 bits, a checkerboard of 0 and half scale that sends every line raw, and
+smooth lines with raw lines between them. Each class exists at 8, 10, 12 and 16 bits in full-width frames
+(3840 x 64) and in small frames (32, 64, 128 and 960 pixels wide, 16 lines).
+
+``dv/tests/run_tests.py`` holds the test list. For each test it writes the model configuration, runs the
+reference model on the frame, applies the link faults of the test to the model's packets and decodes them
+with the model where the test has faults, then runs the simulator with the files and the test's seed. It
+prints one line per test and closes with ``N passed, N failed``. A failure listed in
+``dv/known_failures.txt`` with a reason is reported but does not fail the run. Any other failure, or a test
+that could not run, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
+``--sim verilator`` runs the same tests in Verilator, and ``--only`` takes test names as regular expressions.
+``make sim-selftest`` runs the models against each other without the design.
+
+Checks
+------
+
+=====================================  ==================================================================
+Check                                  Rule
+=====================================  ==================================================================
+Packets                                Every transmit beat equals the model's, bit for bit, with TLAST on
+                                       the same beats, in the same order
+Decoded frame                          Every destination pixel equals the model's reconstruction, or its
+                                       decode of the faulty stream in a fault test
+Error bound                            Every decoded pixel is within the NEAR of its stripe-line, taken
+                                       from the packet headers, and exact on locked stripes
+Destination bytes                      Every pixel was written by the block, no byte between a line's end
+                                       and the stride was written, and the 16-bit container carries zeros
+                                       above BITS
+Counters and interrupt                 Error counters stay zero in clean runs and equal the model's counts
+                                       in fault tests, IRQ_STATUS bits are set and ``irq_o`` follows them
+Bus protocol                           The assertions of the bus models, plus the fixed AXI attributes,
+                                       RREADY and BREADY high out of reset, TVALID held within a packet,
+                                       and idle ports in reset
+Rate control                           After the run, the model recodes the frame with the NEAR that each
+                                       header carries and must give the same packets and decode. NEAR
+                                       moves by at most one step a line, never exceeds the ceiling and is
+                                       zero on locked stripes
+=====================================  ==================================================================
+
+Measurements
+------------
+
+The measurements are printed as ``MEASURE`` lines with the make target that ran them, and collected into
+``measurements.txt`` in the test build folder. A measurement that cannot be made fails its test, and with
+``+check_targets=1`` a missed target fails it too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 64 14
+
+   * - Quantity
+     - How it is taken at the ports
+     - Target
+   * - Encoder cycles a pixel, a lane
+     - From the first ``lines_ready`` pulse to the last beat of the lane's last packet, over SW x H pixels, every
+       line ready at once. This bounds the lane's own rate from above.
+     - 1.2
+   * - Decoder cycles a pixel, a lane
+     - From the last beat of the first packet to the last write response of the lane's last line, over SW x H
+       pixels, every packet queued at once. Also an upper bound.
+     - 1.2
+   * - Encoder latency
+     - ``lines_ready`` of line n to the last transmit beat of line n, worst line, with lines paced at 617 cycles
+     - 1,234
+   * - Decoder latency
+     - Last receive beat of line n to its last write response, worst line
+     - 1,234
+
+Memory latency is drawn from 20 to 100 cycles, or fixed at 100 in ``latency_noise16`` and
+``latency_checker12``, and the stream ports run without backpressure in these tests.
+
+Tests
+-----
+
+=================================  ========================================================================
+Test or group                      Purpose
+=================================  ========================================================================
+``reg_reset``                      Reset value, access type and writable bits of every register, RO and
+                                   CNT registers under writes, PSLVERR and zero read data on unmapped
+                                   offsets, zero wait states, BUILD for the configuration
+``reg_after_reset``                An access in the first cycle after reset, a second reset clears a
+                                   written register
+``encode_*``, ``decode_*``         Each side alone on small frames of every class, against the model
+``overlay_near0``, ``_near3``      White text on black through the loopback, stripes 3 and 4 locked
+``checkerboard_raw``               Every line raw, bands of 4 lines
+``raw_then_coded``                 Coded lines that reuse contexts after raw lines, at NEAR 2
+``run_to_edge``                    Runs that end exactly at the stripe edge and one pixel before it
+``escape_16bit``                   Length-limited escapes at 16 bits
+``near_change``                    Rate control moves NEAR inside a band, checked against the model
+``loopback_*``                     Loopback with backpressure on every port, two frames back to back,
+                                   one band a frame, NEAR up to 15 with locked stripes
+``loopback_drop``, ``_flip``       A lost packet, a corrupted packet, both, decode and counters against
+                                   the model's decode of the same stream
+``loss_at_band_end``               A packet lost on the last line of a band
+``outage_all_lanes``               Eight lines lost on every lane
+``axi_errors``                     SLVERR on source reads and DECERR on destination writes, RD_ERRORS,
+                                   WR_ERRORS, AXI_ERR and its clearing by a write of one
+``config_error``                   An invalid width stops the encoder before any read
+``pulse_lost_in_reset``            A pulse while in reset is lost, the next frame is coded
+``missing_pulse``                  A line pulse missing, the next frame start is a sync error
+``early_frame_start``              A frame start in mid-frame, the old frame finishes, the next is skipped
+``stop_quiet_source``              ENC_EN cleared in mid-frame with no further pulses, the frame completes
+``encoder_restart``                The encoder restarts at frame 0 with new settings, the decoder follows
+``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
+                                   cycle after it, then a clean frame
+``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
+``*_m8``, ``*_m10``, ``*_m12``     Builds with MAX_BITS 8, 10 and 12
+``latency_*``, ``perf_*``          Full-width frames of every class, the targets above
+=================================  ========================================================================
+
+Cover points
+------------
+
+=================================================  ===================================================
+Cover point                                        Where it is reached
+=================================================  ===================================================
+Raw line, raw line followed by a coded line         ``checkerboard_raw``, ``raw_then_coded``
+End-of-line run, payload of zero bits               ``run_to_edge``, flat fills
+Run interrupted on a stripe's last pixel            ``run_to_edge``
+Escape code at 16 bits                              ``escape_16bit``
+NEAR change inside a band                           ``near_change`` (fails when NEAR never moves)
+Transmit stall, receive gap                         cover property in the sink, every ``STALLS`` test
+Write data ahead of its address                     counted by the memory model
+Read and write error responses                      ``axi_errors``
+Reset with transfers outstanding                    ``reset_mid_*``
+=================================================  ===================================================
+
+The model's self-tests show which coding corners its round trips reach. Line and branch coverage of the RTL
+is taken from the Verilator runs.
+
+Not covered
+-----------
+
+The comparison of the encoder's and decoder's context stores at every band end needs a probe with
+hierarchical references into the lanes and is not yet part of the testbench. An outage of 256 frames
+(``frame_number_repeat``) and the compression measurement against a JPEG-LS encoder are not run by the
+testbench.
+
 Reference model
 ---------------
 
@@ -144,3 +335,141 @@ Packet files                                    Write and read back
 A checkerboard of 0 and MAXVAL does not force raw lines: modulo reduction turns its errors of plus or minus
 MAXVAL into errors of one, and its lines code in well under half their raw size. Tests that need raw lines use
 a checkerboard of 0 and 2^(B-1), or noise.
+
+Compression measurement
+-----------------------
+
+The compression target is measured by ``make compression`` against the JPEG-LS encoder of ffmpeg. Every
+full-width 8-bit frame of the test frame generator (3840 x 64) is coded at NEAR 0 with LANES 8, once with
+RESTART_LINES 16 and once with RESTART_LINES 0, which gives one band a frame. The payload of a frame is the sum
+of the LENGTH fields of its 512 packets, so header beats, padding and trailers are not counted. The JPEG-LS
+figure is the scan data of ffmpeg's output for the same frame, from the end of the SOS segment to the EOI
+marker, so markers and marker segments are not counted either. A frame meets the target when its payload is
+at most 105% of that figure. A miss is printed and listed in the known issues, and does not fail the run.
+
+The packets come from the reference model. The top-level tests compare the device's packets with the model's
+bit for bit, so the model's sizes are the device's wherever those tests pass. With ``--packets DIR`` the
+script measures packet files captured from the device instead, named ``FRAME_restart16.hex`` and
+``FRAME_restart0.hex`` in the packet file format of `Files`_.
+
+Before a frame is counted, its measurement is checked:
+
+* every packet has SYNC, VERSION, NEAR 0 and the frame's WIDTH, HEIGHT, BITS and LANES, a beat count that
+  agrees with LENGTH, and BAND exactly on the lines where a band starts,
+* every stripe-line of the frame is present exactly once,
+* the reference model decodes the packets to the source frame exactly, with no error counted,
+* the JPEG-LS file has NEAR 0 in its scan header and ffmpeg decodes it to the source frame exactly.
+
+A missing model, generator or ffmpeg, a failed check or a crash fails the run with exit status 1.
+
+The table gives payload bytes at each restart setting, the JPEG-LS scan bytes, the ratio of the two and the
+number of stripe-lines sent raw. It was measured on the model's packets.
+
+===========================  ========  ========  ========  ==========  =========  ==========
+Frame                        RL 16     RL 0      JPEG-LS   Ratio 16    Ratio 0    Raw 16 / 0
+===========================  ========  ========  ========  ==========  =========  ==========
+overlay_black_full_b8        6453      6656      6485      0.995       1.026      0 / 0
+overlay_ramp_full_b8         13292     12117     11938     1.113 miss  1.015      0 / 0
+flat_zero_full_b8            0         0         13        0.000       0.000      0 / 0
+flat_mid_full_b8             0         0         529       0.000       0.000      0 / 0
+flat_max_full_b8             0         0         526       0.000       0.000      0 / 0
+ramp_h_full_b8               13925     12973     12604     1.105 miss  1.029      0 / 0
+ramp_v_full_b8               29306     30567     32266     0.908       0.947      0 / 0
+noise_full_full_b8           245760    245760    262028    0.938       0.938      512 / 512
+noise_low_full_b8            137399    135705    135197    1.016       1.004      0 / 0
+phantom_full_b8              98654     96013     93038     1.060 miss  1.032      0 / 0
+checker_full_b8              245760    245760    262098    0.938       0.938      512 / 512
+checker_full_scale_full_b8   32684     31355     33019     0.990       0.950      0 / 0
+rawmix_full_b8               114765    118081    116340    0.986       1.015      192 / 200
+checker8_full_b8             23740     24510     24911     0.953       0.984      0 / 0
+runedge_full_b8_l8           183302    185323    180353    1.016       1.028      160 / 166
+===========================  ========  ========  ========  ==========  =========  ==========
+
+Three frames miss the target at RESTART_LINES 16 and none at RESTART_LINES 0. On those frames the context
+resets every 16 lines cost more than the 5% margin, while with one band a frame they stay within it. Packets
+captured from the device have not been measured yet.
+
+Formal proofs
+-------------
+
+Three properties that simulation reaches only by chance are proved with SymbiYosys at small sizes. Each
+harness in ``dv/formal`` drives the unit's inputs freely within the unit's port contract, keeps a sequential
+reference beside it and asserts that the two agree. One arbitrary context or packet position, held constant
+through a run, stands for all of them, so a reference holds a single context. ``make formal`` runs every proof
+and prints one ``PASS`` or ``FAIL`` line each and a closing count. An undecided proof, a time-out or a tool
+error is a failure. The whole set takes about two minutes.
+
+=========  ===================================  ==============================================  =========
+Proof      Unit, size and tasks                 Property                                        Result
+=========  ===================================  ==============================================  =========
+ctxmem     ``fb_ctxmem`` with its 9 x 41        The row in view equals a plain array in which   Unbounded
+           contexts, MAX_BITS 8 (``bits8``)     every write lands at once, with a write to
+           and 16 (``bits16``)                  that row shown in its own cycle. A reset or a
+                                                clear returns every context to its initial
+                                                value, with initial A from the bitstream
+                                                specification. The run interruption contexts
+                                                and RUNindex follow their writes the same way.
+ctxloop    ``fb_ctx_loop``, MAX_BITS 8, with    Every regular pixel updates its context from    Unbounded
+           the store reduced to the contract    the value left by all earlier pixels in
+           proved above (``prove``)             order, and its prediction used the C of that
+                                                value and the residue of that C. This covers
+                                                hits forwarded from the update and write
+                                                stages, a halving in the forwarded update,
+                                                stalls, flushed and kept pixels, and clears.
+txmux      ``fb_txmux`` with LANES 1, 2, 4      Every beat leaves once, in the order line n     Unbounded
+           and 8 (``lanes1`` to ``lanes8``),    lanes 0 to LANES-1 then line n + 1, with its
+           packets of 1 to 3 beats              own TLAST. Only the lane in turn sees ready.
+                                                TDATA and TLAST hold under backpressure and a
+                                                packet has no gap. A beat offered by the lane
+                                                in turn is taken in the same cycle whenever
+                                                TREADY is high, except in the first cycle
+                                                after reset. The line event follows each last
+                                                beat by one cycle, and the frame event the
+                                                last beat of lane LANES-1 that ends a frame.
+=========  ===================================  ==============================================  =========
+
+The unbounded results are k-induction proofs. Their base case checks 4 (store and loop) and 8 (mux) cycles
+from reset, and a fault that needs more cycles to show fails the induction step instead, which counts as a
+failure too. The induction holds with helper assertions that tie the unit's registers to the reference, and
+each of them is proved as well. Cover tasks (``ctxmem cover``, ``ctxloop cover``, ``txmux cover4``) show that
+the assumptions leave the interesting cases reachable: a write forwarded beside a read of its row after a
+clear, a forwarded halving, hits from the update and the write stage in one cycle, two whole lines through
+four lanes, a stall inside a packet, and a frame event. Each harness was also run against a copy of its unit
+with a planted one-line fault (a hit missed in the store, a beat dropped under backpressure, a stale C on a
+forwarded hit, a wrong threshold for the halved bias), and every one of these runs failed.
+
+The proofs rest on these choices.
+
+- The store is held to its port contract. A read of a row puts that row in view from the next cycle until the
+  next read, a write shows in the view in its own cycle, and a write in a clear cycle is dropped.
+- The loop proof leaves the scaled error, the reconstructed value and its residue, and the exact-division
+  product free, because forwarding must not depend on them. Both sides use the unit's own update arithmetic,
+  so its agreement with the bitstream specification is left to the reference-model tests.
+- After a reset or a clear, the loop proof lets the watched context hold any well-formed value (N from 1 to
+  64, B from -N + 1 to 0), which makes a halving reachable at once. NEAR, BITS and the thresholds may change
+  whenever the loop is empty, so contexts that persist across a change of NEAR are covered.
+- The loop proof assumes that contexts are cleared only with the loop empty, the write stage at the latest
+  writing in the clear cycle, where the store drops it. The encoder lane's sequencer gives this by leaving a
+  line only after an advance that empties the write stage. ``busy_o`` of the loop does not include the write
+  stage, so a future sequencer must keep this rule.
+- The mux proof assumes two rules of each lane: it holds an offered beat until the beat is taken, and it sends
+  a started packet without gaps. The packer's read side feeds its output queue one beat a cycle from the
+  first beat on, which gives the second rule. The checker asserts both at every lane in simulation. The mux
+  does not count beats, so packets of 1 to 3 beats cover its packet logic.
+
+The same properties are written as concurrent assertions in bound checkers, which also assert the assumptions
+above, and run in the simulator.
+
+========================  ================  ============================================================
+Checker                   Bound into        Run with
+========================  ================  ============================================================
+``fb_ctxmem_fv_chk``      ``fb_ctxmem``     The context store unit test, and any test that holds the
+                                            store. It keeps a full 9 x 41 reference store.
+``fb_ctx_loop_fv_chk``    ``fb_ctx``        The encoder context unit test, which reaches several hundred
+                                            forwarded halvings a run.
+``fb_txmux_fv_chk``       ``fb_txmux``      ``tb_fb_txmux_fv``, random packets on every lane with random
+                                            pauses and backpressure and a reset in mid-traffic, at LANES
+                                            1, 2, 4 and 8.
+========================  ================  ============================================================
+
+Not proved: the decoder lane's loop, and the update and prediction arithmetic themselves.
