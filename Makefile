@@ -1,0 +1,69 @@
+# Frogbit-LS build: lint, elab and test are the per-landing checks
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+BUILD ?= build
+RTL_F := rtl/fb_rtl.f
+SIM_F := rtl/fb_sim.f
+INC := rtl/include
+
+# shipped builds: every LANES at MAX_BITS 16, and MAX_BITS 8 and 12 at LANES 8 and 1
+LINT_BUILDS := 1:16 2:16 4:16 8:16 8:8 8:12 1:8 1:12 2:8 4:12
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf model compression syn-unit synth clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(LINT_BUILDS); do \
+	    lanes=$${b%%:*}; bits=$${b##*:}; \
+	    echo "lint: verilator LANES=$$lanes MAX_BITS=$$bits"; \
+	    verilator --lint-only -Wall -I$(INC) --top-module fb_top \
+	        -GLANES=$$lanes -GMAX_BITS=$$bits rtl/lint/waivers.vlt -f dv/models/sram_models.f -f $(RTL_F); \
+	done
+
+lint-slang:
+	@set -e; for b in $(LINT_BUILDS); do \
+	    lanes=$${b%%:*}; bits=$${b##*:}; \
+	    echo "lint: slang LANES=$$lanes MAX_BITS=$$bits"; \
+	    slang -q --top fb_top -I $(INC) -G LANES=$$lanes -G MAX_BITS=$$bits \
+	        -Wextra -f dv/models/sram_models.f -f $(RTL_F); \
+	done
+
+model:
+	$(MAKE) -C dv/model
+
+# unit testbenches, top-level tests in the simulator of record, and the same testbench in Verilator
+VERILATOR_TESTS := reg_reset_l2 loopback_l2_overlay_black_s32_b8 loopback_l2_runedge_s32_b16_l2
+
+test: model
+	@mkdir -p $(BUILD)/test
+	$(MAKE) --no-print-directory sim-selftest SIM_BUILD=$(BUILD)/sim 2>&1 | tee $(BUILD)/test/selftest.log
+	python3 dv/tests/run_units.py --build $(BUILD)/units 2>&1 | tee $(BUILD)/test/units.log
+	python3 dv/tests/run_tests.py --group quick --build $(BUILD)/top 2>&1 | tee $(BUILD)/test/top.log
+	python3 dv/tests/run_tests.py --sim verilator --only $(VERILATOR_TESTS) --build $(BUILD)/top_verilator \
+	    2>&1 | tee $(BUILD)/test/verilator.log
+	@python3 dv/tests/summary.py $(BUILD)/test/selftest.log $(BUILD)/test/units.log $(BUILD)/test/top.log \
+	    $(BUILD)/test/verilator.log
+
+test-unit: model
+	python3 dv/tests/run_units.py --build $(BUILD)/units
+
+test-top: model
+	python3 dv/tests/run_tests.py --group quick --build $(BUILD)/top
+
+test-verilator: model
+	python3 dv/tests/run_tests.py --group quick --sim verilator --build $(BUILD)/top_verilator
+
+test-perf: model
+	python3 dv/tests/run_tests.py --group perf --build $(BUILD)/perf
+
+compression: model
+	python3 dv/tests/compression.py
+
+clean:
+	rm -rf $(BUILD)
+
+include tools/syn.mk
+include tools/sim.mk
