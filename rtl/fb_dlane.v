@@ -39,6 +39,7 @@ module fb_dlane #(
   localparam integer LANES_LOG2 = (LANES > 1) ? $clog2(LANES) : 0;
   localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
   localparam integer ZEROS_W = 7;
+  localparam integer TAIL_W = 16;
   localparam integer MOD_W = NEAR_W + 1;
   localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
@@ -46,8 +47,8 @@ module fb_dlane #(
   localparam integer X_W = PX_X_W + 1;
   localparam integer TARGET_W = 17;
   localparam integer LOST_W = HEIGHT_W + 2;
-  localparam integer K_BOUNDS = CTX_A_W + 1;
-  localparam integer BOUND_W = CTX_A_W + CTX_N_W + 3;
+  localparam integer POS_W = 7;
+  localparam integer BIAS_W = MAX_BITS + 4;
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_SLOT = 4'd1;
@@ -177,7 +178,7 @@ module fb_dlane #(
   wire [ZEROS_W-1:0] table_limit;
   wire [CTX_A_W-1:0] table_init_a;
   wire [SCALED_W-1:0] table_inverse;
-  wire [ZEROS_W-1:0] escape_zeros;
+  reg [ZEROS_W-1:0] escape_zeros_q;
   wire [WIDTH_W-1:0] stripe_width;
 
   fb_range #(
@@ -198,7 +199,6 @@ module fb_dlane #(
   );
 
   assign stripe_width = desc_width >> LANES_LOG2;
-  assign escape_zeros = limit_q - {2'b00, qbpp_q} - 1'b1;
 
   // line start
   wire line_start;
@@ -223,11 +223,15 @@ module fb_dlane #(
   wire fetch_ready;
   wire [BEAT_W-1:0] window;
   wire [ZEROS_W-1:0] zeros;
+  wire [TAIL_W-1:0] tail;
   wire exhausted;
   wire overrun;
   reg consume;
   reg [POS_SUM_W-1:0] consume_bits;
   wire fetch_active;
+  wire [POS_W-1:0] fetch_pos;
+  wire regular_done;
+  wire [POS_SUM_W-1:0] loop_next_pos;
 
   assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
       (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
@@ -247,10 +251,14 @@ module fb_dlane #(
       .ready_o(fetch_ready),
       .window_o(window),
       .zeros_o(zeros),
+      .tail_o(tail),
       .exhausted_o(exhausted),
       .overrun_o(overrun),
+      .pos_o(fetch_pos),
       .consume_i(consume),
-      .consume_bits_i(consume_bits)
+      .consume_bits_i(consume_bits),
+      .jump_i(regular_done),
+      .jump_pos_i(loop_next_pos)
   );
 
   // row above and the neighbourhood stage at next_x_q
@@ -344,14 +352,12 @@ module fb_dlane #(
   wire r_move;
   wire loop_run;
   wire [PX_W-1:0] loop_rx;
-  wire [ZEROS_W-1:0] loop_length;
   wire loop_error;
   wire [CTX_BANK_W-1:0] loop_bank;
   wire [CTX_W-1:0] loop_ctx;
   wire [ERR_W-1:0] loop_err;
   wire [SCALED_W-1:0] loop_scaled;
   wire [CTX_BANKS*CTX_W-1:0] cand;
-  wire regular_done;
 
   // row of the read stage from its quantized gradients
   fb_dlane_row u_row (
@@ -369,12 +375,16 @@ module fb_dlane #(
 
   // context store with the update of the last pixel forwarded
   wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k;
+  wire [CTX_BANKS*CTX_C_W-1:0] view_c;
+  wire [CTX_BANKS-1:0] view_invert;
   wire [CTX_BANKS-1:0] forward_hit;
   wire [CTX_W-1:0] forward_ctx;
   wire [GOLOMB_K_W-1:0] forward_k;
   wire forward_invert;
   wire [ERR_W-1:0] loop_magnitude;
-  wire [K_BOUNDS*BOUND_W-1:0] loop_bound;
+  wire [GOLOMB_K_W-1:0] loop_k_next;
+  wire [5:0] loop_below;
+  wire [BIAS_W-1:0] loop_bias_sum;
   wire [2*CTX_A_W-1:0] ri_a;
   wire [2*CTX_N_W-1:0] ri_n;
   wire [2*CTX_N_W-1:0] ri_nn;
@@ -401,6 +411,8 @@ module fb_dlane #(
       .rd_row_i(r_row),
       .view_o(cand),
       .view_k_o(view_k),
+      .view_c_o(view_c),
+      .view_invert_o(view_invert),
       .d_row_i(d_row_q),
       .upd_en_i(regular_done),
       .upd_bank_i(loop_bank),
@@ -408,7 +420,9 @@ module fb_dlane #(
       .upd_err_i(loop_err),
       .upd_scaled_i(loop_scaled),
       .upd_magnitude_i(loop_magnitude),
-      .upd_bound_i(loop_bound),
+      .upd_k_i(loop_k_next),
+      .upd_below_i(loop_below),
+      .upd_sum_i(loop_bias_sum),
       .forward_hit_o(forward_hit),
       .forward_ctx_o(forward_ctx),
       .forward_k_o(forward_k),
@@ -437,6 +451,8 @@ module fb_dlane #(
       .negative_i(d_negative_q),
       .view_i(cand),
       .view_k_i(view_k),
+      .view_c_i(view_c),
+      .view_invert_i(view_invert),
       .forward_hit_i(forward_hit),
       .forward_ctx_i(forward_ctx),
       .forward_k_i(forward_k),
@@ -444,24 +460,28 @@ module fb_dlane #(
       .forward_invert_i(forward_invert),
       .window_i(window[BEAT_W-1-:64]),
       .zeros_i(zeros),
+      .tail_i(tail),
+      .pos_i(fetch_pos),
       .near_zero_i(near_q == {NEAR_W{1'b0}}),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .range_scaled_i(range_scaled_q),
       .qbpp_i(qbpp_q),
       .limit_i(limit_q),
-      .escape_zeros_i(escape_zeros),
+      .escape_zeros_i(escape_zeros_q),
       .escape_shift_i(escape_shift_q),
       .run_o(loop_run),
       .rx_o(loop_rx),
-      .length_o(loop_length),
+      .next_pos_o(loop_next_pos),
       .error_o(loop_error),
       .bank_o(loop_bank),
       .ctx_o(loop_ctx),
       .err_o(loop_err),
       .scaled_o(loop_scaled),
       .magnitude_o(loop_magnitude),
-      .k_bound_o(loop_bound)
+      .k_next_o(loop_k_next),
+      .bias_below_o(loop_below),
+      .bias_sum_o(loop_bias_sum)
   );
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -509,6 +529,7 @@ module fb_dlane #(
   wire run_overflow;
   wire [TARGET_W-1:0] target_q;
   wire run_bits_done_q;
+  wire run_settle;
   wire run_end_of_line_q;
   wire fill_fire;
   wire [X_W-1:0] chunk_end;
@@ -539,6 +560,7 @@ module fb_dlane #(
       .overflow_o(run_overflow),
       .target_o(target_q),
       .bits_done_o(run_bits_done_q),
+      .settle_o(run_settle),
       .end_of_line_o(run_end_of_line_q),
       .fill_o(fill_fire),
       .chunk_end_o(chunk_end),
@@ -570,14 +592,17 @@ module fb_dlane #(
     end
   end
 
-  // Rb at the run's end as it stands, taken every cycle of the run; it serves once the length is
-  // known and the end has not moved since
+  // Rb at the run's end, taken every run cycle and on entry; it serves once the length is known and
+  // the end has not moved since
+  wire run_enter;
+
+  assign run_enter = d_fire && loop_run;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ri_rb_valid_q <= 1'b0;
     end else begin
-      ri_rb_valid_q <= (state_q == S_RUN) && ri_word_ok;
+      ri_rb_valid_q <= ((state_q == S_RUN) && ri_word_ok) || run_enter;
     end
   end
 
@@ -585,18 +610,28 @@ module fb_dlane #(
     if ((state_q == S_RUN) && ri_word_ok) begin
       ri_rb_q   <= ri_rb_now;
       ri_rb_x_q <= target_q[X_W-1:0];
+    end else if (run_enter) begin
+      ri_rb_q   <= d_rb_q;
+      ri_rb_x_q <= x_q;
     end
   end
 
-  // RItype from |Ra - Rb| against NEAR, with Ra the run value
-  assign ri_difference = (run_value_q > ri_rb_q) ? ({1'b0, run_value_q} - {1'b0, ri_rb_q}) :
-      ({1'b0, ri_rb_q} - {1'b0, run_value_q});
+  // RItype from |Ra - Rb| against NEAR, with Ra the run value; a run that ends in its entry cycle
+  // has neither registered yet, so both come from the decode stage
+  wire [PX_W-1:0] ri_ra;
+  wire [PX_W-1:0] ri_rb;
+
+  assign ri_ra = run_enter ? ra_q : run_value_q;
+  assign ri_rb = run_enter ? d_rb_q : ri_rb_q;
+  assign ri_difference = (ri_ra > ri_rb) ? ({1'b0, ri_ra} - {1'b0, ri_rb}) :
+      ({1'b0, ri_rb} - {1'b0, ri_ra});
   assign ri_type = ri_difference <= {{(PX_W + 1 - NEAR_W) {1'b0}}, near_q};
   assign ri_ready = ri_rb_valid_q && ({{(TARGET_W - X_W) {1'b0}}, ri_rb_x_q} == target_q);
 
-  // the interruption pixel is set up in the run's last cycle
-  assign ri_setup = (state_q == S_RUN) && run_bits_done_q && !run_end_of_line_q && !fill_fire &&
-      ({{(TARGET_W - X_W) {1'b0}}, x_q} == target_q) && ri_ready;
+  // interruption set-up in the run's last cycle
+  assign ri_setup = (run_enter && run_settle) || ((state_q == S_RUN) && ri_ready && (run_settle ||
+      (run_bits_done_q && !run_end_of_line_q && !fill_fire &&
+       ({{(TARGET_W - X_W) {1'b0}}, x_q} == target_q))));
   assign ri_code = (state_q == S_RI_CODE) && fetch_ready;
   assign ri_fire = state_q == S_RI_REC;
 
@@ -606,8 +641,8 @@ module fb_dlane #(
       .clk_i(clk_i),
       .setup_i(ri_setup),
       .code_i(ri_code),
-      .ra_i(run_value_q),
-      .rb_i(ri_rb_q),
+      .ra_i(ri_ra),
+      .rb_i(ri_rb),
       .ritype_i(ri_type),
       .near_i(near_q),
       .run_j_i(run_j),
@@ -654,8 +689,8 @@ module fb_dlane #(
     consume_bits = {POS_SUM_W{1'b0}};
     case (state_q)
       S_REG: begin
-        consume = regular_done;
-        consume_bits = {1'b0, loop_length};
+        consume = run_bit_fire;
+        consume_bits = run_bits;
       end
       S_RUN: begin
         consume = run_bit_fire;
@@ -738,7 +773,15 @@ module fb_dlane #(
           end
           if (d_fire) begin
             if (loop_run) begin
-              state_q <= S_RUN;
+              if (run_overflow) begin
+                error_q <= 1'b1;
+                state_q <= S_DONE;
+              end else if (ri_setup) begin
+                next_x_q <= x_q + 1'b1;
+                state_q  <= S_RI_CODE;
+              end else begin
+                state_q <= S_RUN;
+              end
             end else begin
               lb_wr_en_o <= 1'b1;
               x_q <= x_q + 1'b1;
@@ -892,6 +935,7 @@ module fb_dlane #(
       qbpp_q <= table_qbpp;
       limit_q <= table_limit;
       escape_shift_q <= 7'd64 - table_limit;
+      escape_zeros_q <= table_limit - {2'b00, table_qbpp} - 1'b1;
       line_init_a_q <= table_init_a;
       sw_q <= stripe_width[X_W-1:0];
       words_q <= stripe_width[X_W-1:3];

@@ -13,10 +13,14 @@ module fb_dlane_fetch #(
     ready_o,
     window_o,
     zeros_o,
+    tail_o,
     exhausted_o,
     overrun_o,
+    pos_o,
     consume_i,
-    consume_bits_i
+    consume_bits_i,
+    jump_i,
+    jump_pos_i
 );
 
   `include "fb_defs.vh"
@@ -28,6 +32,9 @@ module fb_dlane_fetch #(
   localparam integer BEAT_IDX_W = PKT_BEAT_ADDR_W + 1;
   localparam integer ZEROS_W = 7;
   localparam integer CODE_W = 64;
+  localparam integer TAIL_W = 16;
+  localparam integer TRIPLE_TOP = SLOTS * BEAT_W - 1;
+  localparam [POS_SUM_W:0] WINDOW_TOP = TRIPLE_TOP[POS_SUM_W:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -43,11 +50,15 @@ module fb_dlane_fetch #(
   output wire ready_o;
   output reg [BEAT_W-1:0] window_o;
   output reg [ZEROS_W-1:0] zeros_o;
+  output reg [TAIL_W-1:0] tail_o;
   output wire exhausted_o;
   output wire overrun_o;
 
+  output wire [POS_W-1:0] pos_o;
   input wire consume_i;
   input wire [POS_SUM_W-1:0] consume_bits_i;
+  input wire jump_i;
+  input wire [POS_SUM_W-1:0] jump_pos_i;
 
   reg [BEAT_W-1:0] slot_q[0:SLOTS-1];
   reg [SLOTS-1:0] slot_valid_q;
@@ -62,13 +73,16 @@ module fb_dlane_fetch #(
   wire shift;
   wire [2:0] occupancy;
   wire issue;
-  wire [2*BEAT_W-1:0] pair_next;
-  wire [2*BEAT_W-1:0] pair_shifted;
-  wire [POS_W-1:0] pos_next;
+  wire [SLOTS*BEAT_W-1:0] triple;
+  wire [BEAT_W-1:0] window_next;
+  wire [POS_SUM_W-1:0] pos_next;
+  reg [BEAT_W-1:0] slot_placed[0:SLOTS-1];
+  reg [SLOTS-1:0] valid_placed;
   wire [BEAT_IDX_W-1:0] base_next;
   wire [1:0] avail_next;
   reg ready_q;
   reg [ZEROS_W-1:0] zeros_next;
+  wire [CODE_W-1:0] code_shifted;
   reg zeros_found;
   wire [PKT_LEN_W:0] position;
   reg [SLOTS-1:0] valid_next;
@@ -88,17 +102,20 @@ module fb_dlane_fetch #(
   endfunction
 
   assign pos_sum = {1'b0, pos_q} + consume_bits_i;
-  assign shift = consume_i && pos_sum[POS_W];
-
+  assign pos_o = pos_q;
 
   // the window of 128 bits at the next bit position and its leading zeros are registered, so the
-  // decode loop starts from them
-  assign pos_next = consume_i ? pos_sum[POS_W-1:0] : pos_q;
+  // decode loop starts from them; the window is cut from the unshifted slots, so the late position
+  // steers one shifter
+  assign pos_next = jump_i ? jump_pos_i : (consume_i ? pos_sum : {1'b0, pos_q});
+  assign shift = pos_next[POS_W];
   assign base_next = shift ? base_q + 1'b1 : base_q;
-  assign pair_next = {
-    (valid_next[0] ? slot_next[0] : {BEAT_W{1'b0}}), (valid_next[1] ? slot_next[1] : {BEAT_W{1'b0}})
+  assign triple = {
+    (valid_placed[0] ? slot_placed[0] : {BEAT_W{1'b0}}),
+    (valid_placed[1] ? slot_placed[1] : {BEAT_W{1'b0}}),
+    (valid_placed[2] ? slot_placed[2] : {BEAT_W{1'b0}})
   };
-  assign pair_shifted = pair_next << pos_next;
+  assign window_next = triple[WINDOW_TOP-{1'b0, pos_next}-:BEAT_W];
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;
@@ -107,12 +124,18 @@ module fb_dlane_fetch #(
     zeros_next  = CODE_W[ZEROS_W-1:0];
     zeros_found = 1'b0;
     for (i = 0; i < CODE_W; i = i + 1) begin
-      if (pair_shifted[2*BEAT_W-1-i] && !zeros_found) begin
+      if (window_next[BEAT_W-1-i] && !zeros_found) begin
         zeros_next  = i[ZEROS_W-1:0];
         zeros_found = 1'b1;
       end
     end
   end
+
+  // bits after the code's first one
+  assign code_shifted = window_next[BEAT_W-1-:CODE_W] << zeros_next;
+
+  wire unused_shifted;
+  assign unused_shifted = ^{code_shifted[CODE_W-1], code_shifted[CODE_W-TAIL_W-2:0]};
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,8 +148,9 @@ module fb_dlane_fetch #(
   end
 
   always @(posedge clk_i) begin
-    window_o <= pair_shifted[2*BEAT_W-1-:BEAT_W];
+    window_o <= window_next;
     zeros_o  <= zeros_next;
+    tail_o   <= code_shifted[CODE_W-2-:TAIL_W];
   end
 
   assign position = {base_q, pos_q};
@@ -142,22 +166,26 @@ module fb_dlane_fetch #(
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      slot_next[i] = slot_q[i];
+      slot_placed[i] = slot_q[i];
     end
-    valid_next = slot_valid_q;
-    if (shift) begin
-      for (i = 0; i < SLOTS - 1; i = i + 1) begin
-        slot_next[i] = slot_q[i+1];
-      end
-      valid_next = {1'b0, slot_valid_q[SLOTS-1:1]};
-    end
+    valid_placed = slot_valid_q;
     placed = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (inflight_q && !placed && !valid_next[i]) begin
-        slot_next[i] = beat_msb_first(rxp_rd_data_i);
-        valid_next[i] = 1'b1;
+      if (inflight_q && !placed && !slot_valid_q[i]) begin
+        slot_placed[i] = beat_msb_first(rxp_rd_data_i);
+        valid_placed[i] = 1'b1;
         placed = 1'b1;
       end
+    end
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_next[i] = slot_placed[i];
+    end
+    valid_next = valid_placed;
+    if (shift) begin
+      for (i = 0; i < SLOTS - 1; i = i + 1) begin
+        slot_next[i] = slot_placed[i+1];
+      end
+      valid_next = {1'b0, valid_placed[SLOTS-1:1]};
     end
   end
 
@@ -184,9 +212,7 @@ module fb_dlane_fetch #(
       if (issue) begin
         read_q <= read_q + 1'b1;
       end
-      if (consume_i) begin
-        pos_q <= pos_sum[POS_W-1:0];
-      end
+      pos_q <= pos_next[POS_W-1:0];
       if (shift) begin
         base_q <= base_q + 1'b1;
       end

@@ -11,6 +11,8 @@ module fb_dlane_fwd #(
     rd_row_i,
     view_o,
     view_k_o,
+    view_c_o,
+    view_invert_o,
     d_row_i,
     upd_en_i,
     upd_bank_i,
@@ -18,7 +20,9 @@ module fb_dlane_fwd #(
     upd_err_i,
     upd_scaled_i,
     upd_magnitude_i,
-    upd_bound_i,
+    upd_k_i,
+    upd_below_i,
+    upd_sum_i,
     forward_hit_o,
     forward_ctx_o,
     forward_k_o,
@@ -39,8 +43,6 @@ module fb_dlane_fwd #(
   `include "fb_defs.vh"
 
   localparam integer SCALED_W = MAX_BITS + 2;
-  localparam integer K_BOUNDS = CTX_A_W + 1;
-  localparam integer BOUND_W = CTX_A_W + CTX_N_W + 3;
   localparam integer BIAS_W = MAX_BITS + 4;
 
   input wire clk_i;
@@ -55,6 +57,8 @@ module fb_dlane_fwd #(
   input wire [CTX_ROW_W-1:0] rd_row_i;
   output wire [CTX_BANKS*CTX_W-1:0] view_o;
   output wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k_o;
+  output wire [CTX_BANKS*CTX_C_W-1:0] view_c_o;
+  output wire [CTX_BANKS-1:0] view_invert_o;
   input wire [CTX_ROW_W-1:0] d_row_i;
 
   input wire upd_en_i;
@@ -63,7 +67,9 @@ module fb_dlane_fwd #(
   input wire [ERR_W-1:0] upd_err_i;
   input wire [SCALED_W-1:0] upd_scaled_i;
   input wire [ERR_W-1:0] upd_magnitude_i;
-  input wire [K_BOUNDS*BOUND_W-1:0] upd_bound_i;
+  input wire [GOLOMB_K_W-1:0] upd_k_i;
+  input wire [5:0] upd_below_i;
+  input wire [BIAS_W-1:0] upd_sum_i;
 
   output wire [CTX_BANKS-1:0] forward_hit_o;
   output wire [CTX_W-1:0] forward_ctx_o;
@@ -91,14 +97,14 @@ module fb_dlane_fwd #(
   reg [ERR_W-1:0] pend_err_q;
   reg [SCALED_W-1:0] pend_scaled_q;
   reg [ERR_W-1:0] pend_magnitude_q;
-  reg [K_BOUNDS*BOUND_W-1:0] pend_bound_q;
+  reg [GOLOMB_K_W-1:0] pend_k_q;
+  reg [5:0] pend_below_q;
+  reg [BIAS_W-1:0] pend_sum_q;
   reg written_valid_q;
   reg [CTX_BANK_W-1:0] written_bank_q;
   reg [CTX_ROW_W-1:0] written_row_q;
   reg [CTX_W-1:0] written_ctx_q;
   reg [GOLOMB_K_W-1:0] written_k_q;
-  wire signed [BIAS_W-1:0] pend_bound[0:5];
-  wire signed [BIAS_W-1:0] pend_scaled_wide;
   wire [5:0] pend_below;
   wire pend_down;
   wire pend_up;
@@ -114,12 +120,10 @@ module fb_dlane_fwd #(
   wire signed [CTX_C_W-1:0] pend_c;
   wire [GOLOMB_K_W-1:0] init_k;
   wire [CTX_W-1:0] pend_updated;
-  reg [GOLOMB_K_W-1:0] forward_k;
+  wire [GOLOMB_K_W-1:0] forward_k;
   wire [CTX_C_W-1:0] forward_c;
   wire forward_invert;
   wire [CTX_W-1:0] forward_ctx;
-  reg forward_k_found;
-  integer kb;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,7 +142,9 @@ module fb_dlane_fwd #(
     pend_err_q <= upd_err_i;
     pend_scaled_q <= upd_scaled_i;
     pend_magnitude_q <= upd_magnitude_i;
-    pend_bound_q <= upd_bound_i;
+    pend_k_q <= upd_k_i;
+    pend_below_q <= upd_below_i;
+    pend_sum_q <= upd_sum_i;
     written_bank_q <= pend_bank_q;
     written_row_q <= pend_row_q;
     written_ctx_q <= pend_updated;
@@ -147,21 +153,11 @@ module fb_dlane_fwd #(
 
   genvar fb;
 
-  // bias C and map inversion of the last pixel's update, from S, the sum B + scaled error halved
-  // with N: the step is down when S <= -N' and up when S > 0; 2 B' <= -N' after the step when
-  // S <= -2 N' or 2 S <= -3 N' stepping down, 2 S <= N' stepping up, else 2 S <= -N'
-  assign pend_scaled_wide = {{(BIAS_W - SCALED_W) {pend_scaled_q[SCALED_W-1]}}, pend_scaled_q};
-  assign pend_bound[0] = -forward_n_wide;
-  assign pend_bound[1] = {BIAS_W{1'b0}};
-  assign pend_bound[2] = -(forward_n_wide <<< 1);
-  assign pend_bound[3] = (-(forward_n_wide + (forward_n_wide <<< 1))) >>> 1;
-  assign pend_bound[4] = forward_n_wide >>> 1;
-  assign pend_bound[5] = (-forward_n_wide) >>> 1;
-  generate
-    for (fb = 0; fb < 6; fb = fb + 1) begin : g_pend_below
-      assign pend_below[fb] = forward_b_kept <= pend_bound[fb];
-    end
-  endgenerate
+  // bias C and map inversion of the last pixel's update, from the flags S' <= bound that the loop
+  // registered with it (S' the sum B + scaled error, halved with N): the step is down when
+  // S' <= -N' and up when S' > 0; 2 B' <= -N' after the step when S' <= -2 N' or 2 S' <= -3 N'
+  // stepping down, 2 S' <= N' stepping up, else 2 S' <= -N'
+  assign pend_below = pend_below_q;
   assign pend_down = pend_below[0];
   assign pend_up = !pend_below[1];
   assign pend_invert = pend_down ? (pend_below[2] || pend_below[3]) :
@@ -180,8 +176,7 @@ module fb_dlane_fwd #(
   assign forward_n_wide = {{(BIAS_W - CTX_N_W) {1'b0}}, forward_n};
   assign forward_a_sum = {1'b0, pend_ctx_q[CTX_A_LSB+:CTX_A_W]} +
       {{(CTX_A_W + 1 - ERR_W) {1'b0}}, pend_magnitude_q};
-  assign forward_b_sum = {{(BIAS_W - CTX_B_W) {pend_ctx_q[CTX_B_LSB+CTX_B_W-1]}},
-                          pend_ctx_q[CTX_B_LSB+:CTX_B_W]} + pend_scaled_wide;
+  assign forward_b_sum = pend_sum_q;
   assign forward_b_kept = pend_halve ? (forward_b_sum >>> 1) : forward_b_sum;
   assign forward_b = pend_down ? (pend_below[2] ? (1 - forward_n_wide) : (forward_b_kept + forward_n_wide)) :
       pend_up ? ((forward_b_kept > forward_n_wide) ? {BIAS_W{1'b0}} : (forward_b_kept - forward_n_wide)) :
@@ -198,20 +193,8 @@ module fb_dlane_fwd #(
     end
   endgenerate
 
-  always @(*) begin
-    forward_k = K_BOUNDS[GOLOMB_K_W-1:0];
-    forward_k_found = 1'b0;
-    for (kb = 0; kb < K_BOUNDS; kb = kb + 1) begin
-      if (!forward_k_found && ($signed(
-              pend_bound_q[kb*BOUND_W+:BOUND_W]
-          ) >= $signed(
-              {{(BOUND_W - ERR_W) {1'b0}}, pend_magnitude_q}
-          ))) begin
-        forward_k = kb[GOLOMB_K_W-1:0];
-        forward_k_found = 1'b1;
-      end
-    end
-  end
+  // k of the update, found by the loop as it selected the context
+  assign forward_k = pend_k_q;
 
   fb_ctxupd #(
       .MAX_BITS(MAX_BITS)
@@ -221,6 +204,17 @@ module fb_dlane_fwd #(
       .err_scaled_i(pend_scaled_q),
       .ctx_o(pend_updated)
   );
+
+  // the inversion test of the written context, kept with its k
+  wire signed [CTX_B_W+1:0] written_twice_b;
+  wire signed [CTX_B_W+1:0] written_minus_n;
+  wire written_invert;
+
+  assign written_twice_b = {
+    written_ctx_q[CTX_B_LSB+CTX_B_W-1], written_ctx_q[CTX_B_LSB+:CTX_B_W], 1'b0
+  };
+  assign written_minus_n = -$signed({3'b000, written_ctx_q[CTX_N_LSB+:CTX_N_W]});
+  assign written_invert = written_twice_b <= written_minus_n;
 
   fb_ksel u_init_k (
       .a_i({1'b0, init_a_i}),
@@ -236,10 +230,14 @@ module fb_dlane_fwd #(
       .rd_en_i(rd_en_i),
       .rd_row_i(rd_row_i),
       .rd_k_o(view_k_o),
+      .rd_c_o(view_c_o),
+      .rd_invert_o(view_invert_o),
       .wr_en_i(written_valid_q),
       .wr_bank_i(written_bank_q),
       .wr_row_i(written_row_q),
-      .wr_k_i(written_k_q)
+      .wr_k_i(written_k_q),
+      .wr_c_i(written_ctx_q[CTX_C_LSB+:CTX_C_W]),
+      .wr_invert_i(written_invert)
   );
 
   fb_ctxmem #(

@@ -6,15 +6,21 @@ module fb_dlane_kmem (
     rd_en_i,
     rd_row_i,
     rd_k_o,
+    rd_c_o,
+    rd_invert_o,
     wr_en_i,
     wr_bank_i,
     wr_row_i,
-    wr_k_i
+    wr_k_i,
+    wr_c_i,
+    wr_invert_i
 );
 
   `include "fb_defs.vh"
 
   localparam integer ROW_K_W = CTX_BANKS * GOLOMB_K_W;
+  localparam integer ENTRY_W = GOLOMB_K_W + CTX_C_W + 1;
+  localparam integer ROW_W = CTX_BANKS * ENTRY_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -22,30 +28,37 @@ module fb_dlane_kmem (
   input wire [GOLOMB_K_W-1:0] init_k_i;
   input wire rd_en_i;
   input wire [CTX_ROW_W-1:0] rd_row_i;
-  output reg [ROW_K_W-1:0] rd_k_o;
+  output wire [ROW_K_W-1:0] rd_k_o;
+  output wire [CTX_BANKS*CTX_C_W-1:0] rd_c_o;
+  output wire [CTX_BANKS-1:0] rd_invert_o;
   input wire wr_en_i;
   input wire [CTX_BANK_W-1:0] wr_bank_i;
   input wire [CTX_ROW_W-1:0] wr_row_i;
   input wire [GOLOMB_K_W-1:0] wr_k_i;
+  input wire [CTX_C_W-1:0] wr_c_i;
+  input wire wr_invert_i;
 
   reg [CTX_ROWS-1:0] valid_q[0:CTX_BANKS-1];
   reg [CTX_BANKS-1:0] rd_valid_q;
   reg [GOLOMB_K_W-1:0] init_k_q;
   reg [CTX_ROW_W-1:0] view_row_q;
   reg [CTX_BANKS-1:0] override_valid_q;
-  reg [ROW_K_W-1:0] override_q;
-  wire [ROW_K_W-1:0] array_row;
+  reg [ROW_W-1:0] override_q;
+  wire [ROW_W-1:0] array_row;
+  wire [ENTRY_W-1:0] wr_entry;
+  wire [ENTRY_W-1:0] init_entry;
+  reg [ROW_W-1:0] rd_entry;
   wire write_kept;
   integer bank;
 
   assign write_kept = wr_en_i && !clear_i;
 
-  // k of every context, kept beside the context store with the same view of one row
+  // kept beside the context store with the same view of one row
   genvar g;
   generate
     for (g = 0; g < CTX_BANKS; g = g + 1) begin : g_bank
       fb_ram_1r1w #(
-          .WIDTH  (GOLOMB_K_W),
+          .WIDTH  (ENTRY_W),
           .DEPTH  (CTX_ROWS),
           .MASK_EN(0)
       ) u_ram (
@@ -53,11 +66,11 @@ module fb_dlane_kmem (
           .rst_ni(rst_ni),
           .wr_en_i(write_kept && (wr_bank_i == g)),
           .wr_addr_i(wr_row_i),
-          .wr_data_i(wr_k_i),
-          .wr_mask_i({GOLOMB_K_W{1'b1}}),
+          .wr_data_i(wr_entry),
+          .wr_mask_i({ENTRY_W{1'b1}}),
           .rd_en_i(rd_en_i),
           .rd_addr_i(rd_row_i),
-          .rd_data_o(array_row[g*GOLOMB_K_W+:GOLOMB_K_W])
+          .rd_data_o(array_row[g*ENTRY_W+:ENTRY_W])
       );
     end
   endgenerate
@@ -103,22 +116,35 @@ module fb_dlane_kmem (
   always @(posedge clk_i) begin
     for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
       if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == (rd_en_i ? rd_row_i : view_row_q))) begin
-        override_q[bank*GOLOMB_K_W+:GOLOMB_K_W] <= wr_k_i;
+        override_q[bank*ENTRY_W+:ENTRY_W] <= wr_entry;
       end
     end
   end
+
+  // k, bias C and the test 2 B <= -N; an unwritten context has B 0 and N 1, so no inversion
+  assign wr_entry   = {wr_invert_i, wr_c_i, wr_k_i};
+  assign init_entry = {1'b0, {CTX_C_W{1'b0}}, init_k_q};
+
+  genvar v;
+  generate
+    for (v = 0; v < CTX_BANKS; v = v + 1) begin : g_view
+      assign rd_k_o[v*GOLOMB_K_W+:GOLOMB_K_W] = rd_entry[v*ENTRY_W+:GOLOMB_K_W];
+      assign rd_c_o[v*CTX_C_W+:CTX_C_W] = rd_entry[v*ENTRY_W+GOLOMB_K_W+:CTX_C_W];
+      assign rd_invert_o[v] = rd_entry[v*ENTRY_W+GOLOMB_K_W+CTX_C_W];
+    end
+  endgenerate
 
   // this cycle's write, then later writes, then the array
   always @(*) begin
     for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
       if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == view_row_q)) begin
-        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = wr_k_i;
+        rd_entry[bank*ENTRY_W+:ENTRY_W] = wr_entry;
       end else if (override_valid_q[bank]) begin
-        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = override_q[bank*GOLOMB_K_W+:GOLOMB_K_W];
+        rd_entry[bank*ENTRY_W+:ENTRY_W] = override_q[bank*ENTRY_W+:ENTRY_W];
       end else if (rd_valid_q[bank]) begin
-        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = array_row[bank*GOLOMB_K_W+:GOLOMB_K_W];
+        rd_entry[bank*ENTRY_W+:ENTRY_W] = array_row[bank*ENTRY_W+:ENTRY_W];
       end else begin
-        rd_k_o[bank*GOLOMB_K_W+:GOLOMB_K_W] = init_k_q;
+        rd_entry[bank*ENTRY_W+:ENTRY_W] = init_entry;
       end
     end
   end

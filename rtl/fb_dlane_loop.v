@@ -9,6 +9,8 @@ module fb_dlane_loop #(
     negative_i,
     view_i,
     view_k_i,
+    view_c_i,
+    view_invert_i,
     forward_hit_i,
     forward_ctx_i,
     forward_k_i,
@@ -16,6 +18,8 @@ module fb_dlane_loop #(
     forward_invert_i,
     window_i,
     zeros_i,
+    tail_i,
+    pos_i,
     near_zero_i,
     near_i,
     maxval_i,
@@ -26,14 +30,16 @@ module fb_dlane_loop #(
     escape_shift_i,
     run_o,
     rx_o,
-    length_o,
+    next_pos_o,
     error_o,
     bank_o,
     ctx_o,
     err_o,
     scaled_o,
     magnitude_o,
-    k_bound_o
+    k_next_o,
+    bias_below_o,
+    bias_sum_o
 );
 
   `include "fb_defs.vh"
@@ -44,8 +50,10 @@ module fb_dlane_loop #(
   localparam integer ZEROS_W = 7;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer K_MAX = 16;
-  localparam integer K_BOUNDS = CTX_A_W + 1;
   localparam integer BOUND_W = CTX_A_W + CTX_N_W + 3;
+  localparam integer POS_W = 7;
+  localparam integer POS_SUM_W = POS_W + 1;
+  localparam integer BIAS_W = MAX_BITS + 4;
 
   input wire [PX_W-1:0] ra_i;
   input wire [PX_W-1:0] rb_i;
@@ -55,6 +63,8 @@ module fb_dlane_loop #(
   input wire negative_i;
   input wire [CTX_BANKS*CTX_W-1:0] view_i;
   input wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k_i;
+  input wire [CTX_BANKS*CTX_C_W-1:0] view_c_i;
+  input wire [CTX_BANKS-1:0] view_invert_i;
   input wire [CTX_BANKS-1:0] forward_hit_i;
   input wire [CTX_W-1:0] forward_ctx_i;
   input wire [GOLOMB_K_W-1:0] forward_k_i;
@@ -62,6 +72,8 @@ module fb_dlane_loop #(
   input wire forward_invert_i;
   input wire [WIN_W-1:0] window_i;
   input wire [ZEROS_W-1:0] zeros_i;
+  input wire [K_MAX-1:0] tail_i;
+  input wire [POS_W-1:0] pos_i;
   input wire near_zero_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
@@ -73,14 +85,16 @@ module fb_dlane_loop #(
 
   output wire run_o;
   output reg [PX_W-1:0] rx_o;
-  output reg [ZEROS_W-1:0] length_o;
+  output reg [POS_SUM_W-1:0] next_pos_o;
   output wire error_o;
   output reg [CTX_BANK_W-1:0] bank_o;
   output reg [CTX_W-1:0] ctx_o;
   output reg [ERR_W-1:0] err_o;
   output reg [SCALED_W-1:0] scaled_o;
   output reg [ERR_W-1:0] magnitude_o;
-  output wire [K_BOUNDS*BOUND_W-1:0] k_bound_o;
+  output reg [GOLOMB_K_W-1:0] k_next_o;
+  output wire [5:0] bias_below_o;
+  output wire [BIAS_W-1:0] bias_sum_o;
 
 
   localparam integer VALUES = K_MAX + 2;
@@ -88,7 +102,6 @@ module fb_dlane_loop #(
   localparam integer INDEX_W = 5;
   localparam integer HALF_W = ERR_W - 1;
 
-  wire [WIN_W-1:0] tail;
   wire [K_MAX-1:0] qbpp_mask;
   wire [WIN_W-1:0] escape_window;
   wire [ERR_W-1:0] escape_value;
@@ -100,7 +113,6 @@ module fb_dlane_loop #(
   integer j;
 
   // code fields shared by every candidate
-  assign tail = (window_i << zeros_i) << 1;
   assign escape = zeros_i >= escape_zeros_i;
   assign qbpp_mask = ~({K_MAX{1'b1}} << qbpp_i);
   assign escape_window = window_i >> escape_shift_i;
@@ -110,14 +122,11 @@ module fb_dlane_loop #(
 
   // bits of the windows past the code
   wire unused_bits;
-  assign unused_bits = ^{tail[WIN_W-K_MAX-1:0], escape_window[WIN_W-1:K_MAX]};
+  assign unused_bits = ^escape_window[WIN_W-1:K_MAX];
 
-  // every value the code can have, one per k and the escape, with half of it and half plus one
-  // scaled by 2 NEAR + 1, each as one sum of shifted terms
+  // every value the code can have, one per k and the escape
   wire [VALUES*ERR_W-1:0] value;
   wire [VALUES-1:0] value_odd;
-  wire [VALUES*SCALED_W-1:0] value_scaled;
-  wire [VALUES*SCALED_W-1:0] value_scaled_up;
   wire [SCALED_W-1:0] step;
 
   assign step = {{(SCALED_W - NEAR_W - 1) {1'b0}}, near_i, 1'b1};
@@ -132,7 +141,7 @@ module fb_dlane_loop #(
         assign regular = {{(ERR_W + K_MAX - ZEROS_W) {1'b0}}, zeros_i};
       end else if (g <= K_MAX) begin : g_k
         assign regular = ({{(ERR_W + K_MAX - ZEROS_W) {1'b0}}, zeros_i} << g) |
-            {{(ERR_W + K_MAX - g) {1'b0}}, tail[WIN_W-1-:g]};
+            {{(ERR_W + K_MAX - g) {1'b0}}, tail_i[K_MAX-1-:g]};
       end else begin : g_escape
         assign regular = {{K_MAX{1'b0}}, escape_value};
       end
@@ -141,27 +150,27 @@ module fb_dlane_loop #(
       assign unused_regular = ^regular[ERR_W+K_MAX-1:ERR_W];
       assign value[g*ERR_W+:ERR_W] = code;
       assign value_odd[g] = code[0];
+    end
+  endgenerate
 
-      wire [SCALED_W-1:0] half_wide;
-      wire [SCALED_W-1:0] multiple;
-      if (SCALED_W >= ERR_W) begin : g_half_wide
-        assign half_wide = {{(SCALED_W - ERR_W + 1) {1'b0}}, code[ERR_W-1:1]};
-      end else begin : g_half_narrow
-        assign half_wide = code[SCALED_W:1];
-      end
-      assign multiple = (near_i[0] ? (half_wide << 1) : {SCALED_W{1'b0}}) +
-          (near_i[1] ? (half_wide << 2) : {SCALED_W{1'b0}}) +
-          (near_i[2] ? (half_wide << 3) : {SCALED_W{1'b0}}) +
-          (near_i[3] ? (half_wide << 4) : {SCALED_W{1'b0}});
-      assign value_scaled[g*SCALED_W+:SCALED_W] = half_wide + multiple;
-      assign value_scaled_up[g*SCALED_W+:SCALED_W] = half_wide + multiple + step;
+  // next bit position for every k and for the escape, ahead of the late select
+  wire [POS_SUM_W-1:0] pos_base;
+  wire [POS_SUM_W-1:0] pos_limit;
+  wire [(K_MAX+1)*POS_SUM_W-1:0] pos_by_k;
+
+  assign pos_base  = {1'b0, pos_i} + {1'b0, zeros_i} + 1'b1;
+  assign pos_limit = {1'b0, pos_i} + {1'b0, limit_i};
+
+  generate
+    for (g = 0; g <= K_MAX; g = g + 1) begin : g_pos
+      assign pos_by_k[g*POS_SUM_W+:POS_SUM_W] = pos_base + g[POS_SUM_W-1:0];
     end
   endgenerate
 
   // per bank: k picks the value; unmapped, the error is -(half + 1) or half
-  wire [CTX_BANKS*ZEROS_W-1:0] bank_length;
+  wire [CTX_BANKS*POS_SUM_W-1:0] bank_pos;
   wire [CTX_BANKS*ERR_W-1:0] bank_err;
-  wire [CTX_BANKS*SCALED_W-1:0] bank_magnitude;
+  wire [CTX_BANKS*HALF_W-1:0] bank_half;
   wire [CTX_BANKS-1:0] bank_negative;
   wire [CTX_BANKS*SCALED_W-1:0] bank_scaled;
   wire [CTX_BANKS*ERR_W-1:0] bank_abs;
@@ -175,15 +184,13 @@ module fb_dlane_loop #(
       wire [INDEX_W-1:0] index;
       wire [ERR_W-1:0] code;
       wire k_zero;
-      wire signed [CTX_B_W+1:0] twice_b;
-      wire signed [CTX_B_W+1:0] minus_n;
       wire invert;
       wire negative;
       wire [HALF_W-1:0] half;
-      wire [SCALED_W-1:0] magnitude;
+      wire [SCALED_W-1:0] half_wide;
+      wire [SCALED_W-1:0] flip;
 
-      // the context updated by the previous pixel replaces the stored one; k of every context is
-      // stored beside it, and that of the update comes from bounds found in the previous cycle
+      // the context updated by the previous pixel replaces the stored one
       assign ctx = forward_hit_i[g] ? forward_ctx_i : view_i[g*CTX_W+:CTX_W];
       assign cand[g*CTX_W+:CTX_W] = ctx;
       assign k = forward_hit_i[g] ? forward_k_i : view_k_i[g*GOLOMB_K_W+:GOLOMB_K_W];
@@ -191,30 +198,38 @@ module fb_dlane_loop #(
       assign k_used = (k > K_MAX[GOLOMB_K_W-1:0]) ? K_MAX[GOLOMB_K_W-1:0] : k;
       assign index = escape ? ESCAPE_INDEX[INDEX_W-1:0] : k_used;
       assign code = value[index*ERR_W+:ERR_W];
-      assign bank_length[g*ZEROS_W+:ZEROS_W] = escape ? limit_i : zeros_i + 1'b1 + {2'b00, k_used};
+      assign bank_pos[g*POS_SUM_W+:POS_SUM_W] = escape ? pos_limit :
+          pos_by_k[k_used*POS_SUM_W+:POS_SUM_W];
 
       // map inversion of the regular mode, as the error mapping defines it
       assign k_zero = view_k_i[g*GOLOMB_K_W+:GOLOMB_K_W] == {GOLOMB_K_W{1'b0}};
-      assign twice_b = {
-        view_i[g*CTX_W+CTX_B_LSB+CTX_B_W-1], view_i[g*CTX_W+CTX_B_LSB+:CTX_B_W], 1'b0
-      };
-      assign minus_n = -$signed({3'b000, view_i[g*CTX_W+CTX_N_LSB+:CTX_N_W]});
-      assign invert = forward_hit_i[g] ? forward_invert_i : (near_zero_i && k_zero && (twice_b <= minus_n));
+      assign invert = forward_hit_i[g] ? forward_invert_i : (near_zero_i && k_zero && view_invert_i[g]);
       assign negative = value_odd[index] ^ invert;
       assign half = code[ERR_W-1:1];
       wire unused_code;
       assign unused_code = code[0];
-      assign magnitude = negative ? value_scaled_up[index*SCALED_W+:SCALED_W] :
-          value_scaled[index*SCALED_W+:SCALED_W];
+
+      if (SCALED_W > HALF_W) begin : g_half_wide
+        assign half_wide = {{(SCALED_W - HALF_W) {1'b0}}, half};
+      end else begin : g_half_narrow
+        assign half_wide = half[SCALED_W-1:0];
+      end
+
+      // the error times 2 NEAR + 1, negated as rows inverted plus six
+      assign flip = {SCALED_W{negative}};
+      assign bank_scaled[g*SCALED_W+:SCALED_W] = (half_wide ^ flip) +
+          ((near_i[0] ? (half_wide << 1) : {SCALED_W{1'b0}}) ^ flip) +
+          ((near_i[1] ? (half_wide << 2) : {SCALED_W{1'b0}}) ^ flip) +
+          ((near_i[2] ? (half_wide << 3) : {SCALED_W{1'b0}}) ^ flip) +
+          ((near_i[3] ? (half_wide << 4) : {SCALED_W{1'b0}}) ^ flip) +
+          ((negative ? step : {SCALED_W{1'b0}}) ^ flip) +
+          {{(SCALED_W - 3) {1'b0}}, negative, negative, 1'b0};
 
       assign bank_negative[g] = negative;
-      assign bank_magnitude[g*SCALED_W+:SCALED_W] = magnitude;
+      assign bank_half[g*HALF_W+:HALF_W] = half;
       assign bank_err[g*ERR_W+:ERR_W] = negative ? ~{1'b0, half} : {1'b0, half};
-      assign bank_scaled[g*SCALED_W+:SCALED_W] = negative ? (~magnitude + 1'b1) : magnitude;
       assign bank_abs[g*ERR_W+:ERR_W] = {1'b0, half} + {{(ERR_W - 1) {1'b0}}, negative};
-      assign bank_c[g*CTX_C_W+:CTX_C_W] = forward_hit_i[g] ? forward_c_i : ctx[CTX_C_LSB+:CTX_C_W];
-
-
+      assign bank_c[g*CTX_C_W+:CTX_C_W] = forward_hit_i[g] ? forward_c_i : view_c_i[g*CTX_C_W+:CTX_C_W];
     end
   endgenerate
 
@@ -248,9 +263,10 @@ module fb_dlane_loop #(
       .px_o(med)
   );
 
-  // per q3 value: bank, sign, prediction and reconstruction, selected late
+  // per q3 value: bank, sign, prediction, reconstruction and next bit position, selected late
   wire [9*PX_W-1:0] q3_rx;
   wire [9*CTX_BANK_W-1:0] q3_bank;
+  wire [9*POS_SUM_W-1:0] q3_pos;
 
   generate
     for (g = 0; g < 9; g = g + 1) begin : g_cand
@@ -284,7 +300,8 @@ module fb_dlane_loop #(
           .MAX_BITS(MAX_BITS)
       ) u_rec (
           .px_i(px),
-          .magnitude_i(bank_magnitude[bank*SCALED_W+:SCALED_W]),
+          .half_i(bank_half[bank*HALF_W+:HALF_W]),
+          .negative_i(bank_negative[bank]),
           .subtract_i(negative ^ bank_negative[bank]),
           .near_i(near_i),
           .maxval_i(maxval_i),
@@ -293,31 +310,34 @@ module fb_dlane_loop #(
       );
 
       assign q3_bank[g*CTX_BANK_W+:CTX_BANK_W] = bank;
+      assign q3_pos[g*POS_SUM_W+:POS_SUM_W] = bank_pos[bank*POS_SUM_W+:POS_SUM_W];
     end
   endgenerate
 
   always @(*) begin
-    rx_o   = {PX_W{1'b0}};
+    rx_o = {PX_W{1'b0}};
     bank_o = {CTX_BANK_W{1'b0}};
+    next_pos_o = {POS_SUM_W{1'b0}};
     for (j = 0; j < 9; j = j + 1) begin
       if (q3_sel[j]) begin
-        rx_o   = rx_o | q3_rx[j*PX_W+:PX_W];
+        rx_o = rx_o | q3_rx[j*PX_W+:PX_W];
         bank_o = bank_o | q3_bank[j*CTX_BANK_W+:CTX_BANK_W];
+        next_pos_o = next_pos_o | q3_pos[j*POS_SUM_W+:POS_SUM_W];
       end
     end
     ctx_o = cand[bank_o*CTX_W+:CTX_W];
-    length_o = bank_length[bank_o*ZEROS_W+:ZEROS_W];
     err_o = bank_err[bank_o*ERR_W+:ERR_W];
     scaled_o = bank_scaled[bank_o*SCALED_W+:SCALED_W];
     magnitude_o = bank_abs[bank_o*ERR_W+:ERR_W];
   end
 
-  // bounds on |Errval| for k of the selected context after its update: k is the smallest with
-  // |Errval| <= (N' << k) - A, or (N' << (k + 1)) + 1 - A when N is halved
+  // k of the selected context after its update, the smallest with |Errval| <= (N' << k) - A, or
+  // (N' << (k + 1)) + 1 - A when N is halved; past K_MAX every k codes alike
   wire [CTX_A_W-1:0] sel_a;
   wire [CTX_N_W-1:0] sel_n;
   wire halve;
   wire [CTX_N_W-1:0] n_next;
+  wire [K_MAX-1:0] k_fits;
 
   assign sel_a  = ctx_o[CTX_A_LSB+:CTX_A_W];
   assign sel_n  = ctx_o[CTX_N_LSB+:CTX_N_W];
@@ -325,11 +345,49 @@ module fb_dlane_loop #(
   assign n_next = (halve ? (sel_n >> 1) : sel_n) + 1'b1;
 
   generate
-    for (g = 0; g < K_BOUNDS; g = g + 1) begin : g_k_bound
+    for (g = 0; g < K_MAX; g = g + 1) begin : g_k_bound
       wire [BOUND_W-1:0] reach;
+      wire [BOUND_W-1:0] bound;
       assign reach = halve ? (({{(BOUND_W - CTX_N_W) {1'b0}}, n_next} << (g + 1)) + 1'b1) :
           ({{(BOUND_W - CTX_N_W) {1'b0}}, n_next} << g);
-      assign k_bound_o[g*BOUND_W+:BOUND_W] = reach - {{(BOUND_W - CTX_A_W) {1'b0}}, sel_a};
+      assign bound = reach - {{(BOUND_W - CTX_A_W) {1'b0}}, sel_a};
+      assign k_fits[g] = $signed(bound) >= $signed({{(BOUND_W - ERR_W) {1'b0}}, magnitude_o});
+    end
+  endgenerate
+
+  always @(*) begin
+    k_next_o = K_MAX[GOLOMB_K_W-1:0];
+    for (j = K_MAX - 1; j >= 0; j = j - 1) begin
+      if (k_fits[j]) begin
+        k_next_o = j[GOLOMB_K_W-1:0];
+      end
+    end
+  end
+
+  // bias step of the selected context as flags S' <= bound, S' the sum B + scaled error halved with
+  // N, each a compare of the scaled error against the bound less B; the sum and the flags are
+  // registered so the next pixel's forwarding starts from them
+  wire signed [BIAS_W-1:0] n_wide;
+  wire signed [BIAS_W-1:0] b_wide;
+  wire signed [BIAS_W-1:0] scaled_wide;
+  wire signed [BIAS_W-1:0] bias_bound  [0:5];
+
+  assign n_wide = {{(BIAS_W - CTX_N_W) {1'b0}}, n_next};
+  assign b_wide = {{(BIAS_W - CTX_B_W) {ctx_o[CTX_B_LSB+CTX_B_W-1]}}, ctx_o[CTX_B_LSB+:CTX_B_W]};
+  assign scaled_wide = {{(BIAS_W - SCALED_W) {scaled_o[SCALED_W-1]}}, scaled_o};
+  assign bias_sum_o = b_wide + scaled_wide;
+  assign bias_bound[0] = -n_wide;
+  assign bias_bound[1] = {BIAS_W{1'b0}};
+  assign bias_bound[2] = -(n_wide <<< 1);
+  assign bias_bound[3] = (-(n_wide + (n_wide <<< 1))) >>> 1;
+  assign bias_bound[4] = n_wide >>> 1;
+  assign bias_bound[5] = (-n_wide) >>> 1;
+
+  generate
+    for (g = 0; g < 6; g = g + 1) begin : g_bias
+      wire signed [BIAS_W-1:0] limit;
+      assign limit = (halve ? ((bias_bound[g] <<< 1) + 1) : bias_bound[g]) - b_wide;
+      assign bias_below_o[g] = scaled_wide <= limit;
     end
   endgenerate
 

@@ -2,7 +2,8 @@ module fb_dlane_rec #(
     parameter integer MAX_BITS = 16
 ) (
     px_i,
-    magnitude_i,
+    half_i,
+    negative_i,
     subtract_i,
     near_i,
     maxval_i,
@@ -15,52 +16,130 @@ module fb_dlane_rec #(
   localparam integer PX_W = MAX_BITS;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer SUM_W = SCALED_W + 2;
+  localparam integer HALF_W = ERR_W - 1;
+  localparam integer TERMS = 8;
 
   input wire [PX_W-1:0] px_i;
-  input wire [SCALED_W-1:0] magnitude_i;
+  input wire [HALF_W-1:0] half_i;
+  input wire negative_i;
   input wire subtract_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [SCALED_W-1:0] range_scaled_i;
   output reg [PX_W-1:0] rx_o;
 
-  wire signed [SUM_W-1:0] px;
-  wire signed [SUM_W-1:0] step;
-  wire signed [SUM_W-1:0] range;
-  wire signed [SUM_W-1:0] near;
-  wire signed [SUM_W-1:0] maxval;
-  wire signed [SUM_W-1:0] px_up;
-  wire signed [SUM_W-1:0] px_down;
-  wire signed [SUM_W-1:0] plain;
-  wire signed [SUM_W-1:0] lifted;
-  wire signed [SUM_W-1:0] lowered;
+  wire [SUM_W-1:0] half;
+  wire [SUM_W-1:0] flip;
+  wire [SUM_W-1:0] step;
+  wire [SUM_W-1:0] row[0:5];
+  wire [SUM_W-1:0] twos;
+  wire [SUM_W-1:0] px;
+  wire [SUM_W-1:0] level1[0:1];
+  wire [SUM_W-1:0] level2[0:1];
+  wire [SUM_W-1:0] level3[0:1];
+  wire [SUM_W-1:0] level4[0:1];
+  wire [SUM_W-1:0] sum_save;
+  wire [SUM_W-1:0] carry_save;
+  wire [SUM_W-1:0] near;
+  wire [SUM_W-1:0] maxval;
+  wire [SUM_W-1:0] range;
+  wire [SUM_W-1:0] offset[0:TERMS-1];
+  wire [SUM_W-1:0] total[0:TERMS-1];
+  wire [PX_W-1:0] clamped[0:2];
   wire wrap_up;
   wire wrap_down;
 
+  function automatic [SUM_W-1:0] full_sum;
+    input [SUM_W-1:0] a;
+    input [SUM_W-1:0] b;
+    input [SUM_W-1:0] c;
+    begin
+      full_sum = a ^ b ^ c;
+    end
+  endfunction
+
+  function automatic [SUM_W-1:0] full_carry;
+    input [SUM_W-1:0] a;
+    input [SUM_W-1:0] b;
+    input [SUM_W-1:0] c;
+    begin
+      full_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
+  generate
+    if (SUM_W > HALF_W) begin : g_half_wide
+      assign half = {{(SUM_W - HALF_W) {1'b0}}, half_i};
+    end else if (SUM_W == HALF_W) begin : g_half_equal
+      assign half = half_i;
+    end else begin : g_half_narrow
+      assign half = half_i[SUM_W-1:0];
+      wire unused_half;
+      assign unused_half = ^half_i[HALF_W-1:SUM_W];
+    end
+  endgenerate
+
+  // the error times 2 NEAR + 1 as six rows in carry-save form; the error's sign, the direction and
+  // the prediction come late, so they enter last, and a subtraction inverts both rows and adds two
+  assign flip = {SUM_W{subtract_i}};
+  assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_i, 1'b1};
+  assign row[0] = half;
+  assign row[1] = near_i[0] ? (half << 1) : {SUM_W{1'b0}};
+  assign row[2] = near_i[1] ? (half << 2) : {SUM_W{1'b0}};
+  assign row[3] = near_i[2] ? (half << 3) : {SUM_W{1'b0}};
+  assign row[4] = near_i[3] ? (half << 4) : {SUM_W{1'b0}};
+  assign row[5] = negative_i ? step : {SUM_W{1'b0}};
+  assign twos = {{(SUM_W - 2) {1'b0}}, subtract_i, 1'b0};
   assign px = {{(SUM_W - PX_W) {1'b0}}, px_i};
-  assign step = {{(SUM_W - SCALED_W) {magnitude_i[SCALED_W-1]}}, magnitude_i};
-  assign range = {{(SUM_W - SCALED_W) {1'b0}}, range_scaled_i};
+
+  assign level1[0] = full_sum(row[0], row[1], row[2]);
+  assign level1[1] = full_carry(row[0], row[1], row[2]);
+  assign level2[0] = full_sum(level1[0], level1[1], row[3]);
+  assign level2[1] = full_carry(level1[0], level1[1], row[3]);
+  assign level3[0] = full_sum(level2[0], level2[1], row[4]);
+  assign level3[1] = full_carry(level2[0], level2[1], row[4]);
+  assign level4[0] = full_sum(level3[0], level3[1], row[5]) ^ flip;
+  assign level4[1] = full_carry(level3[0], level3[1], row[5]) ^ flip;
+  assign sum_save = full_sum(level4[0], level4[1], px);
+  assign carry_save = full_carry(level4[0], level4[1], px);
+
+  // every sum and bound test of the modulo wrap and clamp, side by side
   assign near = {{(SUM_W - NEAR_W) {1'b0}}, near_i};
   assign maxval = {{(SUM_W - PX_W) {1'b0}}, maxval_i};
-  assign px_up = px + range;
-  assign px_down = px - range;
+  assign range = {{(SUM_W - SCALED_W) {1'b0}}, range_scaled_i};
+  assign offset[0] = {SUM_W{1'b0}};
+  assign offset[1] = near;
+  assign offset[2] = ~(maxval + near);
+  assign offset[3] = ~maxval;
+  assign offset[4] = range;
+  assign offset[5] = range + ~maxval;
+  assign offset[6] = -range;
+  assign offset[7] = ~(range + maxval);
 
-  // the sum and both modulo wraps are formed side by side, then one is chosen and clamped, as the
-  // reconstruction leaf does in sequence
-  assign plain = subtract_i ? (px - step) : (px + step);
-  assign lifted = subtract_i ? (px_up - step) : (px_up + step);
-  assign lowered = subtract_i ? (px_down - step) : (px_down + step);
+  genvar g;
+  generate
+    for (g = 0; g < TERMS; g = g + 1) begin : g_total
+      assign total[g] = sum_save + carry_save + (offset[g] + twos);
+    end
+  endgenerate
 
-  assign wrap_up = plain < -near;
-  assign wrap_down = plain > (maxval + near);
+  assign wrap_up = total[1][SUM_W-1];
+  assign wrap_down = !total[2][SUM_W-1];
+
+  assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
+      (!total[3][SUM_W-1] ? maxval_i : total[0][PX_W-1:0]);
+  assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
+      (!total[5][SUM_W-1] ? maxval_i : total[4][PX_W-1:0]);
+  assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
+      (!total[7][SUM_W-1] ? maxval_i : total[6][PX_W-1:0]);
 
   always @(*) begin
     if (wrap_up) begin
-      rx_o = (lifted < 0) ? {PX_W{1'b0}} : ((lifted > maxval) ? maxval_i : lifted[PX_W-1:0]);
+      rx_o = clamped[1];
     end else if (wrap_down) begin
-      rx_o = (lowered < 0) ? {PX_W{1'b0}} : ((lowered > maxval) ? maxval_i : lowered[PX_W-1:0]);
+      rx_o = clamped[2];
     end else begin
-      rx_o = (plain < 0) ? {PX_W{1'b0}} : ((plain > maxval) ? maxval_i : plain[PX_W-1:0]);
+      rx_o = clamped[0];
     end
   end
 

@@ -18,6 +18,7 @@ module fb_dlane_run (
     overflow_o,
     target_o,
     bits_done_o,
+    settle_o,
     end_of_line_o,
     fill_o,
     chunk_end_o,
@@ -58,6 +59,7 @@ module fb_dlane_run (
   output wire overflow_o;
   output wire [TARGET_W-1:0] target_o;
   output wire bits_done_o;
+  output wire settle_o;
   output wire end_of_line_o;
   output wire fill_o;
   output wire [X_W-1:0] chunk_end_o;
@@ -69,7 +71,6 @@ module fb_dlane_run (
 
   reg [TARGET_W-1:0] target_q;
   reg bits_done_q;
-  reg first_q;
   reg end_of_line_q;
   reg [TARGET_W-1:0] left_q;
   reg index_busy_q;
@@ -91,18 +92,27 @@ module fb_dlane_run (
       .j_o(run_j_o)
   );
 
-  // segments of 2^J[RUNindex] pixels for each '1', a '0' and J bits end the run
+  // segments of 2^J[RUNindex] pixels for each '1', a '0' and J bits end the run; the first code bit
+  // is taken in the cycle that enters the run
+  wire [TARGET_W-1:0] target_base;
+  wire bits_done;
+
+  assign target_base = enter_i ? x_wide : target_q;
+  assign bits_done = !enter_i && bits_done_q;
   assign segment = {{(TARGET_W - 1) {1'b0}}, 1'b1} << run_j_o;
-  assign eol_start = first_q && exhausted_i;
-  assign consume_o = active_i && !bits_done_q && !eol_start && ready_i;
+  assign eol_start = enter_i && exhausted_i;
+  assign consume_o = (active_i || enter_i) && !bits_done && !eol_start && ready_i;
   assign one = code_i[REMAINDER_W];
   assign remainder = (run_j_o == {RUN_J_W{1'b0}}) ? {TARGET_W{1'b0}} :
       ({{(TARGET_W - REMAINDER_W) {1'b0}}, code_i[REMAINDER_W-1:0]} >>
        (4'd15 - run_j_o));
-  assign target_next = target_q + (one ? segment : remainder);
+  assign target_next = target_base + (one ? segment : remainder);
   assign overflow = target_next >= {{(TARGET_W - X_W) {1'b0}}, sw_i};
   assign overflow_o = consume_o && overflow;
   assign consume_bits_o = one ? 8'd1 : ({4'd0, run_j_o} + 8'd1);
+
+  // run ends with no pixel left to write
+  assign settle_o = consume_o && !one && !overflow && (target_next == x_wide);
 
   // the run's pixels are written up to a word boundary a cycle; the row above must keep up, except
   // for a run to the end of the line, which no interruption pixel follows
@@ -129,7 +139,6 @@ module fb_dlane_run (
     if (!rst_ni) begin
       target_q <= {TARGET_W{1'b0}};
       bits_done_q <= 1'b0;
-      first_q <= 1'b0;
       end_of_line_q <= 1'b0;
       left_q <= {TARGET_W{1'b0}};
       index_busy_q <= 1'b0;
@@ -141,13 +150,12 @@ module fb_dlane_run (
           index_busy_q <= 1'b0;
         end
       end
-      if (enter_i) begin
-        target_q <= x_wide;
-        bits_done_q <= 1'b0;
-        first_q <= 1'b1;
-        end_of_line_q <= 1'b0;
-      end else if (active_i) begin
-        first_q <= 1'b0;
+      if (enter_i || active_i) begin
+        if (enter_i) begin
+          target_q <= x_wide;
+          bits_done_q <= 1'b0;
+          end_of_line_q <= 1'b0;
+        end
         if (eol_start) begin
           target_q <= {{(TARGET_W - X_W) {1'b0}}, sw_i};
           left_q <= {{(TARGET_W - X_W) {1'b0}}, sw_i - x_i};
