@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of rtl/ and run its test; every mutant must be caught."""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+import run_units  # noqa: E402
+
+COMPILE_ERROR = re.compile(r"^\S+:\d+:\s*error:|^%Error", re.MULTILINE)
+
+
+def read_table(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        number, unit, file, line_no, kind, operator, old, new, test = line.split("\t")
+        rows.append(dict(id=number, unit=unit, file=file, line=int(line_no), kind=kind, operator=operator,
+                         old=old, new=new, test=test))
+    return rows
+
+
+def prepare(row, build):
+    folder = build / ("m%s" % row["id"])
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    for name in ("dv", "tools", "Makefile", "build"):
+        (folder / name).symlink_to(ROOT / name)
+    target = folder / row["file"]
+    lines = target.read_text().split("\n")
+    current = lines[row["line"] - 1]
+    if current.strip() != row["old"]:
+        return None, "line gone"
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[row["line"] - 1] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    return folder, None
+
+
+def run(row, build, units, timeout):
+    folder, problem = prepare(row, build)
+    if problem:
+        return row, problem
+    command = units.get(row["test"])
+    if command is None:
+        return row, "no such test"
+    log = folder / "sim.log"
+    try:
+        result = subprocess.run(shlex.split(command), cwd=folder, capture_output=True, text=True,
+                                timeout=timeout)
+        text = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return row, "time-out"
+    log.write_text(text)
+    if COMPILE_ERROR.search(text):
+        return row, "does not build"
+    caught = code != 0 or run_units.PASSED.search(text) is None or run_units.FAILED.search(text) is not None
+    return row, "killed" if caught else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    units = dict(run_units.read_list(ROOT / "dv" / "tests" / "units.txt"))
+    rows = read_table(pathlib.Path(args.table))
+    build = pathlib.Path(args.build).resolve()
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run, row, build, units, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome = future.result()
+            print("%-14s mutant %s %s %s:%d (%s)" % (outcome, row["id"], row["unit"], row["file"], row["line"],
+                                                   row["test"]), flush=True)
+            if outcome == "killed":
+                killed += 1
+            else:
+                survived += 1
+    print("%d passed, %d failed" % (killed, survived))
+    return 0 if survived == 0 and killed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
