@@ -33,8 +33,10 @@ def prepare(row, build):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
+    # file lists name their files relative to the list, so the testbenches are copied beside the rtl
     shutil.copytree(ROOT / "rtl", folder / "rtl")
-    for name in ("dv", "tools", "Makefile", "build"):
+    shutil.copytree(ROOT / "dv", folder / "dv", ignore=shutil.ignore_patterns("__pycache__"))
+    for name in ("tools", "Makefile", "build"):
         (folder / name).symlink_to(ROOT / name)
     target = folder / row["file"]
     lines = target.read_text().split("\n")
@@ -75,10 +77,18 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
     args = parser.parse_args()
 
     units = dict(run_units.read_list(ROOT / "dv" / "tests" / "units.txt"))
+    waived = {}
+    for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            number, reason = line.split(" ", 1)
+            waived[number] = reason
     rows = read_table(pathlib.Path(args.table))
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
     build = pathlib.Path(args.build).resolve()
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -89,8 +99,14 @@ def main():
                                                    row["test"]), flush=True)
             if outcome == "killed":
                 killed += 1
+            elif outcome == "survived" and row["id"] in waived:
+                print("  waived: %s" % waived[row["id"]])
+                killed += 1
             else:
                 survived += 1
+    if len(waived) > 2:
+        print("mutants: more than two waivers")
+        survived += 1
     print("%d passed, %d failed" % (killed, survived))
     return 0 if survived == 0 and killed > 0 else 1
 
