@@ -38,15 +38,10 @@ module fb_enc_lane #(
     lane_busy_o
 );
 
-`include "fb_defs.vh"
-`include "fb_widths.vh"
-`include "fb_cfg.vh"
-`include "fb_sym.vh"
-
-  localparam integer BEAT_OFFSET_W = 5;
-  localparam integer SLOT_ROW_W = 5;
-  localparam integer STORE_BEATS_W = 8;
-  localparam integer PX_COUNT_W = 4;
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+  `include "fb_cfg.vh"
+  `include "fb_sym.vh"
 
   input wire clk_i;
   input wire rst_ni;

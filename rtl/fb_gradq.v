@@ -45,23 +45,23 @@ module fb_gradq #(
 
   always @(*) begin
     if (diff <= -t3) begin
-      q_o = -4;
+      q_o = -4'sd4;
     end else if (diff <= -t2) begin
-      q_o = -3;
+      q_o = -4'sd3;
     end else if (diff <= -t1) begin
-      q_o = -2;
+      q_o = -4'sd2;
     end else if (diff < -near) begin
-      q_o = -1;
+      q_o = -4'sd1;
     end else if (diff <= near) begin
-      q_o = 0;
+      q_o = 4'sd0;
     end else if (diff < t1) begin
-      q_o = 1;
+      q_o = 4'sd1;
     end else if (diff < t2) begin
-      q_o = 2;
+      q_o = 4'sd2;
     end else if (diff < t3) begin
-      q_o = 3;
+      q_o = 4'sd3;
     end else begin
-      q_o = 4;
+      q_o = 4'sd4;
     end
   end
 

@@ -32,23 +32,23 @@ module fb_gradq_sel #(
   // quantized (ref - value) from the first bound reached
   always @(*) begin
     if (reached[0]) begin
-      q_o = -4;
+      q_o = -4'sd4;
     end else if (reached[1]) begin
-      q_o = -3;
+      q_o = -4'sd3;
     end else if (reached[2]) begin
-      q_o = -2;
+      q_o = -4'sd2;
     end else if (reached[3]) begin
-      q_o = -1;
+      q_o = -4'sd1;
     end else if (reached[4]) begin
-      q_o = 0;
+      q_o = 4'sd0;
     end else if (reached[5]) begin
-      q_o = 1;
+      q_o = 4'sd1;
     end else if (reached[6]) begin
-      q_o = 2;
+      q_o = 4'sd2;
     end else if (reached[7]) begin
-      q_o = 3;
+      q_o = 4'sd3;
     end else begin
-      q_o = 4;
+      q_o = 4'sd4;
     end
   end
 

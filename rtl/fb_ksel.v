@@ -26,10 +26,10 @@ module fb_ksel (
     for (shift = 0; shift <= A_W; shift = shift + 1) begin
       reach[shift] = (shifted_n << shift) >= wide_a;
     end
-    k_o = A_W;
+    k_o = A_W[GOLOMB_K_W-1:0];
     for (shift = A_W - 1; shift >= 0; shift = shift - 1) begin
       if (reach[shift]) begin
-        k_o = shift;
+        k_o = shift[GOLOMB_K_W-1:0];
       end
     end
   end

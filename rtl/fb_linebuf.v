@@ -53,9 +53,7 @@ module fb_linebuf #(
   `include "fb_bus.vh"
 
   // beat and slot geometry of the read dma
-  localparam integer BEAT_OFFSET_W = 5;
   localparam integer SLOT_ROWS = 32;
-  localparam integer SLOT_ROW_W = 5;
   localparam integer HALF_W = AXI_DATA_W / 2;
   localparam integer HALF_OFFSET_W = BEAT_OFFSET_W - 1;
   localparam integer SLOT_BYTE_W = 10;

@@ -47,14 +47,12 @@ module fb_pack #(
   localparam integer RAW_BASE = 64;
   localparam integer BEATS_W = 7;
   localparam integer BEAT_BITS_LOG = 7;
-  localparam integer STORE_BEATS_W = 8;
   localparam integer COUNT_W = PKT_LEN_W + 1;
   localparam integer FILL_W = 7;
   localparam integer CODED_WINDOW_W = BEAT_W + TOKEN_W;
   localparam integer SHIFT_W = 8;
   localparam integer RAW_WINDOW_W = 2 * BEAT_W;
   localparam integer CHUNK_LEN_W = 8;
-  localparam integer PX_COUNT_W = 4;
   localparam integer SW_W = PX_X_W;
   localparam integer LANE_SHIFT = (LANES > 1) ? $clog2(LANES) : 0;
   localparam integer DEPTHS = MAX_BITS - BITS_MIN + 1;
@@ -649,10 +647,7 @@ module fb_pack #(
       .rd_data_o(store_rd_data)
   );
 
-  fb_pack_read #(
-      .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
-  ) u_read (
+  fb_pack_read u_read (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .half_ready_i(half_ready_q),

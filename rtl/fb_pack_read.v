@@ -1,7 +1,4 @@
-module fb_pack_read #(
-    parameter integer LANES = 8,
-    parameter integer MAX_BITS = 16
-) (
+module fb_pack_read (
     clk_i,
     rst_ni,
     half_ready_i,
@@ -28,7 +25,6 @@ module fb_pack_read #(
   localparam integer BEATS_W = 7;
   localparam integer RAW_OFFSET = 62;
   localparam integer HEADER_BEATS = 2;
-  localparam integer TRAILER_BEATS = 1;
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
   localparam integer OUT_W = BEAT_W + 2;

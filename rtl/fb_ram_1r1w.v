@@ -25,9 +25,9 @@ module fb_ram_1r1w #(
 
   assign write_mask = (MASK_EN != 0) ? wr_mask_i : {WIDTH{1'b1}};
 
-  // A read and a write of one address in the same cycle return the old data.
-  // Macro outputs arrive about 7.2 ns after the clock at the slow corner, so
-  // rd_data_o must be registered before any logic.
+  // a read and a write of one address in the same cycle return the old data
+  // macro outputs arrive about 7.2 ns after the clock at the slow corner, so
+  // rd_data_o must be registered before any logic
   generate
     if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flops
       fb_ram_flops #(

@@ -67,11 +67,10 @@ module fb_ram_macros #(
     end
   endgenerate
 
-  // Writes are posted for one cycle, so a read in the cycle of a write of its
-  // address returns the old data. The two macro ports have no conflict
-  // handling, so a read that meets the posted write is done on the write port
-  // as a write-through.
-  // posted write
+  // writes are posted for one cycle, so a read in the cycle of a write of its
+  // address returns the old data
+  // the macro ports have no conflict handling, so a read that meets the posted
+  // write is done on the write port as a write-through
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q <= 1'b0;

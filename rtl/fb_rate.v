@@ -22,7 +22,6 @@ module fb_rate #(
   `include "fb_cfg.vh"
 
   localparam integer FILL_W = 20;
-  localparam integer STORE_BEATS_W = 8;
   localparam [FILL_W-1:0] FILL_MAX = {FILL_W{1'b1}};
 
   input wire clk_i;

@@ -52,8 +52,6 @@ module fb_rdma #(
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
 
-  localparam integer BEAT_OFFSET_W = 5;
-  localparam integer SLOT_ROW_W = 5;
   localparam integer BURST_BEAT_W = 4;
   localparam integer DESC_W = LANE_IDX_W + 1 + SLOT_ROW_W;
   localparam integer DESC_DEPTH = 16;

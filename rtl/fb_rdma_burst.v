@@ -41,8 +41,6 @@ module fb_rdma_burst #(
   `include "fb_cfg.vh"
 
   // beat and slot geometry
-  localparam integer BEAT_OFFSET_W = 5;
-  localparam integer SLOT_ROW_W = 5;
   localparam integer BEAT_ADDR_W = ADDR_W - BEAT_OFFSET_W;
   localparam integer STRIDE_BEAT_W = STRIDE_W - BEAT_OFFSET_W;
   localparam integer WORDS_W = WORD_ADDR_W + 1;

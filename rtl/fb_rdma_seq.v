@@ -54,7 +54,6 @@ module fb_rdma_seq #(
   output wire line_last_o;
   output wire seq_busy_o;
 
-  localparam integer IDLE_TIMEOUT = 65536;
   localparam integer TIMEOUT_W = $clog2(IDLE_TIMEOUT);
   localparam [TIMEOUT_W-1:0] TIMEOUT_LAST = {TIMEOUT_W{1'b1}};
   localparam integer COUNT_W = HEIGHT_W + 1;

@@ -21,20 +21,20 @@ module fb_resid #(
   // weight of bit i is 2^i mod (2 * NEAR + 1), the sign bit's is its negative
   function [MOD_W-1:0] bit_weight;
     input integer near;
-    input integer bit_index;
+    input integer position;
     reg [MOD_W:0] modulus;
     reg [MOD_W:0] power;
     integer step;
     begin
       modulus = {1'b0, near[NEAR_W-1:0], 1'b1};
       power   = (near == 0) ? {(MOD_W + 1) {1'b0}} : {{MOD_W{1'b0}}, 1'b1};
-      for (step = 0; step < bit_index; step = step + 1) begin
+      for (step = 0; step < position; step = step + 1) begin
         power = power << 1;
         if (power >= modulus) begin
           power = power - modulus;
         end
       end
-      if ((SIGNED != 0) && (bit_index == VALUE_W - 1) && (power != {(MOD_W + 1) {1'b0}})) begin
+      if ((SIGNED != 0) && (position == VALUE_W - 1) && (power != {(MOD_W + 1) {1'b0}})) begin
         power = modulus - power;
       end
       bit_weight = power[MOD_W-1:0];

@@ -39,8 +39,8 @@ module fb_rxparse_lane (
   assign pkt_desc_o = head_q ? desc1_q : desc0_q;
   assign do_release = release_i && pkt_valid_o;
 
-  // Halves are committed and released in arrival order, and the parser fills
-  // the half after the committed ones, so a release never moves that half.
+  // halves are committed and released in arrival order, and the parser fills
+  // the half after the committed ones, so a release never moves that half
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= 1'b0;

@@ -74,14 +74,11 @@ module fb_top #(
     output wire irq_o
 );
 
-`include "fb_defs.vh"
-`include "fb_widths.vh"
-`include "fb_cfg.vh"
-`include "fb_pkt.vh"
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+  `include "fb_cfg.vh"
+  `include "fb_pkt.vh"
 
-  localparam integer BEAT_OFFSET_W = 5;
-  localparam integer SLOT_ROW_W = 5;
-  localparam integer STORE_BEATS_W = 8;
   localparam integer DLINE_W = `FB_DLINE_W;
 
   wire rst_n;
@@ -173,7 +170,7 @@ module fb_top #(
   wire wdma_busy;
 
   fb_rst_sync u_rst_sync (
-      .clk_i(clk_i),
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );

@@ -45,9 +45,7 @@ module fb_wdma #(
   `include "fb_cfg.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
-  localparam integer BEAT_OFFSET_W = 5;
   localparam integer BEAT_ADDR_W = ADDR_W - BEAT_OFFSET_W;
-  localparam integer SLOT_ROW_W = 5;
   localparam integer WORDS_W = WORD_ADDR_W + 1;
   localparam integer BURST_W = 5;
   localparam integer BURST_BEAT_W = 4;

@@ -24,7 +24,6 @@ module fb_wdma_pack #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
 
-  localparam integer BEAT_OFFSET_W = 5;
   localparam integer WORDS_W = WORD_ADDR_W + 1;
   localparam integer WORD_BYTES_MAX = 16;
   localparam integer WORD_BYTES_W = 5;

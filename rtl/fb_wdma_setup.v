@@ -32,9 +32,7 @@ module fb_wdma_setup #(
   localparam integer DESC_LINE_LSB = FRAME_W;
   localparam integer DESC_WIDTH_LSB = FRAME_W + LINE_W;
   localparam integer DESC_CONCEALED_BIT = FRAME_W + LINE_W + WIDTH_W;
-  localparam integer BEAT_OFFSET_W = 5;
   localparam integer BEAT_ADDR_W = ADDR_W - BEAT_OFFSET_W;
-  localparam integer SLOT_ROW_W = 5;
   localparam integer WORDS_W = WORD_ADDR_W + 1;
   localparam integer STRIPE_BYTES_W = 10;
   localparam integer STRIPE_OFFSET_W = STRIPE_BYTES_W + 3;

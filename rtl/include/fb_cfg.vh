@@ -1,3 +1,5 @@
+// every unit includes all of these, so most names are unused in any one module
+// verilator lint_off UNUSEDPARAM
 `include "fb_bus.vh"
 // encoder configuration copy, applied at an encoder frame start
 localparam integer EC_WIDTH_LSB = 0;
@@ -28,3 +30,4 @@ localparam integer DC_CONTAINER_LSB = 0;
 localparam integer DC_STRIDE_LSB = DC_CONTAINER_LSB + CONTAINER_W;
 localparam integer DC_BASE_LSB = DC_STRIDE_LSB + STRIDE_W;
 localparam integer DEC_CFG_W = `FB_DEC_CFG_W(ADDR_W);
+// verilator lint_on UNUSEDPARAM

@@ -1,3 +1,5 @@
+// every unit includes all of these, so most names are unused in any one module
+// verilator lint_off UNUSEDPARAM
 // frame geometry
 localparam integer SW_MAX = 480;
 localparam integer PX_PER_WORD = 8;
@@ -26,11 +28,19 @@ localparam integer AXI_BURST_MAX = 16;
 localparam integer STRIDE_W = 32;
 localparam integer APB_ADDR_W = 12;
 localparam integer APB_DATA_W = 32;
+localparam integer BEAT_OFFSET_W = 5;
 
 // axi encodings
 localparam [1:0] AXI_BURST_INCR = 2'b01;
 localparam [2:0] AXI_SIZE_32B = 3'b101;
 localparam [1:0] AXI_RESP_OKAY = 2'b00;
+
+// line buffer slots and packet store
+localparam integer SLOT_ROW_W = 5;
+localparam integer STORE_BEATS_W = 8;
+
+// read sequencer idle limit in cycles
+localparam integer IDLE_TIMEOUT = 65536;
 
 // source and destination containers
 localparam integer CONTAINER_W = 2;
@@ -69,3 +79,5 @@ localparam integer GOLOMB_K_W = 5;
 localparam integer TOKEN_W = 64;
 localparam integer TOKEN_LEN_W = 7;
 localparam integer THRESH_W = 16;
+localparam integer PX_COUNT_W = 4;
+// verilator lint_on UNUSEDPARAM

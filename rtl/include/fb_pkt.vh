@@ -1,3 +1,5 @@
+// every unit includes all of these, so most names are unused in any one module
+// verilator lint_off UNUSEDPARAM
 `include "fb_bus.vh"
 // header beat 0
 localparam [15:0] PKT_SYNC = 16'hFB5A;
@@ -50,3 +52,4 @@ localparam integer PD_T2_LSB = PD_T1_LSB + THRESH_W;
 localparam integer PD_T3_LSB = PD_T2_LSB + THRESH_W;
 localparam integer PD_P0_LSB = PD_T3_LSB + THRESH_W;
 localparam integer PKT_DESC_W = `FB_PKT_DESC_W;
+// verilator lint_on UNUSEDPARAM

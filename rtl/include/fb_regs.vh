@@ -1,3 +1,5 @@
+// every unit includes all of these, so most names are unused in any one module
+// verilator lint_off UNUSEDPARAM
 // register offsets
 localparam [11:0] REG_ID = 12'h000;
 localparam [11:0] REG_BUILD = 12'h004;
@@ -116,3 +118,4 @@ localparam integer THRESH_T3_LSB = 0;
 
 // NEAR_MAX_SEEN
 localparam integer NEAR_MAX_SEEN_LSB = 0;
+// verilator lint_on UNUSEDPARAM

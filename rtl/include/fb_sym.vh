@@ -1,3 +1,5 @@
+// every unit includes all of these, so most names are unused in any one module
+// verilator lint_off UNUSEDPARAM
 `include "fb_bus.vh"
 // symbol stream, loop unit to Golomb encoder
 localparam integer SYM_TYPE_W = 3;
@@ -7,6 +9,8 @@ localparam [2:0] SYM_RUN_ONES = 3'd2;
 localparam [2:0] SYM_RUN_END = 3'd3;
 localparam [2:0] SYM_INTERRUPT = 3'd4;
 localparam [2:0] SYM_EOL = 3'd5;
+// a run end of remainder zero and its interruption pixel in one symbol, laid out as SYM_INTERRUPT
+localparam [2:0] SYM_END_INTERRUPT = 3'd6;
 localparam integer SYM_PAYLOAD_W = 57;
 localparam integer SYM_TYPE_LSB = SYM_PAYLOAD_W;
 localparam integer SYM_W = `FB_SYM_W;
@@ -34,3 +38,4 @@ localparam integer SYM_BAND_BIT = SYM_NEAR_LSB + NEAR_W;
 localparam integer SYM_CTXRST_BIT = SYM_BAND_BIT + 1;
 localparam integer SYM_P0_LSB = SYM_CTXRST_BIT + 1;
 localparam integer SYM_LAST_BIT = SYM_P0_LSB + 16;
+// verilator lint_on UNUSEDPARAM

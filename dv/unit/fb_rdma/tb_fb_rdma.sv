@@ -10,9 +10,6 @@ module tb_fb_rdma;
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
 
-  localparam int BEAT_OFFSET_W = 5;
-  localparam int SLOT_ROW_W = 5;
-
   logic clk = 1'b0;
   logic rst_n;
   initial begin
