@@ -22,3 +22,9 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        the JPEG-LS encoder's scan data on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%)
        and phantom (106.0%). With one band a frame every frame is within target. The context resets every 16 lines
        cost more than the margin on smooth frames.
+   * - Full-design timing
+     - ``make synth`` misses 80 MHz at the slow corner by 2.91 ns on the synthesis estimate of the layout (run at
+       13:24 on the RTL of that time). Every unit alone meets the clock (``make syn-unit``). The worst path is the
+       encoder loop in its lane context: the per-line NEAR register fans out to every residue unit of the loop,
+       and the run-interruption error in fb_run reaches its multiply unregistered. Two attempts were made on the
+       encoder loop alone; the fix in the full design is not yet made.
