@@ -296,6 +296,10 @@ module fb_rdma_burst #(
       end else if (axi_arready_i) begin
         axi_arvalid_o <= 1'b0;
       end
+      // every line starts its bursts at lane 0, which the mux sends first
+      if (line_go_i) begin
+        next_lane_q <= {LANE_IDX_W{1'b0}};
+      end
       if (issue && !burst_done_i) begin
         outstanding_q <= outstanding_q + 1'b1;
       end else if (burst_done_i && !issue) begin
