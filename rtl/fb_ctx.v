@@ -51,11 +51,9 @@ module fb_ctx #(
   localparam integer WORDS_W = WORD_ADDR_W + 1;
   localparam integer POS_W = 3;
   localparam integer STEP_W = 4;
-  localparam integer COUNT_W = 4;
   localparam integer Q_W = 4;
   localparam integer LANE_SHIFT = (LANES > 1) ? $clog2(LANES) : 0;
   localparam integer FACTOR_W = 5;
-  localparam integer FULL_DEFAULT_BITS = 12;
 
   input wire clk_i;
   input wire rst_ni;
@@ -81,7 +79,7 @@ module fb_ctx #(
   output wire [SYM_W-1:0] ctx_sym_o;
   output wire ctx_px_valid_o;
   input wire pack_px_ready_i;
-  output wire [COUNT_W-1:0] ctx_px_count_o;
+  output wire [PX_COUNT_W-1:0] ctx_px_count_o;
   output wire [WORD_W-1:0] ctx_px_data_o;
   input wire pack_half_free_i;
   output reg ctx_half_claim_o;
@@ -105,7 +103,7 @@ module fb_ctx #(
   reg sym_valid_q;
   reg [SYM_W-1:0] sym_q;
   reg px_valid_q;
-  reg [COUNT_W-1:0] px_count_q;
+  reg [PX_COUNT_W-1:0] px_count_q;
   reg [WORD_W-1:0] px_data_q;
   wire advance;
 
@@ -616,6 +614,7 @@ module fb_ctx #(
   // walker
   wire verdict;
   wire verdict_run;
+  wire verdict_differs;
   wire [PX_W-1:0] run_value;
   wire [MOD_W-1:0] run_res;
   wire run_resume;
@@ -633,6 +632,8 @@ module fb_ctx #(
   wire zero_pending;
   wire old_word_pending;
   wire run_taken;
+  wire run_fast;
+  wire run_slow;
   wire run_keep;
   wire [WORDS_W-1:0] run_word;
   wire run_second;
@@ -648,6 +649,11 @@ module fb_ctx #(
   // a run that stops at its first pixel leaves the pixels issued after it valid: the next one
   // waits in the loop for the interruption pixel's Ra, and the pointer stays
   assign run_keep = run_stopped && (run_matched == {STEP_W{1'b0}});
+  // at NEAR 0 such a pixel is its own reconstruction, so the loop takes it as Ra at once and the
+  // walker goes on as after a regular pixel; the run unit then codes it with one merged symbol,
+  // unless it still finishes the previous run
+  assign run_fast = run_taken && verdict_differs && (near_q == {NEAR_W{1'b0}}) && !run_busy;
+  assign run_slow = run_taken && !run_fast;
   assign run_word = {{(WORDS_W - PX_X_W + POS_W) {1'b0}}, recon_x[PX_X_W-1:POS_W]};
   assign run_second = ahead_q && (run_word == word_q);
   assign run_last = (run_word == words_q - 1'b1);
@@ -660,7 +666,7 @@ module fb_ctx #(
   assign start_cross = (start_next_x[PX_X_W-1:POS_W] != recon_x[PX_X_W-1:POS_W]);
   assign start_pops = {1'b0, start_cross} + {1'b0, run_second};
 
-  assign issue = (seq_q == SEQ_CODE) && pixel_ready && !run_taken &&
+  assign issue = (seq_q == SEQ_CODE) && pixel_ready && !run_slow &&
       ((walk_q == WALK_REGULAR) || ((walk_q == WALK_RUN) && run_resume));
   assign ctx_rd_en = advance && issue;
   assign ctx_rd_row = zero12 ? {CTX_ROW_W{1'b0}} : row;
@@ -668,9 +674,9 @@ module fb_ctx #(
   assign step = walk_step ? {{(STEP_W - 1) {1'b0}}, 1'b1} : run_step;
 
   assign set_ahead = word_cross && issue && (zero_pending || zero12);
-  assign release_word = ahead_q && !old_word_pending && !run_taken;
+  assign release_word = ahead_q && !old_word_pending && !run_slow;
   assign pop = (word_cross && !set_ahead) || release_word;
-  assign pop_count = !advance ? 2'd0 : (run_taken ? (run_keep ? 2'd0 : start_pops) : {1'b0, pop});
+  assign pop_count = !advance ? 2'd0 : (run_slow ? (run_keep ? 2'd0 : start_pops) : {1'b0, pop});
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -680,7 +686,7 @@ module fb_ctx #(
     end else if (advance) begin
       case (walk_q)
         WALK_REGULAR: begin
-          if (run_taken) begin
+          if (run_slow) begin
             walk_q <= WALK_RUN;
           end
         end
@@ -711,7 +717,7 @@ module fb_ctx #(
       if (push) begin
         words_in_q <= words_in_q + 1'b1;
       end
-      if (advance && run_taken) begin
+      if (advance && run_slow) begin
         if (!run_keep) begin
           pos_q   <= start_next_x[POS_W-1:0];
           word_q  <= start_next_word;
@@ -792,8 +798,9 @@ module fb_ctx #(
       .issue_zero_i(zero12),
       .issue_negative_i(negative12),
       .issue_row_i(ctx_rd_row),
-      .flush_i(run_taken),
-      .keep_i(run_taken && run_keep),
+      .flush_i(run_slow),
+      .keep_i(run_slow && run_keep),
+      .fast_i(run_fast),
       .row_ctx_i(ctx_row),
       .wr_en_o(loop_wr_en),
       .wr_bank_o(ctx_wr_bank),
@@ -804,6 +811,7 @@ module fb_ctx #(
       .ra_res_i(ra_res),
       .verdict_o(verdict),
       .verdict_run_o(verdict_run),
+      .verdict_differs_o(verdict_differs),
       .run_value_o(run_value),
       .run_res_o(run_res),
       .recon_valid_o(recon_valid),
@@ -836,6 +844,7 @@ module fb_ctx #(
       .rst_ni(rst_ni),
       .advance_i(advance),
       .start_i(run_taken),
+      .start_fast_i(run_fast),
       .start_value_i(run_value),
       .start_res_i(run_res),
       .start_pos_i(recon_x[POS_W-1:0]),
@@ -939,13 +948,13 @@ module fb_ctx #(
   // reconstructed pixels to the packer and the line buffer
   wire px_source_valid;
   wire [PX_X_W-1:0] px_source_x;
-  wire [COUNT_W-1:0] px_source_count;
+  wire [PX_COUNT_W-1:0] px_source_count;
   wire [PX_W-1:0] px_source_value;
   wire [PX_PER_WORD-1:0] px_source_mask;
 
   assign px_source_valid = recon_valid || fill_valid || ri_recon_valid;
   assign px_source_x = recon_valid ? recon_x : (fill_valid ? fill_x : ri_x_q);
-  assign px_source_count = fill_valid ? fill_count : {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  assign px_source_count = fill_valid ? fill_count : {{(PX_COUNT_W - 1) {1'b0}}, 1'b1};
   assign px_source_value = recon_valid ? recon_value : (fill_valid ? fill_value : ri_recon_value);
   assign px_source_mask = ~({PX_PER_WORD{1'b1}} << px_source_count) << px_source_x[POS_W-1:0];
 

@@ -27,6 +27,7 @@ module fb_ctx_loop #(
     issue_row_i,
     flush_i,
     keep_i,
+    fast_i,
     row_ctx_i,
     wr_en_o,
     wr_bank_o,
@@ -37,6 +38,7 @@ module fb_ctx_loop #(
     ra_res_i,
     verdict_o,
     verdict_run_o,
+    verdict_differs_o,
     run_value_o,
     run_res_o,
     recon_valid_o,
@@ -91,6 +93,7 @@ module fb_ctx_loop #(
   input wire [CTX_ROW_W-1:0] issue_row_i;
   input wire flush_i;
   input wire keep_i;
+  input wire fast_i;
   input wire [ROW_CTX_W-1:0] row_ctx_i;
   output wire wr_en_o;
   output wire [CTX_BANK_W-1:0] wr_bank_o;
@@ -101,6 +104,7 @@ module fb_ctx_loop #(
   input wire [MOD_W-1:0] ra_res_i;
   output wire verdict_o;
   output wire verdict_run_o;
+  output wire verdict_differs_o;
   output wire [PX_W-1:0] run_value_o;
   output wire [MOD_W-1:0] run_res_o;
   output wire recon_valid_o;
@@ -470,6 +474,9 @@ module fb_ctx_loop #(
     end else if (advance_i && l_regular) begin
       ra_q <= rx;
       ra_res_q <= rx_res;
+    end else if (advance_i && fast_i) begin
+      ra_q <= l_ix_q;
+      ra_res_q <= l_ix_res_q;
     end
   end
 
@@ -486,11 +493,14 @@ module fb_ctx_loop #(
 
   assign verdict_o = l_valid_q && l_zero_q;
   assign verdict_run_o = run_start;
+  // found beside q3, so that a run stopping at its first pixel is known as early as the run
+  assign verdict_differs_o = (l_ix_q != ra_now);
   assign run_value_o = ra_now;
   assign run_res_o = ra_res_now;
-  assign recon_valid_o = l_regular;
+  // a run that stops at its first pixel at NEAR 0 reconstructs it as its source value here
+  assign recon_valid_o = l_regular || fast_i;
   assign recon_x_o = l_x_q;
-  assign recon_value_o = rx;
+  assign recon_value_o = fast_i ? l_ix_q : rx;
 
   // stage U: full update of the context, symbol out
   always @(posedge clk_i or negedge rst_ni) begin

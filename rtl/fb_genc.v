@@ -25,7 +25,6 @@ module fb_genc #(
 
   localparam integer QBPP_W = GOLOMB_K_W;
   localparam integer TEMP_W = CTX_A_W + 1;
-  localparam integer SHIFT_W = TOKEN_LEN_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -179,7 +178,7 @@ module fb_genc #(
   wire [SYM_ONES_W-1:0] sym_ones;
   wire [SYM_REM_W-1:0] sym_rem;
 
-  assign is_interrupt = (sym_type_q == SYM_INTERRUPT);
+  assign is_interrupt = (sym_type_q == SYM_INTERRUPT) || (sym_type_q == SYM_END_INTERRUPT);
   assign sym_a = sym_payload_q[SYM_A_LSB+:CTX_A_W];
   assign sym_n = sym_payload_q[SYM_N_LSB+:CTX_N_W];
   assign sym_ritype = sym_payload_q[SYM_RITYPE_BIT];
@@ -255,7 +254,7 @@ module fb_genc #(
   wire sel_interrupt;
   wire [ERR_W-1:0] mapped;
 
-  assign sel_interrupt = (sel_type_q == SYM_INTERRUPT);
+  assign sel_interrupt = (sel_type_q == SYM_INTERRUPT) || (sel_type_q == SYM_END_INTERRUPT);
 
   fb_errmap #(
       .MAX_BITS(MAX_BITS)
@@ -306,8 +305,15 @@ module fb_genc #(
   assign golomb_bits = escape ?
       (({{(TOKEN_W - 1) {1'b0}}, 1'b1} << map_qbpp_q) | (value_less_one & qbpp_mask)) :
       (({{(TOKEN_W - 1) {1'b0}}, 1'b1} << map_k_q) | (value_wide & low_mask));
-  assign golomb_len = escape ? map_limit_q :
-      (high_part[TOKEN_LEN_W-1:0] + 1'b1 + {{(TOKEN_LEN_W - GOLOMB_K_W) {1'b0}}, map_k_q});
+  // a merged run end is a zero and J zero bits ahead of the code, so only the length grows; the
+  // interruption's limit leaves room for it
+  wire [TOKEN_LEN_W-1:0] end_len;
+
+  assign end_len = (map_type_q == SYM_END_INTERRUPT) ?
+      ({{(TOKEN_LEN_W - RUN_J_W) {1'b0}}, map_payload_q[SYM_J_LSB+:RUN_J_W]} + 1'b1) :
+      {TOKEN_LEN_W{1'b0}};
+  assign golomb_len = end_len + (escape ? map_limit_q :
+      (high_part[TOKEN_LEN_W-1:0] + 1'b1 + {{(TOKEN_LEN_W - GOLOMB_K_W) {1'b0}}, map_k_q}));
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

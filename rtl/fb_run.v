@@ -5,6 +5,7 @@ module fb_run #(
     rst_ni,
     advance_i,
     start_i,
+    start_fast_i,
     start_value_i,
     start_res_i,
     start_pos_i,
@@ -71,6 +72,7 @@ module fb_run #(
   input wire rst_ni;
   input wire advance_i;
   input wire start_i;
+  input wire start_fast_i;
   input wire [PX_W-1:0] start_value_i;
   input wire [MOD_W-1:0] start_res_i;
   input wire [POS_W-1:0] start_pos_i;
@@ -122,6 +124,7 @@ module fb_run #(
   localparam [1:0] RI_NONE = 2'd0;
   localparam [1:0] RI_RECON = 2'd1;
   localparam [1:0] RI_CODE = 2'd2;
+  localparam [1:0] RI_FAST = 2'd3;
 
   reg [1:0] state_q;
   reg [1:0] ri_phase_q;
@@ -135,11 +138,11 @@ module fb_run #(
 
   function within_near;
     input [PX_W-1:0] pixel_value;
-    input [PX_W-1:0] run_value;
+    input [PX_W-1:0] reference_value;
     input [NEAR_W-1:0] near;
     reg signed [DIFF_W:0] difference;
     begin
-      difference = $signed({2'b00, pixel_value}) - $signed({2'b00, run_value});
+      difference = $signed({2'b00, pixel_value}) - $signed({2'b00, reference_value});
       within_near = (difference <= $signed({{(DIFF_W - NEAR_W + 1) {1'b0}}, near})) &&
           (difference >= -$signed({{(DIFF_W - NEAR_W + 1) {1'b0}}, near}));
     end
@@ -154,6 +157,7 @@ module fb_run #(
   wire [POS_W-1:0] pos_now;
   wire last_now;
   wire emit_interrupt;
+  wire emit_merged;
   wire [RUN_INDEX_W-1:0] index_after_interrupt;
   wire [RUN_INDEX_W-1:0] index_now;
   wire [SEGMENT_W-1:0] segment_now;
@@ -351,6 +355,11 @@ module fb_run #(
 
   wire [ERR_W-1:0] ri_err;
   wire [SCALED_W-1:0] quotient;
+  wire [SCALED_W-1:0] fast_step;
+  wire [SCALED_W-1:0] fast_step_negated;
+  wire [SCALED_W-1:0] fast_scaled;
+  wire [SCALED_W-1:0] fast_reduced;
+  wire [SCALED_W-1:0] ri_err_wide;
   wire [CTX_A_W-1:0] ri_a_old;
   wire [CTX_N_W-1:0] ri_n_old;
   wire [CTX_N_W-1:0] ri_nn_old;
@@ -358,11 +367,29 @@ module fb_run #(
   // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
   assign quotient = ri_err_reduced * inverse_i;
 
+  // a run that stopped at its first pixel at NEAR 0 codes it in the cycle after the start, where
+  // the loop has already taken the pixel as Ra; at NEAR 0 the error needs no residues and no
+  // product, which keeps it within that cycle
+  assign fast_step = {2'b00, ri_ix_q} - {2'b00, ri_px};
+  assign fast_step_negated = {2'b00, ri_px} - {2'b00, ri_ix_q};
+  assign fast_scaled = ri_negative_q ? fast_step_negated : fast_step;
+
+  fb_modred #(
+      .WIDTH(SCALED_W)
+  ) u_fast_modred (
+      .err_i  (fast_scaled),
+      .range_i(range_scaled_i),
+      .half_i (half_scaled_i),
+      .err_o  (fast_reduced)
+  );
+
+  assign ri_err_wide = emit_merged ? fast_reduced : quotient;
+
   generate
     if (ERR_W > SCALED_W) begin : g_error_extend
-      assign ri_err = {{(ERR_W - SCALED_W) {quotient[SCALED_W-1]}}, quotient};
+      assign ri_err = {{(ERR_W - SCALED_W) {ri_err_wide[SCALED_W-1]}}, ri_err_wide};
     end else begin : g_error_cut
-      assign ri_err = quotient[ERR_W-1:0];
+      assign ri_err = ri_err_wide[ERR_W-1:0];
     end
   endgenerate
   assign ri_a_old  = ri_type_q ? ri_a_i[CTX_A_W+:CTX_A_W] : ri_a_i[0+:CTX_A_W];
@@ -404,9 +431,10 @@ module fb_run #(
   );
 
   assign emit_ones = (state_q == RUN_TAIL) && (ones_q != {ONES_W{1'b0}});
-  assign emit_end = (state_q == RUN_TAIL) && !emit_ones && end_pending_q;
-  assign emit_interrupt = (state_q == RUN_TAIL) && !emit_ones && !end_pending_q &&
-      interrupt_pending_q && (ri_phase_q == RI_CODE);
+  assign emit_merged = (state_q == RUN_TAIL) && (ri_phase_q == RI_FAST);
+  assign emit_end = (state_q == RUN_TAIL) && !emit_ones && end_pending_q && !emit_merged;
+  assign emit_interrupt = ((state_q == RUN_TAIL) && !emit_ones && !end_pending_q &&
+      interrupt_pending_q && (ri_phase_q == RI_CODE)) || emit_merged;
   assign ones_chunk = (ones_q > ONES_CHUNK) ? ONES_CHUNK : ones_q;
   assign ones_chunks = {1'b0, ones_q[ONES_W-1:3]} + {{(ONES_W - 3) {1'b0}}, (ones_q[2:0] != 3'd0)};
   assign symbols_left = ones_chunks + {3'b000, end_pending_q} + {3'b000, interrupt_pending_q};
@@ -422,7 +450,7 @@ module fb_run #(
       sym_o[SYM_REM_LSB+:SYM_REM_W] = segment_q[SYM_REM_W-1:0];
       sym_o[SYM_J_LSB+:RUN_J_W] = j_tail;
     end else if (emit_interrupt) begin
-      sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = SYM_INTERRUPT;
+      sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = emit_merged ? SYM_END_INTERRUPT : SYM_INTERRUPT;
       sym_o[SYM_ERR_LSB+:ERR_W] = ri_err;
       sym_o[SYM_A_LSB+:CTX_A_W] = ri_a_old;
       sym_o[SYM_N_LSB+:CTX_N_W] = ri_n_old;
@@ -487,7 +515,7 @@ module fb_run #(
         if (emit_ones) begin
           ones_q <= ones_q - ones_chunk;
         end
-        if (emit_end) begin
+        if (emit_end || emit_merged) begin
           end_pending_q <= 1'b0;
         end
         if (ri_phase_q == RI_RECON) begin
@@ -511,7 +539,7 @@ module fb_run #(
         end
         if (stopped) begin
           state_q <= RUN_TAIL;
-          ri_phase_q <= RI_RECON;
+          ri_phase_q <= (start_i && start_fast_i) ? RI_FAST : RI_RECON;
           end_pending_q <= 1'b1;
           interrupt_pending_q <= 1'b1;
         end else if (line_end) begin

@@ -31,6 +31,8 @@ module fb_ctx_chk #(
     input logic fill_valid,
     input logic ri_recon_valid,
     input logic run_taken,
+    input logic run_fast,
+    input logic run_keep,
     input logic run_second,
     input logic [1:0] window_count_q,
     input logic advance
@@ -62,7 +64,7 @@ module fb_ctx_chk #(
   ))
   else $error("ctx: symbol dropped or changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_sym_valid_o |-> ctx_sym_o[59:57] <= 3'd5)
+      ctx_sym_valid_o |-> ctx_sym_o[59:57] <= 3'd6)
   else $error("ctx: unknown symbol type");
 
   // pixel handshake
@@ -120,6 +122,10 @@ module fb_ctx_chk #(
       {recon_valid, fill_valid, ri_recon_valid}
   ))
   else $error("ctx: two pixel sources at once");
+  // a run coded in the loop's own cycle stops at its first pixel
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_fast |-> run_taken && run_keep)
+  else $error("ctx: fast run start that does not stop at its first pixel");
+  cover property (@(posedge clk_i) disable iff (!rst_ni) advance && run_fast);
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_second |-> window_count_q == 2'd2)
   else $error("ctx: run word ahead without a full window");
 

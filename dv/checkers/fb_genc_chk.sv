@@ -56,7 +56,8 @@ module fb_genc_chk #(
   a_tok_pixel_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       genc_tok_valid_o && (genc_tok_type_o == SYM_REGULAR || genc_tok_type_o == SYM_INTERRUPT ||
-      genc_tok_type_o == SYM_RUN_ONES || genc_tok_type_o == SYM_RUN_END) |-> genc_tok_len_o != 0);
+      genc_tok_type_o == SYM_END_INTERRUPT || genc_tok_type_o == SYM_RUN_ONES ||
+      genc_tok_type_o == SYM_RUN_END) |-> genc_tok_len_o != 0);
 
   a_tok_marker_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -65,7 +66,7 @@ module fb_genc_chk #(
 
   a_tok_type :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      genc_tok_valid_o |-> genc_tok_type_o <= SYM_EOL);
+      genc_tok_valid_o |-> genc_tok_type_o <= SYM_END_INTERRUPT);
 
   a_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) genc_tok_valid_o |-> genc_busy_o);

@@ -30,7 +30,7 @@ module fb_run_chk #(
 
   // symbols of the run tail
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sym_valid_o |-> sym_o[59:57] inside {3'd2, 3'd3, 3'd4})
+      sym_valid_o |-> sym_o[59:57] inside {3'd2, 3'd3, 3'd4, 3'd6})
   else $error("run: symbol of a wrong type");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sym_valid_o && sym_o[59:57] == 3'd2 |-> sym_o[3:0] >= 4'd1 && sym_o[3:0] <= 4'd8)
@@ -55,7 +55,7 @@ module fb_run_chk #(
 
   // an end-of-line run emits nothing; only the previous run's last symbol may share its cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eol_o |-> !sym_valid_o || sym_o[59:57] == 3'd4)
+      eol_o |-> !sym_valid_o || sym_o[59:57] == 3'd4 || sym_o[59:57] == 3'd6)
   else $error("run: symbol at an end-of-line run");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) advance_i && eol_o);

@@ -221,6 +221,8 @@ module tb_fb_ctx;
           end
           "sparse": v = (($urandom % 40) == 0) ? ($urandom & maxval) : 100;
           "checker": v = ((x + y) % 2 == 0) ? maxval : 0;
+          // one pixel cells at half scale: every pixel regular, all on one merged context
+          "pixcheck": v = ((x + y) % 2 == 0) ? (1 << (plan.bits - 1)) : 0;
           "edge": v = (x == w - 1 || x == w - 2) ? maxval / 2 : 7;
           "phantom": begin
             real level = phantom_level(x, y, w, plan.height) / phantom_peak * 0.8 * maxval +
@@ -402,10 +404,37 @@ module tb_fb_ctx;
 
   int symbol_index;
   int pixels_seen;
+  int seen_merged;
+  localparam logic [2:0] END_INTERRUPT_TYPE = 3'd6;
   int symbol_line;
   always @(posedge clk) begin
     if (rst_n && !in_reset && sym_valid && sym_ready) begin
       logic [59:0] want;
+      logic [59:0] got;
+      got = sym;
+      // a merged symbol stands for the model's run end of remainder zero and its interruption
+      if (sym[59:57] == END_INTERRUPT_TYPE) begin
+        logic [59:0] end_want;
+        end_want = pack_run_end(int'(sym[56:53]), 0);
+        if (expected_symbols.size() == 0 || expected_symbols[0] !== end_want) begin
+          fail("symbol", $sformatf(
+               "frame %0d line %0d symbol %0d merged %s without a run end %s",
+               frame_number,
+               symbol_line,
+               symbol_index,
+               sym_text(
+                   sym
+               ),
+               (expected_symbols.size() == 0) ? "" : sym_text(
+                   expected_symbols[0]
+               )
+               ));
+        end else begin
+          void'(expected_symbols.pop_front());
+          seen_merged++;
+        end
+        got[59:57] = 3'(SYM_INTERRUPT);
+      end
       if (sym[59:57] == 3'(SYM_LINE)) begin
         symbol_line = sym[27:16];
         expect_line(symbol_line);
@@ -414,7 +443,7 @@ module tb_fb_ctx;
         fail("symbol", $sformatf("unexpected %s", sym_text(sym)));
       end else begin
         want = expected_symbols.pop_front();
-        if (sym !== want) begin
+        if (got !== want) begin
           fail("symbol", $sformatf(
                "frame %0d line %0d symbol %0d got %s expected %s",
                frame_number,
@@ -705,10 +734,12 @@ module tb_fb_ctx;
              seen_late_raw);
     if (seen_late_result == 0) fail("coverage", "no line result after the next line started");
     if (seen_late_raw == 0) fail("coverage", "no raw result after the next line started");
+    $display("NOTE run ends merged with their interruption pixel %0d", seen_merged);
+    if (seen_merged == 0) fail("coverage", "no run end merged with its interruption pixel");
   endtask
 
   static string kinds[] = '{
-      "noise", "ramp", "flat", "text", "sparse", "checker", "edge", "mixed", "phantom"
+      "noise", "ramp", "flat", "text", "sparse", "checker", "edge", "mixed", "phantom", "pixcheck"
   };
   int seed_errors;
 
@@ -744,7 +775,7 @@ module tb_fb_ctx;
       if (!$value$plusargs("rate_height=%d", rate_height)) rate_height = 16;
       plan.height = rate_height;
       plan.bits   = (k % 3 == 0) ? 8 : ((k % 3 == 1) ? 12 : 16);
-      if (kinds[k] == "phantom") plan.bits = 12;
+      if (kinds[k] == "phantom" || kinds[k] == "pixcheck") plan.bits = 12;
       if (plan.bits > MAX_BITS) plan.bits = MAX_BITS;
       plan.restart = 16;
       plan.kind = kinds[k];

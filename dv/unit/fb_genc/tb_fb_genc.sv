@@ -96,6 +96,7 @@ module tb_fb_genc;
   token_t expected[$];
   int tokens_checked = 0;
   int escapes = 0;
+  int merged = 0;
   int max_len = 0;
 
   // reference coding steps, written from the coding rules
@@ -247,9 +248,15 @@ module tb_fb_genc;
     p[SYM_NN_LSB+:CTX_N_W] = nn[CTX_N_W-1:0];
     p[SYM_RITYPE_BIT] = ritype[0];
     p[SYM_J_LSB+:RUN_J_W] = j[RUN_J_W-1:0];
-    queue_sym.push_back(make_sym(SYM_INTERRUPT, p));
-    t.kind = SYM_INTERRUPT;
+    // half of them carry the run end of remainder zero ahead: a zero and J zero bits
+    t.kind = chance(50) ? SYM_END_INTERRUPT : SYM_INTERRUPT;
+    queue_sym.push_back(make_sym(t.kind, p));
     t.line = '0;
+    if (t.kind == SYM_END_INTERRUPT) begin
+      t.code.push_back(1'b0);
+      put_bits(t.code, 0, j);
+      merged++;
+    end
     escapes += ref_golomb(t.code, em, k, cur_limit - j - 1, cur_qbpp);
     expected.push_back(t);
   endtask
@@ -406,6 +413,7 @@ module tb_fb_genc;
     if (expected.size() != 0) fail("genc", $sformatf("%0d tokens never came", expected.size()));
     if (busy) fail("genc", "busy after the last token");
     if (escapes == 0) fail("genc", "no escape code exercised");
+    if (merged == 0) fail("genc", "no merged run end exercised");
     if (full_rate_cycles < 1000 || full_rate_refusals != 0) begin
       fail("genc", $sformatf(
            "%0d of %0d symbols refused at full rate", full_rate_refusals, full_rate_cycles));
