@@ -67,7 +67,9 @@ modulo 2 x NEAR + 1, so the loop has no divider.
 fb_run takes over when the gradients quantize to zero. It compares up to 8 source pixels a cycle against the
 run value, completes up to 8 run segments a cycle, and ends a run inside its first word without a rewind. A
 run that reaches the end of the stripe-line only advances RUNindex. The interruption pixel is coded with the
-two run-interruption contexts, which fb_ctxmem keeps beside the regular ones.
+two run-interruption contexts, which fb_ctxmem keeps beside the regular ones. At NEAR 0 a run that stops at its
+first pixel is handled in the loop's own cycle, and its run end and interruption pixel travel as one merged
+symbol, so a band-start line of a pixel checkerboard still codes one pixel a cycle.
 
 Coder and packer
 ~~~~~~~~~~~~~~~~
@@ -118,7 +120,8 @@ Line                 fb_linebuf, fb_ctx or       A line to start with its frame 
                                                  reconstructed pixels, and line done
 Symbol               fb_ctx, fb_genc             One symbol a cycle in pixel order: line start, regular pixel
                                                  (error, A, B, N), run segments, run end, interruption pixel,
-                                                 end of line. Layout in ``fb_sym.vh``
+                                                 run end merged with its interruption pixel, end of line.
+                                                 Layout in ``fb_sym.vh``
 Pixel                fb_ctx, fb_pack             Up to 8 reconstructed pixels a cycle for the raw payload
 Half                 fb_pack, fb_ctx             A free packet half, its claim at line start, and the line's
                                                  raw decision
