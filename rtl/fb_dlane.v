@@ -549,7 +549,7 @@ module fb_dlane #(
       .sw_i(sw_q),
       .base_i(base_q),
       .shift_i(slot_shift),
-      .code_i(window[BEAT_W-1-:16]),
+      .code_i(window[BEAT_W-1-:32]),
       .ready_i(fetch_ready),
       .exhausted_i(exhausted),
       .run_index_i(run_index),
@@ -621,17 +621,24 @@ module fb_dlane #(
   wire [PX_W-1:0] ri_ra;
   wire [PX_W-1:0] ri_rb;
 
+  // Rb at the run's end is taken straight from the row above when the registered copy is stale
+  wire ri_rb_ok;
+
   assign ri_ra = run_enter ? ra_q : run_value_q;
-  assign ri_rb = run_enter ? d_rb_q : ri_rb_q;
+  assign ri_rb = run_enter ? d_rb_q : (ri_ready ? ri_rb_q : ri_rb_now);
+  assign ri_rb_ok = ri_ready || ri_word_ok;
   assign ri_difference = (ri_ra > ri_rb) ? ({1'b0, ri_ra} - {1'b0, ri_rb}) :
       ({1'b0, ri_rb} - {1'b0, ri_ra});
   assign ri_type = ri_difference <= {{(PX_W + 1 - NEAR_W) {1'b0}}, near_q};
   assign ri_ready = ri_rb_valid_q && ({{(TARGET_W - X_W) {1'b0}}, ri_rb_x_q} == target_q);
 
-  // interruption set-up in the run's last cycle
-  assign ri_setup = (run_enter && run_settle) || ((state_q == S_RUN) && ri_ready && (run_settle ||
-      (run_bits_done_q && !run_end_of_line_q && !fill_fire &&
-       ({{(TARGET_W - X_W) {1'b0}}, x_q} == target_q))));
+  // interruption set-up in the run's last cycle, which may write the run's last pixels
+  wire run_filled;
+
+  assign run_filled = fill_fire ? ({{(TARGET_W - X_W) {1'b0}}, chunk_end} == target_q) :
+      ({{(TARGET_W - X_W) {1'b0}}, x_q} == target_q);
+  assign ri_setup = (run_enter && run_settle) || ((state_q == S_RUN) && ri_rb_ok && (run_settle ||
+      (run_bits_done_q && !run_end_of_line_q && run_filled)));
   assign ri_code = (state_q == S_RI_CODE) && fetch_ready;
   assign ri_fire = state_q == S_RI_REC;
 
@@ -808,7 +815,7 @@ module fb_dlane #(
             state_q <= S_DONE;
           end
           if (ri_setup) begin
-            next_x_q <= x_q + 1'b1;
+            next_x_q <= target_q[X_W-1:0] + 1'b1;
             state_q  <= S_RI_CODE;
           end
         end

@@ -34,6 +34,7 @@ module fb_dlane_run (
   localparam integer X_W = PX_X_W + 1;
   localparam integer TARGET_W = 17;
   localparam integer REMAINDER_W = 15;
+  localparam integer CODE_W = 32;
   localparam integer CONSUME_W = 8;
 
   input wire clk_i;
@@ -46,7 +47,7 @@ module fb_dlane_run (
   input wire [WORD_ADDR_W:0] base_i;
   input wire shift_i;
 
-  input wire [REMAINDER_W:0] code_i;
+  input wire [CODE_W-1:0] code_i;
   input wire ready_i;
   input wire exhausted_i;
 
@@ -92,24 +93,65 @@ module fb_dlane_run (
       .j_o(run_j_o)
   );
 
-  // segments of 2^J[RUNindex] pixels for each '1', a '0' and J bits end the run; the first code bit
-  // is taken in the cycle that enters the run
-  wire [TARGET_W-1:0] target_base;
-  wire bits_done;
+  // J of the symbol after a '1', with RUNindex one step on
+  wire [RUN_INDEX_W-1:0] index_after;
+  wire [RUN_J_W-1:0] j_after;
 
-  assign target_base = enter_i ? x_wide : target_q;
+  assign index_after = (run_index_i == 5'd31) ? run_index_i : run_index_i + 1'b1;
+
+  fb_jtab u_jtab_after (
+      .index_i(index_after),
+      .j_o(j_after)
+  );
+
+  // segments of 2^J[RUNindex] pixels for each '1', a '0' and J bits end the run; up to two symbols
+  // are taken a cycle, the first in the cycle that enters the run
+  wire bits_done;
+  wire one_after;
+  wire [TARGET_W-1:0] segment_after;
+  wire [TARGET_W-1:0] remainder_after;
+  wire [TARGET_W-1:0] step_one;
+  wire [TARGET_W-1:0] step_two;
+  wire [TARGET_W-1:0] sw_wide;
+
   assign bits_done = !enter_i && bits_done_q;
   assign segment = {{(TARGET_W - 1) {1'b0}}, 1'b1} << run_j_o;
   assign eol_start = enter_i && exhausted_i;
   assign consume_o = (active_i || enter_i) && !bits_done && !eol_start && ready_i;
-  assign one = code_i[REMAINDER_W];
+  assign one = code_i[CODE_W-1];
   assign remainder = (run_j_o == {RUN_J_W{1'b0}}) ? {TARGET_W{1'b0}} :
-      ({{(TARGET_W - REMAINDER_W) {1'b0}}, code_i[REMAINDER_W-1:0]} >>
-       (4'd15 - run_j_o));
-  assign target_next = target_base + (one ? segment : remainder);
-  assign overflow = target_next >= {{(TARGET_W - X_W) {1'b0}}, sw_i};
+      ({{(TARGET_W - REMAINDER_W) {1'b0}}, code_i[CODE_W-2-:REMAINDER_W]} >> (4'd15 - run_j_o));
+  assign one_after = code_i[CODE_W-2];
+  assign segment_after = {{(TARGET_W - 1) {1'b0}}, 1'b1} << j_after;
+  assign remainder_after = (j_after == {RUN_J_W{1'b0}}) ? {TARGET_W{1'b0}} :
+      ({{(TARGET_W - REMAINDER_W) {1'b0}}, code_i[CODE_W-3-:REMAINDER_W]} >> (4'd15 - j_after));
+  assign step_one = one ? segment : remainder;
+  assign step_two = segment + (one_after ? segment_after : remainder_after);
+  assign sw_wide = {{(TARGET_W - X_W) {1'b0}}, sw_i};
+
+  // sums from both bases ahead of the late entry select
+  wire [TARGET_W-1:0] next_one_x;
+  wire [TARGET_W-1:0] next_one_run;
+  wire [TARGET_W-1:0] next_two_x;
+  wire [TARGET_W-1:0] next_two_run;
+  wire two_x;
+  wire two_run;
+  wire two;
+  wire [TARGET_W-1:0] target_two;
+
+  assign next_one_x = x_wide + step_one;
+  assign next_one_run = target_q + step_one;
+  assign next_two_x = x_wide + step_two;
+  assign next_two_run = target_q + step_two;
+  assign two_x = one && (next_two_x < sw_wide);
+  assign two_run = one && (next_two_run < sw_wide);
+  assign two = enter_i ? two_x : two_run;
+  assign target_next = enter_i ? next_one_x : next_one_run;
+  assign target_two = enter_i ? next_two_x : next_two_run;
+  assign overflow = target_next >= sw_wide;
   assign overflow_o = consume_o && overflow;
-  assign consume_bits_o = one ? 8'd1 : ({4'd0, run_j_o} + 8'd1);
+  assign consume_bits_o = two ? (one_after ? 8'd2 : ({4'd0, j_after} + 8'd2)) :
+      (one ? 8'd1 : ({4'd0, run_j_o} + 8'd1));
 
   // run ends with no pixel left to write
   assign settle_o = consume_o && !one && !overflow && (target_next == x_wide);
@@ -162,6 +204,11 @@ module fb_dlane_run (
           index_busy_q <= 1'b1;
           bits_done_q <= 1'b1;
           end_of_line_q <= 1'b1;
+        end else if (consume_o && two) begin
+          target_q <= target_two;
+          if (!one_after) begin
+            bits_done_q <= 1'b1;
+          end
         end else if (consume_o && !overflow) begin
           target_q <= target_next;
           if (!one) begin
@@ -179,9 +226,12 @@ module fb_dlane_run (
     if (index_busy_q && (left_q >= segment)) begin
       run_index_wr_o = run_index_i != 5'd31;
       run_index_o = run_index_i + 1'b1;
+    end else if (consume_o && two && one_after) begin
+      run_index_wr_o = run_index_i != 5'd31;
+      run_index_o = (index_after == 5'd31) ? index_after : index_after + 1'b1;
     end else if (consume_o && one && !overflow) begin
       run_index_wr_o = run_index_i != 5'd31;
-      run_index_o = run_index_i + 1'b1;
+      run_index_o = index_after;
     end else if (interrupt_i) begin
       run_index_wr_o = run_index_i != {RUN_INDEX_W{1'b0}};
       run_index_o = run_index_i - 1'b1;

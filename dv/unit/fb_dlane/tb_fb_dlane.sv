@@ -56,7 +56,9 @@ module tb_fb_dlane;
     OVERLAY,
     PHANTOM,
     RUN_EDGE,
-    ESCAPE
+    ESCAPE,
+    RAMP_SLOW,
+    OVERLAY_RAMP
   } pattern_t;
 
   int width;
@@ -109,6 +111,18 @@ module tb_fb_dlane;
             dy = 2 * (y - height / 2);
             value = ((dx * dx + dy * dy) < (width * width / 9)) ? (maxval * 3) / 4 : maxval / 8;
             value = clip(value + ((x * 3 + y * 11) % 17) - 8 + int'($urandom % 5));
+          end
+          // slope of 1024 over 3840 pixels, runs of 3 to 4
+          RAMP_SLOW: value = clip((x * 1024) / 3840);
+          OVERLAY_RAMP: begin
+            value = maxval / 8 + (x * (maxval / 3 - maxval / 8)) / 3840;
+            for (int r = 0; r < 16; r++) begin
+              if (x >= rects[r][0] && x < rects[r][0] + rects[r][2] && y >= rects[r][1] &&
+                  y < rects[r][1] + rects[r][3]) begin
+                value = rects[r][4];
+              end
+            end
+            if ((x % 37 == 3) && (y % 5 != 0)) value = maxval;
           end
           RUN_EDGE: begin
             int xs;
@@ -383,6 +397,8 @@ module tb_fb_dlane;
       coding_test("perf_flat_b16", FLAT, 480, 8, 16, 0, 0, 16, 0);
       coding_test("perf_checker_b12", CHECKER, 480, 8, 12, 0, 0, 16, 0);
       coding_test("perf_run_edge_b8", RUN_EDGE, 480, 9, 8, 0, 0, 16, 0);
+      coding_test("perf_ramp_slow_b10", RAMP_SLOW, 480, 8, 10, 0, 0, 16, 0);
+      coding_test("perf_overlay_ramp_b12", OVERLAY_RAMP, 480, 8, 12, 0, 0, 16, 0);
     end
 
     report_result($sformatf("%0d tests", tests_run));
