@@ -40,11 +40,16 @@ def prepare(row, build):
         (folder / name).symlink_to(ROOT / name)
     target = folder / row["file"]
     lines = target.read_text().split("\n")
-    current = lines[row["line"] - 1]
-    if current.strip() != row["old"]:
-        return None, "line gone"
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # a line that moved is still the same line when its text is unique in the file
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None, "line gone"
+        index = matches[0]
+    current = lines[index]
     indent = current[:len(current) - len(current.lstrip())]
-    lines[row["line"] - 1] = indent + row["new"]
+    lines[index] = indent + row["new"]
     target.write_text("\n".join(lines))
     return folder, None
 
