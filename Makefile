@@ -71,3 +71,4 @@ clean:
 
 include tools/syn.mk
 include tools/sim.mk
+include dv/formal/formal.mk

@@ -26,4 +26,6 @@ fb_ctx_model.sv
 ../../checkers/fb_ctxmem_chk.sv
 ../../checkers/fb_ctx_chk.sv
 ../../checkers/fb_run_chk.sv
+../../checkers/fb_ctxmem_fv_chk.sv
+../../checkers/fb_ctx_loop_fv_chk.sv
 tb_fb_ctx.sv

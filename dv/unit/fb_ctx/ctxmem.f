@@ -7,4 +7,5 @@
 ../../../rtl/fb_ram_1r1w.v
 ../../../rtl/fb_ctxmem.v
 ../../checkers/fb_ctxmem_chk.sv
+../../checkers/fb_ctxmem_fv_chk.sv
 tb_fb_ctxmem.sv
