@@ -586,6 +586,7 @@ module tb_top;
     if (count != expected_beats.size()) begin
       fb_tb_pkg::fail("packets", $sformatf("%0d beats sent, %0d expected", count, expected_beats.size()));
     end
+    if (expected_beats.size() == 0) fb_tb_pkg::fail("packets", "no expected packets to compare with");
     for (int i = 0; i < count && i < expected_beats.size(); i++) begin
       if (u_sink.beat_queue[i] !== expected_beats[i] || u_sink.last_queue[i] !== expected_last[i]) begin
         mismatches++;
@@ -689,6 +690,7 @@ module tb_top;
     end
     if (stray != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines", stray));
     if (exact && recon_pixels.size() == 0) fb_tb_pkg::fail("decode", "no reconstruction to compare with");
+    if (width * height == 0) fb_tb_pkg::fail("decode", "no pixels to compare");
     fb_tb_pkg::note("decode", $sformatf(
                     "%0d pixels compared, %0d differ from the model, %0d unwritten, %0d beyond NEAR",
                     width * height,

@@ -20,6 +20,14 @@ module tb_fb_ctx;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  // cycle watchdog: a design that hangs fails the test
+  initial begin
+    repeat (50000000) @(posedge clk);
+    fail("watchdog", "no result within the cycle limit");
+    report_result("");
+    $finish;
+  end
+
   // device under test
   logic [2*ENC_CFG_W-1:0] enc_cfg;
   logic lb_line_valid;

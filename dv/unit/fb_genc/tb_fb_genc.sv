@@ -65,6 +65,14 @@ module tb_fb_genc;
 
   always #5 clk = ~clk;
 
+  // cycle watchdog: a design that hangs fails the test
+  initial begin
+    repeat (5000000) @(posedge clk);
+    fail("watchdog", "no result within the cycle limit");
+    report_result("");
+    $finish;
+  end
+
   fb_genc #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
