@@ -15,21 +15,20 @@ all: lint elab test
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@set -e; for b in $(LINT_BUILDS); do \
-	    lanes=$${b%%:*}; bits=$${b##*:}; \
-	    echo "lint: verilator LANES=$$lanes MAX_BITS=$$bits"; \
-	    verilator --lint-only -Wall -I$(INC) --top-module fb_top \
-	        -GLANES=$$lanes -GMAX_BITS=$$bits rtl/lint/waivers.vlt -f dv/models/sram_models.f -f $(RTL_F); \
-	done
+LINT_NAMES := $(subst :,_,$(LINT_BUILDS))
+lint-verilator: $(addprefix lint-verilator-,$(LINT_NAMES))
+lint-slang: $(addprefix lint-slang-,$(LINT_NAMES))
 
-lint-slang:
-	@set -e; for b in $(LINT_BUILDS); do \
-	    lanes=$${b%%:*}; bits=$${b##*:}; \
-	    echo "lint: slang LANES=$$lanes MAX_BITS=$$bits"; \
-	    slang -q --top fb_top -I $(INC) -G LANES=$$lanes -G MAX_BITS=$$bits \
-	        -Wextra -f dv/models/sram_models.f -f $(RTL_F); \
-	done
+# one target a build, so make -j lints them side by side
+lint-verilator-%:
+	@echo "lint: verilator LANES=$(word 1,$(subst _, ,$*)) MAX_BITS=$(word 2,$(subst _, ,$*))"
+	@verilator --lint-only -Wall -I$(INC) --top-module fb_top -GLANES=$(word 1,$(subst _, ,$*)) \
+	    -GMAX_BITS=$(word 2,$(subst _, ,$*)) rtl/lint/waivers.vlt -f dv/models/sram_models.f -f $(RTL_F)
+
+lint-slang-%:
+	@echo "lint: slang LANES=$(word 1,$(subst _, ,$*)) MAX_BITS=$(word 2,$(subst _, ,$*))"
+	@slang -q --top fb_top -I $(INC) -G LANES=$(word 1,$(subst _, ,$*)) -G MAX_BITS=$(word 2,$(subst _, ,$*)) \
+	    -Wextra -f dv/models/sram_models.f -f $(RTL_F)
 
 model:
 	$(MAKE) -C dv/model
