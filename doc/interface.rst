@@ -330,10 +330,22 @@ Rate control and NEAR
 ---------------------
 
 Every stripe-line is coded with a NEAR of 0 to 15, carried in its header. A stripe whose bit is set in
-NEAR.LOCK is always coded at NEAR 0. With RATE.ENABLE clear, every other stripe is coded at NEAR.CEILING. With
-RATE.ENABLE set, the NEAR of an unlocked stripe moves by at most one step from one of its lines to the next and
-never exceeds NEAR.CEILING. The controller's rule is a later addition to this specification, and so is its
-status in the known-issues list.
+NEAR.LOCK is always coded at NEAR 0. With RATE.ENABLE clear, every other stripe is coded at NEAR.CEILING.
+
+With RATE.ENABLE set, each unlocked stripe keeps a virtual buffer V of bits and a current NEAR, both cleared
+when the encoder is enabled and kept from frame to frame. When a stripe-line has been coded, V grows by its
+payload length (SW x BITS for a raw line) and shrinks by BUDGET.BITS_PER_STRIPE_LINE, and it never goes below
+zero. When the lane starts its next line, its NEAR is chosen from V and from the number of beats waiting in
+the lane's packet store, as they stand at that moment:
+
+* one step up when V is above RATE_THRESH.UPPER or the beats waiting are more than RATE.WATERMARK,
+* else one step down when V is below RATE_THRESH.LOWER and the beats waiting are fewer than RATE.WATERMARK,
+* else unchanged,
+
+and then limited to NEAR.CEILING. The NEAR therefore moves by at most one step from one line of a stripe to
+the next and never exceeds the ceiling. A lane may start a line before the previous line's length has been
+added to V, so the sequence of NEAR values depends on the timing of the memory and the stream, and the header
+of each packet is the record of it.
 
 Configuration shadowing
 -----------------------

@@ -15,8 +15,15 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        reason a decoder disabled in mid-frame leaves the frame's missing lines unwritten. The tests
        ``loopback_drop``, ``loopback_flip``, ``loopback_drop_flip``, ``loss_at_band_end`` and
        ``outage_all_lanes`` fail on this and are listed as known failures.
-   * - Adaptive rate control
-     - Not built. With RATE.ENABLE set, the NEAR of unlocked stripes does not yet follow the budget.
+   * - Rate control
+     - Built as *Frogbit-LS interface specification*, section "Rate control and NEAR", describes it. The
+       reference model takes each line's NEAR from the packet headers, so rate control is checked by the NEAR
+       bound, the lock mask and the packets recoded at the NEAR of their headers, not against an independent
+       model of the controller.
+   * - Context store comparison at band ends
+     - Not built in the top-level testbench. Decoded frames equal to the model across band starts imply that the
+       stores agree in effect, and the reference model compares its own encoder and decoder stores in its
+       self-test, but the RTL stores are not compared directly.
    * - Compression at RESTART_LINES 16
      - Measured by ``make compression`` on the reference model's packets at NEAR 0: the payload is above 105% of
        the JPEG-LS encoder's scan data on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%)
