@@ -9,7 +9,7 @@ INC := rtl/include
 # shipped builds: every LANES at MAX_BITS 16, and MAX_BITS 8 and 12 at LANES 8 and 1
 LINT_BUILDS := 1:16 2:16 4:16 8:16 8:8 8:12 1:8 1:12 2:8 4:12
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf mutants model compression syn-unit synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf mutants coverage model compression syn-unit synth clean
 
 all: lint elab test
 
@@ -43,6 +43,7 @@ test: model
 	python3 dv/tests/run_tests.py --group quick --build $(BUILD)/top 2>&1 | tee $(BUILD)/test/top.log
 	python3 dv/tests/run_tests.py --sim verilator --only $(VERILATOR_TESTS) --build $(BUILD)/top_verilator \
 	    2>&1 | tee $(BUILD)/test/verilator.log
+	python3 dv/tests/compression.py --out $(BUILD)/compression
 	@python3 dv/tests/summary.py $(BUILD)/test/selftest.log $(BUILD)/test/units.log $(BUILD)/test/top.log \
 	    $(BUILD)/test/verilator.log
 
@@ -57,6 +58,10 @@ test-verilator: model
 
 test-perf: model
 	python3 dv/tests/run_tests.py --group perf --build $(BUILD)/perf
+
+# line and branch coverage of the RTL by the same testbench in Verilator
+coverage: model
+	python3 dv/coverage/coverage.py --build $(BUILD)/coverage
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/
 mutants: model

@@ -473,3 +473,51 @@ Checker                   Bound into        Run with
 ========================  ================  ============================================================
 
 Not proved: the decoder lane's loop, and the update and prediction arithmetic themselves.
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured in Verilator, which runs the same top-level testbench as the
+simulator of record. ``make coverage`` runs ``dv/coverage/coverage.py``. It builds the testbench at LANES 8 and
+LANES 2 (MAX_BITS 16) with line and user coverage counters, runs every quick test of those two builds and the
+unit tests ``errmap``, ``genc``, ``csr``, ``rdma`` and ``ctx_s1``, and merges the data of the runs that pass. A
+failed run counts for nothing. A test listed as a known failure is reported, and any other failure fails the
+target.
+
+The counts cover every file of the RTL file list and no testbench or model file. They are summed over all
+instances and both builds.
+
+=============  ======================================================================================
+Measure        What is counted
+=============  ======================================================================================
+Line           Every line inside a procedural block, if or case arm, or conditional operator. A line
+               is hit when any counter that spans it is non-zero. Continuous assignments without a
+               conditional operator and instance connections carry no counter.
+Branch         Every arm of an if (the implied else of an if without one included), every case item
+               and default, and both arms of every conditional operator. An implied case default is
+               not counted.
+Cover point    Every cover property of the testbench models and bound checkers in the runs.
+=============  ======================================================================================
+
+Lines and branches must each reach 90%, and every cover point must be reached. Exclusions are listed in
+``dv/coverage/exclusions.txt`` by file and line range, pattern or function name, each with its reason. An
+exclusion that matches nothing fails the target. The two constant functions that size the CRC and the
+near-lossless range tables are excluded, because they run only at elaboration. The cover property on stalled
+read data in the memory model is waived, because the read master never stalls read data and a hit would be a
+finding.
+
+=============  ==============  ==============  ===========
+Measure        Hit             Total           Coverage
+=============  ==============  ==============  ===========
+Lines          2,670           2,694           99.1%
+Branches       1,544           1,569           98.4%
+Cover points   9               10 (1 waived)   all reached
+=============  ==============  ==============  ===========
+
+The top-level tests alone reach 98.7% of lines and 97.2% of branches. The unit tests add the regular-pixel
+arms of the error unmapping, which the decoder uses only in run interruption, the saturation of the event
+counters, the encoder's skid buffer and several context-stage corners. The lines still missed are
+the decoder lane's error exits on a payload that passes its CRC but cannot be decoded, a header beat with
+TLAST, a frame start while the read sequencer is busy, and the defensive default arms of state registers.
+In the run that gave these figures the rdma unit test stopped in Verilator on the line buffer checker's
+output bound assertion, so its data is not counted and the target failed.
