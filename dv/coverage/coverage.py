@@ -404,7 +404,7 @@ def main():
         else:
             builds = tuple((lanes, 16) for lanes in args.lanes)
             tests = chosen_tests(builds, args.only)
-            listed = dict(run_units.read_list(ROOT / "dv" / "tests" / "units.txt"))
+            listed = dict(run_units.read_list(ROOT / "tools" / "units.txt"))
             missing = [name for name in args.units if name not in listed]
             if missing:
                 raise RuntimeError(f"unit tests {', '.join(missing)} are not in the unit list")

@@ -85,7 +85,7 @@ def main():
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
     args = parser.parse_args()
 
-    units = dict(run_units.read_list(ROOT / "dv" / "tests" / "units.txt"))
+    units = dict(run_units.read_list(ROOT / "tools" / "units.txt"))
     waived = {}
     for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
         if line.strip() and not line.startswith("#"):

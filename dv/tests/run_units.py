@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the unit testbenches listed in dv/tests/units.txt and count the results."""
+"""Run the unit testbenches listed in tools/units.txt and count the results."""
 import argparse
 import concurrent.futures
 import os
@@ -46,7 +46,7 @@ def run(name, command, build, timeout, env):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default=str(ROOT / "dv" / "tests" / "units.txt"))
+    parser.add_argument("--list", default=str(ROOT / "tools" / "units.txt"))
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--build", default=str(ROOT / "build" / "units"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
