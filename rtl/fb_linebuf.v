@@ -299,8 +299,9 @@ module fb_linebuf #(
   assign row_last = word_end[SLOT_BYTE_W-1:BEAT_OFFSET_W];
   assign landed_ok = (DECODER != 0) || (landed_q[head_q][row_first] && landed_q[head_q][row_last]);
   assign in_flight = {1'b0, out_count_q} + {3'b000, s1_valid_q} + {3'b000, s2_valid_q};
+  // the write dma goes first, so a lane waits at most one stripe-line write
   assign issue = active_q && !done && (issued_q != words_q) && landed_ok &&
-                 (in_flight < OUT_DEPTH[OUT_COUNT_W:0]);
+                 (in_flight < OUT_DEPTH[OUT_COUNT_W:0]) && (!wdma_rd_req_i || (DECODER == 0));
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,7 +377,6 @@ module fb_linebuf #(
     end
   endgenerate
 
-  // the lane's word stream has priority over the write dma
   assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && !issue;
   assign lb_rd_gnt_o = wdma_gnt;
   assign rec_rd_en = issue || wdma_gnt;

@@ -116,6 +116,7 @@ module fb_wdma #(
   wire job_frame_end;
   wire setup_busy;
   wire pack_idle;
+  wire pack_free;
   wire beat_valid;
   wire beat_ready;
 
@@ -194,7 +195,7 @@ module fb_wdma #(
       .setup_busy_o(setup_busy)
   );
 
-  assign job_take = job_valid && pack_idle && (aw_left_q == {SLOT_ROW_W{1'b0}});
+  assign job_take = job_valid && pack_free && (aw_left_q == {SLOT_ROW_W{1'b0}});
 
   fb_wdma_pack #(
       .LANES(LANES),
@@ -208,6 +209,7 @@ module fb_wdma #(
       .start_words_i(job_words),
       .start_container_i(job_container),
       .pack_idle_o(pack_idle),
+      .pack_free_o(pack_free),
       .wdma_rd_req_o(wdma_rd_req_o),
       .wdma_rd_word_o(wdma_rd_word_o),
       .lb_rd_gnt_i(lb_rd_gnt_i),

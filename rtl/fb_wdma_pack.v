@@ -10,6 +10,7 @@ module fb_wdma_pack #(
     start_words_i,
     start_container_i,
     pack_idle_o,
+    pack_free_o,
     wdma_rd_req_o,
     wdma_rd_word_o,
     lb_rd_gnt_i,
@@ -46,6 +47,7 @@ module fb_wdma_pack #(
   input wire [WORDS_W-1:0] start_words_i;
   input wire [CONTAINER_W-1:0] start_container_i;
   output wire pack_idle_o;
+  output wire pack_free_o;
   output wire [LANES-1:0] wdma_rd_req_o;
   output wire [WORD_ADDR_W-1:0] wdma_rd_word_o;
   input wire [LANES-1:0] lb_rd_gnt_i;
@@ -102,6 +104,9 @@ module fb_wdma_pack #(
   assign word = lb_rd_data_i[lane_q*WORD_W+:WORD_W];
   assign last_word = (assembled_q + 1'b1) == words_q;
   assign pack_idle_o = !running_q;
+  // the next start may come with the last word when no flush follows
+  assign pack_free_o = !running_q ||
+                       (!flush_q && word_valid && last_word && !(beat_full && span_rest));
 
   // container packing, little endian
   always @* begin
