@@ -255,6 +255,12 @@ module tb_dlane_lane #(
         end
         for (int x = 0; x < sw; x++) begin
           int expected;
+          // a malformed line has no expected pixels
+          if (line < LINES_MAX && frame_index < FRAMES_MAX &&
+              line_malformed[frame_index][line][LANE]) begin
+            above_line[x] <= current_line[x];
+            continue;
+          end
           if (write_count[x] != 1) begin
             fail($sformatf("lane %0d", LANE), $sformatf(
                  "line %0d pixel %0d written %0d times", line, x, write_count[x]));

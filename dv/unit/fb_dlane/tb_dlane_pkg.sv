@@ -15,6 +15,8 @@ package tb_dlane_pkg;
   // results of the running test
   int frame_index = 0;
   bit line_done[FRAMES_MAX][LINES_MAX][LANES_MAX];
+  // lines whose packet was made malformed on purpose
+  bit line_malformed[FRAMES_MAX][LINES_MAX][LANES_MAX];
   // counters kept per lane, so every lane writes only its own
   int unsigned lost_events[LANES_MAX];
   int unsigned lines_checked[LANES_MAX];
@@ -24,6 +26,7 @@ package tb_dlane_pkg;
 
   function automatic void clear_results();
     foreach (line_done[f, l, s]) line_done[f][l][s] = 1'b0;
+    foreach (line_malformed[f, l, s]) line_malformed[f][l][s] = 1'b0;
     frame_index = 0;
     for (int l = 0; l < LANES_MAX; l++) begin
       lost_events[l] = 0;

@@ -187,6 +187,99 @@ module tb_fb_dlane;
     end
   endtask
 
+  // a lane delivers a malformed line as decoded and drops only the lines after it; unless strict,
+  // the malformed line itself is left out of the comparison
+  int malformed_packets = 0;
+  bit malformed_strict = 1'b0;
+
+  // header fields and the trailer check, as the receive side reads them
+  localparam int HEADER_LEN_LSB = 64;
+  localparam int HEADER_LEN_W = 13;
+  localparam int HEADER_RAW_BIT = 55;
+  localparam int HEADER_BEATS = 2;
+  localparam logic [31:0] CRC_POLYNOMIAL = 32'hEDB88320;
+
+  function automatic logic [31:0] packet_crc(input logic [127:0] beats[$]);
+    logic [31:0] crc;
+    crc = 32'hFFFFFFFF;
+    for (int b = 0; b < beats.size() - 1; b++) begin
+      for (int k = 0; k < 16; k++) begin
+        crc = crc ^ {24'd0, beats[b][8*k+:8]};
+        for (int i = 0; i < 8; i++) crc = crc[0] ? ((crc >> 1) ^ CRC_POLYNOMIAL) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // payload bits go most significant first within each byte
+  function automatic int payload_bit(input int position);
+    return 8 * ((position % 128) / 8) + 7 - (position % 8);
+  endfunction
+
+  // one frame coded by the model whose lane 0 packets on lines with line % band == 1 are made
+  // malformed behind a valid trailer: mode 0 appends ones after the payload, mode 1 cuts LENGTH;
+  // the lanes and the model decoder take the same packets
+  task automatic push_malformed_frame(input pattern_t pattern, input int seed,
+                                      input int frame_number, input int restart_lines,
+                                      input int mode);
+    int packets;
+    int status;
+    status =
+        fbref_dpi_config(width, height, bits, LANES, 0, 0, 0, restart_lines, 0, 0, frame_number);
+    if (status != 0) begin
+      fail("config", $sformatf("model refused W %0d H %0d B %0d", width, height, bits));
+      return;
+    end
+    fill_frame(pattern, seed);
+    packets = fbref_dpi_encode_frame();
+    if (packets != height * LANES) begin
+      fail("encode", $sformatf("model made %0d packets", packets));
+      return;
+    end
+    for (int p = 0; p < packets; p++) begin
+      logic [127:0] beats[$];
+      int stripe;
+      int line;
+      int length;
+      int change;
+      beats.delete();
+      for (int b = 0; b < fbref_dpi_packet_beats(p); b++) begin
+        logic [127:0] beat;
+        for (int w = 0; w < 4; w++) beat[w*32+:32] = fbref_dpi_beat_word(p, b, w);
+        beats.push_back(beat);
+      end
+      if (packet_crc(beats) != beats[beats.size()-1][31:0]) begin
+        fail("malformed", $sformatf("trailer of packet %0d unlike its own check", p));
+      end
+      stripe = (beats[0] >> 52) & 7;
+      line   = (beats[0] >> 40) & 12'hfff;
+      length = int'(beats[0][HEADER_LEN_LSB+:HEADER_LEN_W]);
+      change = 1 + (line / restart_lines + frame_number) % 12;
+      if ((stripe == 0) && (line % restart_lines == 1) && (line != height - 1) &&
+          !beats[0][HEADER_RAW_BIT]) begin
+        if ((mode == 0) && (length % 128 != 0) && (length % 128 + change <= 128) &&
+            (length + change <= width / LANES * bits)) begin
+          for (int i = length; i < length + change; i++) begin
+            beats[HEADER_BEATS+i/128][payload_bit(i)] = 1'b1;
+          end
+          beats[0][HEADER_LEN_LSB+:HEADER_LEN_W] = HEADER_LEN_W'(length + change);
+          malformed_packets++;
+          line_malformed[frame_index][line][stripe] = 1'b1;
+        end else if ((mode == 1) && (length > 0) && ((length - 1) % 128 >= change)) begin
+          beats[0][HEADER_LEN_LSB+:HEADER_LEN_W] = HEADER_LEN_W'(length - change);
+          malformed_packets++;
+          line_malformed[frame_index][line][stripe] = 1'b1;
+        end
+        beats[beats.size()-1][31:0] = packet_crc(beats);
+      end
+      for (int b = 0; b < beats.size(); b++) begin
+        lane_beats[stripe].push_back({(b == beats.size() - 1), beats[b]});
+        fbref_dpi_rx_beat(beats[b][31:0], beats[b][63:32], beats[b][95:64], beats[b][127:96],
+                          b == beats.size() - 1);
+      end
+    end
+  endtask
+
   task automatic wait_idle();
     int waited;
     waited = 0;
@@ -221,6 +314,7 @@ module tb_fb_dlane;
         for (int s = 0; s < LANES; s++) begin
           int model_status;
           model_status = fbref_dpi_dec_line_status(f, y, s);
+          if (line_malformed[f][y][s] && !malformed_strict) continue;
           if ((model_status == 0) != line_done[f][y][s]) begin
             mismatches++;
             if (mismatches < 10) begin
@@ -237,7 +331,7 @@ module tb_fb_dlane;
         end
       end
     end
-    if (total(0) != fbref_dpi_counter(5)) begin
+    if (total(0) + (malformed_strict ? 0 : malformed_packets) != fbref_dpi_counter(5)) begin
       fail(name, $sformatf("lost line events %0d, model %0d", total(0), fbref_dpi_counter(5)));
     end
   endtask
@@ -296,6 +390,39 @@ module tb_fb_dlane;
     run_frame(pattern, 17 + tests_run, tests_run, near, lock_mask, restart_lines, near_per_line, 0,
               0);
     end_test(name, 1);
+  endtask
+
+  task automatic malformed_test(input string name, input pattern_t pattern, input int mode,
+                                input bit strict);
+    width = 64 * LANES;
+    height = 24;
+    bits = 8;
+    maxval = 255;
+    malformed_packets = 0;
+    malformed_strict = strict;
+    start_test();
+    for (int frame = 0; frame < 3; frame++) begin
+      push_malformed_frame(pattern, 30 + frame, frame, 3, mode);
+      wait_idle();
+      frame_index++;
+    end
+    end_test(name, 3);
+    if (fbref_dpi_counter(3) != 0) begin
+      fail(name, $sformatf("model found %0d check errors", fbref_dpi_counter(3)));
+    end
+    if (malformed_packets == 0 || fbref_dpi_counter(8) == 0) begin
+      fail(name, $sformatf(
+           "%0d packets altered, model found %0d decode errors",
+           malformed_packets,
+           fbref_dpi_counter(
+               8
+           )
+           ));
+    end
+    note(name, $sformatf(
+         "%0d packets altered, %0d model decode errors", malformed_packets, fbref_dpi_counter(8)));
+    malformed_packets = 0;
+    malformed_strict  = 1'b0;
   endtask
 
   task automatic reset_pulse();
@@ -364,6 +491,19 @@ module tb_fb_dlane;
       run_frame(OVERLAY, 8, 8, 0, 0, 16, 0, 0, 0);
       run_frame(RAMP_H, 9, 0, 0, 0, 16, 0, 0, 0);
       end_test("frame_restart", 3);
+    end
+
+    // malformed payloads behind a valid trailer are lines lost until the next band start
+    if (only == "" || only == "malformed") begin
+      malformed_test("malformed_tail_overlay", OVERLAY, 0, 1'b0);
+      malformed_test("malformed_tail_run_edge", RUN_EDGE, 0, 1'b0);
+      malformed_test("malformed_cut_phantom", PHANTOM, 1, 1'b0);
+    end
+    // the same packets with the malformed line itself expected lost, as the bitstream
+    // specification requires
+    if (only == "malformed_strict") begin
+      malformed_test("malformed_strict_tail_overlay", OVERLAY, 0, 1'b1);
+      malformed_test("malformed_strict_cut_phantom", PHANTOM, 1, 1'b1);
     end
 
     // reset in mid-frame, then a frame whose first packet waits in the first cycle after reset
