@@ -91,6 +91,11 @@ def main():
         if line.strip() and not line.startswith("#"):
             number, reason = line.split(" ", 1)
             waived[number] = reason
+    proofs = {}
+    for line in (ROOT / "dv" / "mutants" / "equivalent.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            number, script = line.split(" ", 1)
+            proofs[number] = script.strip()
     rows = read_table(pathlib.Path(args.table))
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
@@ -104,6 +109,14 @@ def main():
                                                    row["test"]), flush=True)
             if outcome == "killed":
                 killed += 1
+            elif outcome == "survived" and row["id"] in proofs:
+                proof = subprocess.run(["bash", str(ROOT / proofs[row["id"]]), str(build / ("e%s" % row["id"]))],
+                                       capture_output=True, text=True)
+                print("  " + (proof.stdout.strip().splitlines() or ["no output"])[-1])
+                if proof.returncode == 0:
+                    killed += 1
+                else:
+                    survived += 1
             elif outcome == "survived" and row["id"] in waived:
                 print("  waived: %s" % waived[row["id"]])
                 killed += 1
