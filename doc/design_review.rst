@@ -22,7 +22,8 @@ that the architecture took and the test or run that covers it. Tests are named a
      - high
      - Modulo reduction sits in the loop unit before the context update and the forwarding compares, as a
        shared leaf. The Golomb encoder takes the reduced error.
-     - ``overlay_near0``, ``overlay_near3``, unit test ``fb_ctx`` case ``modulo``
+     - ``overlay_near0``, ``overlay_near3``, unit test ``ctx_s1``, which fails unless a modulo reduction
+       changed an error
    * - DR2
      - One valid bit per row of 9 contexts: after a reset the first write validates the row and its other 8
        contexts read stale values, which differ between the ends after a raw line. Lazy initialisation also took
@@ -30,26 +31,28 @@ that the architecture took and the test or run that covers it. Tests are named a
      - high
      - One valid bit per context, initial A from the NEAR of the line after the reset, updates in flight
        dropped at a reset.
-     - ``raw_then_coded``, ``near_change``, unit test ``fb_ctx`` cases ``reset_mid`` and ``near_change``
+     - ``raw_then_coded``, ``near_change``, unit test ``ctx_s1`` (raw lines, NEAR changing every line, a reset
+       in mid-line), formal proof ``ctxmem`` (clears included)
    * - DR3
      - A band that ends on a raw line: the encoder's store holds that line's updates and the decoder's does not,
        so the stores differ at the restart.
      - medium
      - The reset caused by a raw line takes effect at the end of that line on both ends.
-     - ``checkerboard_raw`` with the context store comparison at every band end
+     - ``checkerboard_raw``, decoded against the model across band starts. The direct comparison of the two
+       stores at band ends is not built (known issues)
    * - DR4
      - 16-bit noise with every lane raw and memory latency 100: waiting for a whole slot and rebuilding the raw
        payload after the line puts the last beat near cycle 1,300 against 1,234.
      - high
      - Lanes start on their first landed source words, each packet half builds the raw payload while the line is
        coded, and the plan carries a step-by-step latency budget.
-     - ``latency_noise16`` and ``latency_checker12`` (encoder latency at the 617-cycle line pace)
+     - ``latency_noise16`` and ``latency_checker12`` (encoder latency at the 617-cycle line pace, both met)
    * - DR5
      - The decoder loop also feeds back the bit position, so the shift, zero count, extraction and unmapping sit
        in the loop.
      - medium
      - The loop is stated with both registers, lengths and windows are formed per candidate and selected late.
-     - ``make syn-unit UNIT=fb_dlane``
+     - ``make syn-unit UNIT=fb_dlane`` (met alone; the whole block misses, see known issues)
    * - DR6
      - Reset in mid-traffic with 5 of 16 write beats sent: the interconnect still waits for 11 beats and the next
        burst completes the old one, and read data in flight is taken for new requests.
@@ -89,7 +92,7 @@ that the architecture took and the test or run that covers it. Tests are named a
        expected one was dropped as old, so the lanes decode new lines with old contexts and show no error.
      - high
      - The frame number is 16 bits, and a line below the expected one starts a new frame.
-     - ``frame_number_repeat``
+     - ``encoder_restart``, unit tests ``rxparse`` and ``dlane``; ``frame_number_repeat`` *not yet written*
    * - R2
      - A packet lost at the end of a band is found only at the next band start, which was then released while the
        owed line was written, so one loss cost two bands.

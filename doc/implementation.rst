@@ -44,14 +44,18 @@ Full design
 =====================================  ===================================================
 Figure                                 Value
 =====================================  ===================================================
-Cells                                  2,270,894
-Registers                              385,543
-Area, cells and macros                 52.00 mm\ :sup:`2`
+Cells                                  2,336,635
+Registers                              397,890
+Area, cells and macros                 53.08 mm\ :sup:`2`
 SRAM macros                            128 x 2P_256x32 (12.32 mm\ :sup:`2`), 64 x 2P_64x32 (3.37 mm\ :sup:`2`)
-Slack, estimate of the layout          -2.91 ns
-Worst slack, ideal clocks, unrepaired  -7.32 ns
-Run time                               6 minutes, 16 minutes of processor time, 7.2 GB of memory
+Slack, estimate of the layout          -3.50 ns
+Worst slack, ideal clocks, unrepaired  -7.93 ns
+Run time                               11 minutes, 23 minutes of processor time, 7.4 GB of memory
 =====================================  ===================================================
+
+These figures come from the last run of ``make synth``, on the RTL as it stood after the encoder loop's
+merged run symbol was added and before the last change to the write DMA. An earlier run, before that loop
+change, missed by 2.91 ns on the same path.
 
 The clock is missed, so the block does not yet meet its timing requirement. The worst paths are listed under
 `Worst paths`_.
@@ -64,7 +68,9 @@ macro.
 Units
 -----
 
-Each unit was synthesized alone by ``make syn-unit UNIT=name``. ``fb_dlane`` is one decoder lane's loop unit,
+Each unit was synthesized alone by ``make syn-unit UNIT=name``. The cell counts and areas are from the first
+run of every unit. The slacks of fb_ctx, fb_dlane and fb_wdma are from their last change, run with the same
+command line; the cell counts and areas of those three rows were not measured again. ``fb_dlane`` is one decoder lane's loop unit,
 ``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each. Ports of a unit carry the 2.5 ns delays of the
 block's own ports, so a path that enters or leaves a unit is timed more strictly than it is inside the block.
 
@@ -74,14 +80,14 @@ Unit           Cells  Area (mm\ :sup:`2`)  SRAM macros                  Slack (n
 fb_csr         5,301                0.096  none                               0.48
 fb_rdma        5,899                0.095  none                               0.07
 fb_linebuf    10,661                0.983  4 x 2P_256x32, 8 x 2P_64x32        0.45
-fb_ctx       111,734                1.780  none                               0.02
+fb_ctx       111,734                1.780  none                               0.04
 fb_genc        2,710                0.042  none                               0.25
 fb_pack       12,149                0.567  4 x 2P_256x32                      0.01
 fb_rate        3,568                0.044  none                               1.25
 fb_txmux       1,152                0.017  none                               3.89
 fb_rxparse    19,789                3.402  32 x 2P_256x32                     0.49
-fb_dlane     134,123                2.149  none                               0.00
-fb_wdma       18,932                0.301  none                               0.01
+fb_dlane     134,123                2.149  none                               0.01
+fb_wdma       18,932                0.301  none                               0.60
 fb_enc_lane  141,476                3.420  8 x 2P_256x32, 8 x 2P_64x32        0.02
 fb_dec_lane  138,536                2.623  4 x 2P_256x32                      0.02
 ===========  =======  ===================  ===========================  ==========
@@ -93,8 +99,8 @@ Paths of the full design
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 In ``make synth`` the latest path by the estimate runs in the loop unit of an encoder lane, from the line's
-NEAR register (``g_enc[4].u_enc_lane.u_ctx.near_q``) to the Ra register (``u_ctx.u_loop.ra_q``) and its residue
-register, at -2.91 ns. It is the loop of *Frogbit-LS design*, section "Loop unit": q3 and the MED case from
+NEAR register (``g_enc[1].u_enc_lane.u_ctx.near_q``) to the Ra register's residue (``u_ctx.u_loop.ra_res_q``),
+at -3.50 ns. It is the loop of *Frogbit-LS design*, section "Loop unit": q3 and the MED case from
 Ra, the residue of the prediction modulo 2 NEAR + 1, bias correction and clamping, then the reconstruction
 from the residue difference. NEAR is the modulus of every modular step, so each step waits for it, and its
 register drives every residue unit of the lane through a buffer tree of about half a nanosecond. The path is 111 cells

@@ -30,8 +30,26 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        and phantom (106.0%). With one band a frame every frame is within target. The context resets every 16 lines
        cost more than the margin on smooth frames.
    * - Full-design timing
-     - ``make synth`` misses 80 MHz at the slow corner by 2.91 ns on the synthesis estimate of the layout (run at
-       13:24 on the RTL of that time). Every unit alone meets the clock (``make syn-unit``). The worst path is the
-       encoder loop in its lane context: the per-line NEAR register fans out to every residue unit of the loop,
-       and the run-interruption error in fb_run reaches its multiply unregistered. Two attempts were made on the
-       encoder loop alone; the fix in the full design is not yet made.
+     - ``make synth`` misses 80 MHz at the slow corner by 3.50 ns on the synthesis estimate of the layout (2.91 ns
+       before the last encoder loop change). Every unit alone meets the clock (``make syn-unit``), the encoder
+       loop unit with 0.04 ns and the decoder lane with 0.01 ns to spare. The worst path is the encoder loop in its
+       lane: the per-line NEAR register fans out to every residue unit of the loop, and the run-interruption error
+       in fb_run reaches its multiply unregistered. Two attempts were made on the encoder loop alone and two on
+       the decoder loop; the fix in the full design is not made.
+   * - Malformed payload line
+     - A payload that passes the CRC but cannot be decoded is specified as a lost line. The decoder lane drops
+       the lines after it up to the next band start, but writes the malformed line itself as decoded and does not
+       count it as lost. The unit test group ``malformed_strict`` shows this and is not in the test list; the
+       default group ``malformed`` excludes that line.
+   * - Mutants
+     - 28 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's run
+       unit) is shown equivalent by a bounded check from reset that finds the whole state of both copies equal
+       from the second cycle on, not by an equivalence tool. Mutants 15 and 20 are waived with their reasons in
+       ``dv/mutants/waivers.txt``.
+   * - Test ``frame_number_repeat``
+     - Not written. The rule it would cover (a line below the expected one starts a new frame) is covered by the
+       receive parser's and the decoder lane's unit tests and by ``encoder_restart``.
+   * - Reads past the end of an array
+     - ``make elab`` warns that some indexed reads (the 41-row context arrays, per-lane selects at LANES below 8)
+       can pass the end of their array. The indexes cannot reach those values by construction, which is argued,
+       not proved.

@@ -22,7 +22,7 @@ module tb_fb_ctx;
 
   // cycle watchdog: a design that hangs fails the test
   initial begin
-    repeat (50000000) @(posedge clk);
+    repeat (5000000) @(posedge clk);
     fail("watchdog", "no result within the cycle limit");
     report_result("");
     $finish;
