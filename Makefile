@@ -41,11 +41,12 @@ test: model
 	$(MAKE) --no-print-directory sim-selftest SIM_BUILD=$(BUILD)/sim 2>&1 | tee $(BUILD)/test/selftest.log
 	python3 dv/tests/run_units.py --build $(BUILD)/units 2>&1 | tee $(BUILD)/test/units.log
 	python3 dv/tests/run_tests.py --group quick --build $(BUILD)/top 2>&1 | tee $(BUILD)/test/top.log
+	python3 dv/tests/run_tests.py --group perf --build $(BUILD)/perf 2>&1 | tee $(BUILD)/test/perf.log
 	python3 dv/tests/run_tests.py --sim verilator --only $(VERILATOR_TESTS) --build $(BUILD)/top_verilator \
 	    2>&1 | tee $(BUILD)/test/verilator.log
 	python3 dv/tests/compression.py --out $(BUILD)/compression
 	@python3 dv/tests/summary.py $(BUILD)/test/selftest.log $(BUILD)/test/units.log $(BUILD)/test/top.log \
-	    $(BUILD)/test/verilator.log
+	    $(BUILD)/test/perf.log $(BUILD)/test/verilator.log
 
 test-unit: model
 	python3 dv/tests/run_units.py --build $(BUILD)/units
