@@ -27,7 +27,7 @@ COVERAGE_MAKEFILE = "tools/coverage.mk"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 RTL_LIST = ROOT / "rtl" / "fb_rtl.f"
 BUILDS = ((8, 16), (2, 16))
-UNITS = ("errmap", "genc", "csr", "rdma", "ctx_s1")
+UNITS = ("errmap", "genc", "csr", "rdma", "ctx_s1", "ram")
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
