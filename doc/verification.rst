@@ -509,9 +509,9 @@ finding.
 =============  ==============  ==============  ===========
 Measure        Hit             Total           Coverage
 =============  ==============  ==============  ===========
-Lines          2,670           2,694           99.1%
-Branches       1,544           1,569           98.4%
-Cover points   9               10 (1 waived)   all reached
+Lines          2,697           2,718           99.2%
+Branches       1,560           1,583           98.5%
+Cover points   14              15              the other is waived
 =============  ==============  ==============  ===========
 
 The top-level tests alone reach 98.7% of lines and 97.2% of branches. The unit tests add the regular-pixel
