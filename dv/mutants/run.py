@@ -28,6 +28,16 @@ def read_table(path):
     return rows
 
 
+def read_notes(name):
+    """Mutant id, a space, then the rest of the line, for each line that is no comment."""
+    notes = {}
+    for line in (ROOT / "dv" / "mutants" / name).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            number, rest = line.split(" ", 1)
+            notes[number] = rest.strip()
+    return notes
+
+
 def prepare(row, build):
     folder = build / ("m%s" % row["id"])
     if folder.exists():
@@ -72,8 +82,7 @@ def run(row, build, units, timeout):
     log.write_text(text)
     if COMPILE_ERROR.search(text):
         return row, "does not build"
-    caught = code != 0 or run_units.PASSED.search(text) is None or run_units.FAILED.search(text) is not None
-    return row, "killed" if caught else "survived"
+    return row, "survived" if run_units.passed(code, text) else "killed"
 
 
 def main():
@@ -86,21 +95,9 @@ def main():
     args = parser.parse_args()
 
     units = dict(run_units.read_list(ROOT / "tools" / "units.txt"))
-    waived = {}
-    for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            number, reason = line.split(" ", 1)
-            waived[number] = reason
-    known = {}
-    for line in (ROOT / "dv" / "mutants" / "known_survivors.txt").read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            number, reason = line.split(" ", 1)
-            known[number] = reason
-    proofs = {}
-    for line in (ROOT / "dv" / "mutants" / "equivalent.txt").read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            number, script = line.split(" ", 1)
-            proofs[number] = script.strip()
+    waived = read_notes("waivers.txt")
+    known = read_notes("known_survivors.txt")
+    proofs = read_notes("equivalent.txt")
     rows = read_table(pathlib.Path(args.table))
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]

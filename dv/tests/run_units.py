@@ -40,8 +40,12 @@ def run(name, command, build, timeout, env):
         text = "could not run: %s\n" % error
         code = -1
     log.write_text(text)
-    ok = code == 0 and PASSED.search(text) is not None and FAILED.search(text) is None
-    return name, ok, log
+    return name, passed(code, text), log
+
+
+def passed(code, text):
+    """A test passes when it exits with 0, prints a pass line and prints no failure."""
+    return code == 0 and PASSED.search(text) is not None and FAILED.search(text) is None
 
 
 def main():
