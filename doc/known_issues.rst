@@ -42,9 +42,9 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        count it as lost. The unit test group ``malformed_strict`` shows this and is not in the test list; the
        default group ``malformed`` excludes that line.
    * - Mutants
-     - 26 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's run
+     - 27 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's run
        unit) is shown equivalent by a bounded check from reset that finds the whole state of both copies equal
-       from the second cycle on, not by an equivalence tool. Mutants 15 and 20 are waived with their reasons in
+       from the second cycle on, not by an equivalence tool. Mutant 20 is waived with its reason in
        ``dv/mutants/waivers.txt``. Mutant 11 (the write DMA's read grant) survives since the write DMA was given
        first use of the line buffer's read port: no test makes the line buffer refuse a read. It is listed in
        ``dv/mutants/known_survivors.txt`` and counted as failed.
