@@ -385,9 +385,44 @@ checker8_full_b8             23740     24510     24911     0.953       0.984    
 runedge_full_b8_l8           183302    185323    180353    1.016       1.028      160 / 166
 ===========================  ========  ========  ========  ==========  =========  ==========
 
-Three frames miss the target at RESTART_LINES 16 and none at RESTART_LINES 0. On those frames the context
-resets every 16 lines cost more than the 5% margin, while with one band a frame they stay within it. Packets
-captured from the device have not been measured yet.
+Three frames miss the target at RESTART_LINES 16 and none at RESTART_LINES 0. Packets captured from the device
+have not been measured yet.
+
+Cost of bands
+~~~~~~~~~~~~~
+
+The script also prints, for every frame, the payload at RESTART_LINES 16 less the payload with one band a frame,
+split by the line's position in its band. The figures below are bytes from that table.
+
+===========================  ==========  ==========  =========  ==========
+Frame                        Extra       First line  Lines 1-3  Lines 4-15
+===========================  ==========  ==========  =========  ==========
+overlay_ramp_full_b8         1176        1440        -11        -253
+ramp_h_full_b8               952         992         -40        1
+phantom_full_b8              2641        1794        977        -129
+===========================  ==========  ==========  =========  ==========
+
+On the two ramps nearly all the extra payload is the band's first line. Its row above is the constant P0, so the
+gradients of the first line measure only the distance of Ra from P0, the line is coded pixel by pixel with
+contexts that are still at their initial values, and no run forms, while the same line coded under a real row
+above is mostly runs. On the phantom about two thirds is the first line and the rest is the start-up of the
+contexts on the next three lines.
+
+Two changes were tried on a copy of the reference model, measured with this script and not kept:
+
+* Other initial context values: initial A of max(2, (RANGE + 32) / 128), with and without a floor of 1,
+  RUNindex starting at 2 or 4 after a reset, and four rules that raise the initial A of a context with its
+  largest quantized gradient. The best rule for the phantom (initial A doubled for each gradient level above 1)
+  gives 97,628 bytes (1.049 of JPEG-LS), but it makes the two ramps, the overlay on black and the full-scale
+  checkerboard larger. The uniform changes shrink the three frames that miss by 0.9% at most and make the
+  low-amplitude noise up to 3.6% larger.
+* The band's first line coded in one dimension, with Rb, Rc and Rd all equal to Ra, so that it is coded in run
+  mode with run-interruption pixels. The overlay on a ramp falls to 11,215 bytes (0.939) and the horizontal ramp
+  to 12,651 bytes (1.004), but the phantom only to 98,566 bytes (1.059), and the low-amplitude noise grows by
+  1,722 bytes and the full-scale checkerboard by 2,456 bytes.
+
+Neither change was adopted, because each makes some frames larger. The three misses are listed in the known
+issues with the figures of the table above.
 
 Formal proofs
 -------------

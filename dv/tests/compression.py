@@ -106,6 +106,7 @@ def measure_packets(path, restart):
     seen = set()
     payload_bits = 0
     raw_lines = 0
+    line_bits = [0] * HEIGHT
     for index, beats in enumerate(packets):
         where = f"{path.name} packet {index}"
         if len(beats) < 3:
@@ -137,9 +138,10 @@ def measure_packets(path, restart):
         seen.add((line, stripe))
         payload_bits += length
         raw_lines += raw
+        line_bits[line] += length
     if len(seen) != HEIGHT * LANES:
         raise MeasureError(f"{path.name}: {len(seen)} stripe-lines, expected {HEIGHT * LANES}")
-    return payload_bits, raw_lines
+    return payload_bits, raw_lines, line_bits
 
 
 def check_decode(model, packets, source, work, tag):
@@ -249,8 +251,8 @@ def print_table(results):
     rows = []
     misses = []
     for result in results:
-        bits16, raw16 = result[16]
-        bits0, raw0 = result[0]
+        bits16, raw16, _ = result[16]
+        bits0, raw0, _ = result[0]
         ratio16, met16 = verdict(bits16, result["jpegls"])
         ratio0, met0 = verdict(bits0, result["jpegls"])
         rows.append((result["name"], f"{bits16 / 8:.0f}", f"{bits0 / 8:.0f}", str(result["jpegls"]),
@@ -264,6 +266,28 @@ def print_table(results):
         print("  ".join(value.ljust(width) if i == 0 else value.rjust(width)
                         for i, (value, width) in enumerate(zip(row, widths))))
     return misses
+
+
+# line positions inside a band of 16 lines: the band's first line, the next three, the rest
+BAND_PARTS = (("first line", range(0, 1)), ("lines 1-3", range(1, 4)), ("lines 4-15", range(4, 16)))
+
+
+def print_band_cost(results):
+    """Payload at restart_lines 16 less payload at one band a frame, by the line's position in its band."""
+    columns = ("frame", "extra r16") + tuple(name for name, _ in BAND_PARTS)
+    rows = []
+    for result in results:
+        lines16 = result[16][2]
+        lines0 = result[0][2]
+        extra = [lines16[line] - lines0[line] for line in range(HEIGHT)]
+        parts = [sum(extra[line] for line in range(HEIGHT) if line % 16 in positions) for _, positions in BAND_PARTS]
+        rows.append((result["name"], f"{sum(extra) / 8:.0f}") + tuple(f"{part / 8:.0f}" for part in parts))
+    widths = [max(len(column), *(len(row[i]) for row in rows)) for i, column in enumerate(columns)]
+    print("  ".join(column.ljust(width) for column, width in zip(columns, widths)))
+    print("  ".join("-" * width for width in widths))
+    for row in rows:
+        print("  ".join(value.ljust(width) if i == 0 else value.rjust(width)
+                        for i, (value, width) in enumerate(zip(row, widths))))
 
 
 def main():
@@ -309,6 +333,9 @@ def main():
     print("every packet set and every JPEG-LS file was decoded back to the source frame exactly")
     print()
     misses = print_table(results)
+    print()
+    print("extra payload bytes of restart_lines 16 over one band a frame, by line position in the band")
+    print_band_cost(results)
     print()
     for miss in misses:
         print(f"missed: {miss}")
