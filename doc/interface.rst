@@ -286,19 +286,50 @@ again from the next packet with BAND set, because the contexts of the lines in b
 packet that reveals the loss has BAND set, decoding resumes with that packet. Packets of that lane up to the
 band start are taken and dropped, and each of their lines counts in LOST_LINES.
 
+An intact packet whose payload cannot be decoded (one of the cases that *Frogbit-LS bitstream specification*
+lists for a payload not made by a conforming encoder) is a lost line as well. It is not written as decoded, it
+counts in LOST_LINES, and the lane decodes again from the next packet with BAND set.
+
 Concealment
 ~~~~~~~~~~~
 
 Every line of a frame that a lane does not decode is concealed: it is written to the destination as a copy of
-the last line that the lane decoded or concealed above it in the same frame, or as zeros for line 0, and it
-increments CONCEALED_LINES. This covers lost lines, lines dropped while the lane waits for a band start, and
-the lines of a frame that is cut short by a packet of a new frame. Reception never waits on concealment. A
-lane keeps a copy of its last good line and writes the lines it owes in the background while it decodes the
-next band. When a lane starts a new frame, the lines it still owes for the old frame are not written, so they
-can never overwrite lines of the newer frame, and each of them counts in LOST_LINES only.
+the last line that the lane decoded or concealed above it in the same frame, or as zeros when no line of the
+frame has been decoded yet, and it increments CONCEALED_LINES and DEC_LINES when its last write response has
+returned. This covers lost lines, lines dropped while the lane waits for a band start, malformed lines, and
+the rest of a frame when the decoder is stopped (see `Stopping`_). A concealed line counts in LOST_LINES when
+the loss is found, and in CONCEALED_LINES when it has been written.
+
+A lane keeps a copy of its last good line and writes the lines it owes in the background, in line order, while
+it decodes the next band. Reception never waits on concealment, with one exception: a lane holds at most two
+separate runs of owed lines, and a loss that would start a third run waits until the oldest run has been
+written. Consecutive losses with no decoded line between them lengthen one run.
+
+When a lane starts a new frame, the lines it still owes for the old frame are not written, so they can never
+overwrite lines of the newer frame, and each of them counts in LOST_LINES only. This includes the lines of a
+frame that is cut short by a packet of a new frame. A concealed line that the write master has already begun
+is completed.
 
 The first packet of a new frame in the whole decoder, by arrival order, is the decoder frame start for the
 purpose of `Configuration shadowing`_. Its frame parity is FRAME bit 0.
+
+Write-back order
+~~~~~~~~~~~~~~~~
+
+Decoded and concealed lines share the write master and each lane's line buffer. Two rules keep both moving:
+
+* the write master starts a decoded line before any concealed line; among lanes of the same kind it takes them
+  in round-robin order, one line at a time,
+* on a lane's line buffer read port, the write master goes before the lane's own row-above reads while it
+  writes a decoded line, and after them while it writes a concealed line. A line concealed as zeros needs no
+  read.
+
+A decoded line therefore waits for at most one concealed line that the write master has begun, and a lane's
+decoding waits for at most one decoded line of its own. The write master reads 16 pixels a cycle from a lane and
+writes at most one beat a cycle. At 3840 x 2160 pixels, 60 frames per second and 80 MHz, decoded lines take 39%
+of its read cycles. An outage of half a frame on every lane owes 8,640 stripe-lines, 259,200 beats in the
+16-bit container, which take another 19% of a frame's cycles in reads and the same beats on the write channel,
+so they are written within the following frame while decoding goes on at full rate.
 
 Destination memory
 ~~~~~~~~~~~~~~~~~~
@@ -322,9 +353,10 @@ Stopping
 ~~~~~~~~
 
 Clearing CTRL.DEC_EN makes the receive port drop every following packet. Lines already received are decoded
-and written, the lines of each lane's current frame that have not been received are concealed, and
-STATUS.DEC_BUSY falls when the last write response has returned. The decoder therefore reaches idle even when
-the link has gone quiet in mid-frame.
+and written. Once the receive port holds no packet, the lines of each lane's current frame that have not been
+received are concealed, each lane forgets its frame, and STATUS.DEC_BUSY falls when the last write response has
+returned. The decoder therefore reaches idle even when the link has gone quiet in mid-frame. After DEC_EN is set
+again every lane starts a new frame with its next packet.
 
 Rate control and NEAR
 ---------------------
@@ -392,6 +424,9 @@ Encoder and decoder access the same memory        The block does not order reads
                                                   source and destination frames apart
 Packets for one stripe arrive back to back        Taken in arrival order; the second waits in the other receive
                                                   buffer
+Decoded and concealed lines ready together        The decoded line is written first (see `Write-back order`_)
+A lane starts a new frame while a concealed line  That line is completed; the rest of the old frame's owed lines
+of the old frame is being written                 are not written and count in LOST_LINES only
 ================================================  ================================================================
 
 Context store

@@ -74,7 +74,9 @@ The default build (LANES 8, MAX_BITS 16, ADDR_W 32) reads 0x01201008 from BUILD.
 
 Writing CTRL.ENC_EN from 0 to 1 starts the encoder. It waits for the next frame start on the source sideband
 and begins that frame at frame number 0. Clearing ENC_EN stops the encoder at the next frame boundary.
-CTRL.DEC_EN works the same way for the decoder. When the encoder finds an invalid configuration at a frame
+Setting CTRL.DEC_EN starts the decoder with the next packet. Clearing it makes the receive port drop further
+packets, and each lane finishes its frame by concealing the lines it has not received, as *Frogbit-LS interface
+specification*, section "Stopping", describes for the decoder. When the encoder finds an invalid configuration at a frame
 start it clears CTRL.ENC_EN and sets STATUS.ENC_CFG_ERR and IRQ_STATUS.CFG_ERR. STATUS.ENC_CFG_ERR stays set until
 software writes CTRL with ENC_EN set. If the configuration error arrives in the same cycle as a CTRL write,
 the error wins: ENC_EN is cleared and STATUS.ENC_CFG_ERR is set.
@@ -90,7 +92,7 @@ Bit    Name        Set by
 0      ENC_FRAME   The last packet of an encoder frame has been sent
 1      DEC_FRAME   A decoder lane has written the last line of a frame
 2      CRC_ERR     A received packet was discarded for its CRC
-3      LOST        A stripe-line was lost on the link or concealed
+3      LOST        A stripe-line was lost on the link, found malformed, or concealed
 4      AXI_ERR     A read or write burst returned an error response
 5      CFG_ERR     The encoder stopped on an invalid configuration
 6      SYNC_ERR    A frame start arrived on the source sideband before the current frame's last line
