@@ -21,8 +21,17 @@ module fb_linebuf #(
     lb_wr_mask_i,
     lb_wr_data_i,
     lb_line_done_i,
+    lb_line_abort_i,
     lb_done_desc_i,
     lb_done_height_i,
+    lb_above_slot_o,
+    pin_mask_i,
+    cw_valid_i,
+    cw_desc_i,
+    cw_height_i,
+    cw_slot_i,
+    cw_zero_i,
+    cw_take_o,
     lb_src_free_o,
     lb_src_slot_o,
     lb_src_busy_o,
@@ -40,6 +49,7 @@ module fb_linebuf #(
     lb_wb_valid_o,
     lb_wb_desc_o,
     lb_wb_height_o,
+    wdma_wb_take_i,
     wdma_rd_req_i,
     wdma_rd_word_i,
     lb_rd_gnt_o,
@@ -51,6 +61,7 @@ module fb_linebuf #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_bus.vh"
+  `include "fb_dec.vh"
 
   // beat and slot geometry of the read dma
   localparam integer SLOT_ROWS = 32;
@@ -81,8 +92,19 @@ module fb_linebuf #(
   input wire [PX_PER_WORD-1:0] lb_wr_mask_i;
   input wire [WORD_W-1:0] lb_wr_data_i;
   input wire lb_line_done_i;
+  input wire lb_line_abort_i;
   input wire [DLINE_W-1:0] lb_done_desc_i;
   input wire [HEIGHT_W-1:0] lb_done_height_i;
+
+  // concealment copies, decoder
+  output wire [DEC_SLOT_W-1:0] lb_above_slot_o;
+  input wire [DEC_SLOTS-1:0] pin_mask_i;
+  input wire cw_valid_i;
+  input wire [DLINE_W-1:0] cw_desc_i;
+  input wire [HEIGHT_W-1:0] cw_height_i;
+  input wire [DEC_SLOT_W-1:0] cw_slot_i;
+  input wire cw_zero_i;
+  output wire cw_take_o;
 
   // read dma side, encoder
   output wire lb_src_free_o;
@@ -104,6 +126,7 @@ module fb_linebuf #(
   output wire lb_wb_valid_o;
   output wire [DLINE_W-1:0] lb_wb_desc_o;
   output wire [HEIGHT_W-1:0] lb_wb_height_o;
+  input wire wdma_wb_take_i;
   input wire wdma_rd_req_i;
   input wire [WORD_ADDR_W-1:0] wdma_rd_word_i;
   output wire lb_rd_gnt_o;
@@ -116,8 +139,9 @@ module fb_linebuf #(
   localparam integer OUT_COUNT_W = 3;
   localparam integer OUT_W = 2 * WORD_W + 1;
   localparam integer SRC_BANK_DEPTH = 2 * SLOT_ROWS;
-  localparam integer REC_DEPTH = 2 * (1 << WORD_ADDR_W);
-  localparam integer REC_ADDR_W = WORD_ADDR_W + 1;
+  localparam integer REC_SLOT_W = (DECODER != 0) ? DEC_SLOT_W : 1;
+  localparam integer REC_DEPTH = (1 << REC_SLOT_W) * (1 << WORD_ADDR_W);
+  localparam integer REC_ADDR_W = WORD_ADDR_W + REC_SLOT_W;
   localparam integer PX_FIELD_W = 16;
 
   genvar g;
@@ -129,8 +153,6 @@ module fb_linebuf #(
   reg head_q;
   reg active_q;
   reg above_q;
-  reg [1:0] pending_q;
-  reg wb_head_q;
   reg [FRAME_W-1:0] tag_frame_q[0:1];
   reg [LINE_W-1:0] tag_line_q[0:1];
   reg [1:0] tag_last_q;
@@ -138,8 +160,31 @@ module fb_linebuf #(
   reg [CONTAINER_W-1:0] tag_container_q[0:1];
   reg [BITS_W-1:0] tag_bits_q[0:1];
   reg [SLOT_ROWS-1:0] landed_q[0:1];
-  reg [DLINE_W-1:0] wb_desc_q[0:1];
-  reg [HEIGHT_W-1:0] wb_height_q[0:1];
+
+  // decoder slots: the line being written, the row above, lines queued for write-back, and the
+  // line the write dma is reading
+  reg [DEC_SLOT_W-1:0] wr_slot_q;
+  reg [DEC_SLOT_W-1:0] above_slot_q;
+  reg [DEC_SLOTS-1:0] queued_q;
+  reg [DEC_SLOT_W-1:0] wbq_q[0:DEC_SLOTS-1];
+  reg [DEC_SLOT_W-1:0] wbq_head_q;
+  reg [DEC_SLOT_W-1:0] wbq_tail_q;
+  reg [DEC_SLOT_W:0] wbq_count_q;
+  reg [DLINE_W-1:0] wb_desc_q[0:DEC_SLOTS-1];
+  reg [HEIGHT_W-1:0] wb_height_q[0:DEC_SLOTS-1];
+  reg svc_valid_q;
+  reg svc_conceal_q;
+  reg svc_zero_q;
+  reg [DEC_SLOT_W-1:0] svc_slot_q;
+  reg [DEC_SLOTS-1:0] slot_busy;
+  reg free_valid;
+  reg [DEC_SLOT_W-1:0] free_slot;
+  wire wb_decoded;
+  wire [DEC_SLOT_W-1:0] wb_slot;
+  wire [REC_SLOT_W-1:0] above_sel;
+  wire [REC_SLOT_W-1:0] write_sel;
+  wire [REC_SLOT_W-1:0] svc_sel;
+  reg wdma_s1_zero_q;
 
   // word stream
   reg [WORD_ADDR_W:0] words_q;
@@ -165,6 +210,7 @@ module fb_linebuf #(
 
   wire start;
   wire done;
+  wire finish;
   wire [4:0] word_bytes;
   // only the beat index of the last byte and the low 16 bytes of the window are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -195,13 +241,14 @@ module fb_linebuf #(
   wire out_pop;
   wire [OUT_W-1:0] out_head;
 
-  assign start = lb_line_start_i;
-  assign done  = lb_line_done_i;
+  assign start  = lb_line_start_i;
+  assign done   = lb_line_done_i;
+  assign finish = lb_line_done_i || lb_line_abort_i;
 
   // lane side
   generate
     if (DECODER != 0) begin : g_dec_valid
-      assign lb_line_valid_o = live_q && !active_q && !pending_q[!above_q];
+      assign lb_line_valid_o = live_q && !active_q && free_valid;
       assign lb_line_frame_o = {FRAME_W{1'b0}};
       assign lb_line_num_o   = {LINE_W{1'b0}};
       assign lb_line_last_o  = 1'b0;
@@ -214,13 +261,52 @@ module fb_linebuf #(
       assign lb_line_last_o  = tag_last_q[head_q];
       assign lb_src_free_o   = live_q && !src_valid_q[alloc_slot_q];
       assign lb_src_busy_o   = |src_valid_q;
+      // an encoder lane takes every line in its own slot order
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire free_unused;
+      assign free_unused = free_valid;
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
-  assign lb_src_slot_o  = alloc_slot_q;
-  assign lb_wb_valid_o  = pending_q[wb_head_q];
-  assign lb_wb_desc_o   = wb_desc_q[wb_head_q];
-  assign lb_wb_height_o = wb_height_q[wb_head_q];
+  assign lb_src_slot_o = alloc_slot_q;
+
+  // a slot is free when it is none of: row above, line being written, queued or read for
+  // write-back, or held as a concealment copy
+  always @* begin
+    free_valid = 1'b0;
+    free_slot  = {DEC_SLOT_W{1'b0}};
+    for (i = DEC_SLOTS - 1; i >= 0; i = i - 1) begin
+      slot_busy[i] = (above_slot_q == i[DEC_SLOT_W-1:0]) || queued_q[i] || pin_mask_i[i] ||
+          (active_q && (wr_slot_q == i[DEC_SLOT_W-1:0])) ||
+          (svc_valid_q && (svc_slot_q == i[DEC_SLOT_W-1:0]));
+      if (!slot_busy[i]) begin
+        free_valid = 1'b1;
+        free_slot  = i[DEC_SLOT_W-1:0];
+      end
+    end
+  end
+
+  // write-back: decoded lines first, then the next concealed line
+  assign wb_decoded = wbq_count_q != {(DEC_SLOT_W + 1) {1'b0}};
+  assign wb_slot = wbq_q[wbq_head_q];
+  assign lb_wb_valid_o = (DECODER != 0) && (wb_decoded || cw_valid_i);
+  assign lb_wb_desc_o = wb_decoded ? wb_desc_q[wb_slot] : cw_desc_i;
+  assign lb_wb_height_o = wb_decoded ? wb_height_q[wb_slot] : cw_height_i;
+  assign cw_take_o = wdma_wb_take_i && !wb_decoded;
+  assign lb_above_slot_o = above_slot_q;
+
+  generate
+    if (DECODER != 0) begin : g_dec_slots
+      assign above_sel = above_slot_q;
+      assign write_sel = wr_slot_q;
+      assign svc_sel   = svc_slot_q;
+    end else begin : g_enc_slots
+      assign above_sel = above_q;
+      assign write_sel = !above_q;
+      assign svc_sel   = 1'b0;
+    end
+  endgenerate
 
   // slot bookkeeping
   always @(posedge clk_i or negedge rst_ni) begin
@@ -231,30 +317,66 @@ module fb_linebuf #(
       head_q <= 1'b0;
       active_q <= 1'b0;
       above_q <= 1'b1;
-      pending_q <= 2'b00;
-      wb_head_q <= 1'b0;
+      wr_slot_q <= {DEC_SLOT_W{1'b0}};
+      above_slot_q <= {DEC_SLOT_W{1'b0}};
+      queued_q <= {DEC_SLOTS{1'b0}};
+      wbq_head_q <= {DEC_SLOT_W{1'b0}};
+      wbq_tail_q <= {DEC_SLOT_W{1'b0}};
+      wbq_count_q <= {(DEC_SLOT_W + 1) {1'b0}};
+      svc_valid_q <= 1'b0;
+      svc_conceal_q <= 1'b0;
+      svc_zero_q <= 1'b0;
+      svc_slot_q <= {DEC_SLOT_W{1'b0}};
     end else begin
       live_q <= 1'b1;
       if (rdma_alloc_i && (DECODER == 0)) begin
         src_valid_q[alloc_slot_q] <= 1'b1;
         alloc_slot_q <= !alloc_slot_q;
       end
-      if (done) begin
+      if (finish) begin
         active_q <= 1'b0;
-        above_q  <= !above_q;
+      end
+      if (done) begin
+        above_q <= !above_q;
         if (DECODER == 0) begin
           src_valid_q[head_q] <= 1'b0;
           head_q <= !head_q;
-        end else begin
-          pending_q[!above_q] <= 1'b1;
         end
       end
       if (start) begin
         active_q <= 1'b1;
       end
-      if (wdma_wb_done_i && (DECODER != 0)) begin
-        pending_q[wb_head_q] <= 1'b0;
-        wb_head_q <= !wb_head_q;
+
+      // decoder slots
+      if (DECODER != 0) begin
+        if (start) begin
+          wr_slot_q <= free_slot;
+        end
+        if (wdma_wb_done_i) begin
+          svc_valid_q <= 1'b0;
+          if (!svc_conceal_q) begin
+            queued_q[svc_slot_q] <= 1'b0;
+          end
+        end
+        if (done) begin
+          above_slot_q <= wr_slot_q;
+          queued_q[wr_slot_q] <= 1'b1;
+          wbq_tail_q <= wbq_tail_q + 1'b1;
+        end
+        if (wdma_wb_take_i) begin
+          svc_valid_q <= 1'b1;
+          svc_conceal_q <= !wb_decoded;
+          svc_zero_q <= !wb_decoded && cw_zero_i;
+          svc_slot_q <= wb_decoded ? wb_slot : cw_slot_i;
+          if (wb_decoded) begin
+            wbq_head_q <= wbq_head_q + 1'b1;
+          end
+        end
+        if (done && !(wdma_wb_take_i && wb_decoded)) begin
+          wbq_count_q <= wbq_count_q + 1'b1;
+        end else if (!done && wdma_wb_take_i && wb_decoded) begin
+          wbq_count_q <= wbq_count_q - 1'b1;
+        end
       end
     end
   end
@@ -270,8 +392,9 @@ module fb_linebuf #(
       tag_bits_q[alloc_slot_q] <= rdma_alloc_bits_i;
     end
     if (done) begin
-      wb_desc_q[!above_q]   <= lb_done_desc_i;
-      wb_height_q[!above_q] <= lb_done_height_i;
+      wbq_q[wbq_tail_q] <= wr_slot_q;
+      wb_desc_q[wr_slot_q] <= lb_done_desc_i;
+      wb_height_q[wr_slot_q] <= lb_done_height_i;
     end
   end
 
@@ -299,9 +422,11 @@ module fb_linebuf #(
   assign row_last = word_end[SLOT_BYTE_W-1:BEAT_OFFSET_W];
   assign landed_ok = (DECODER != 0) || (landed_q[head_q][row_first] && landed_q[head_q][row_last]);
   assign in_flight = {1'b0, out_count_q} + {3'b000, s1_valid_q} + {3'b000, s2_valid_q};
-  // the write dma goes first, so a lane waits at most one stripe-line write
-  assign issue = active_q && !done && (issued_q != words_q) && landed_ok &&
-                 (in_flight < OUT_DEPTH[OUT_COUNT_W:0]) && (!wdma_rd_req_i || (DECODER == 0));
+  // the write dma goes first on a decoded line, so a lane waits at most one stripe-line write;
+  // the lane goes first on a concealed line, which has no deadline
+  assign issue = active_q && !finish && (issued_q != words_q) && landed_ok &&
+                 (in_flight < OUT_DEPTH[OUT_COUNT_W:0]) &&
+                 (!wdma_rd_req_i || (DECODER == 0) || svc_conceal_q);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,10 +502,11 @@ module fb_linebuf #(
     end
   endgenerate
 
-  assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && !issue;
+  // a line concealed as zeros needs no read, so it is never refused
+  assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && (svc_zero_q || !issue);
   assign lb_rd_gnt_o = wdma_gnt;
-  assign rec_rd_en = issue || wdma_gnt;
-  assign rec_rd_addr = issue ? {above_q, issued_q[WORD_ADDR_W-1:0]} : {wb_head_q, wdma_rd_word_i};
+  assign rec_rd_en = issue || (wdma_gnt && !svc_zero_q);
+  assign rec_rd_addr = issue ? {above_sel, issued_q[WORD_ADDR_W-1:0]} : {svc_sel, wdma_rd_word_i};
 
   fb_ram_1r1w #(
       .WIDTH  (WORD_W),
@@ -390,7 +516,7 @@ module fb_linebuf #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .wr_en_i(lb_wr_en_i),
-      .wr_addr_i({!above_q, lb_wr_word_i}),
+      .wr_addr_i({write_sel, lb_wr_word_i}),
       .wr_data_i(lb_wr_data_i),
       .wr_mask_i(rec_wr_mask),
       .rd_en_i(rec_rd_en),
@@ -407,7 +533,7 @@ module fb_linebuf #(
       lb_rd_valid_o <= 1'b0;
     end else begin
       s1_valid_q <= issue;
-      s2_valid_q <= s1_valid_q && !done;
+      s2_valid_q <= s1_valid_q && !finish;
       wdma_s1_q <= wdma_gnt;
       lb_rd_valid_o <= wdma_s1_q;
     end
@@ -427,8 +553,9 @@ module fb_linebuf #(
       s2_odd_q <= odd_data;
       s2_above_q <= rec_data;
     end
+    wdma_s1_zero_q <= svc_zero_q;
     if (wdma_s1_q) begin
-      lb_rd_data_o <= rec_data;
+      lb_rd_data_o <= wdma_s1_zero_q ? {WORD_W{1'b0}} : rec_data;
     end
   end
 
@@ -453,7 +580,7 @@ module fb_linebuf #(
   end
 
   // output buffer, flushed when the line is done
-  assign out_push = s2_valid_q && !done;
+  assign out_push = s2_valid_q && !finish;
   assign out_pop = lb_word_valid_o && lb_word_ready_i;
   assign out_head = out_mem_q[out_rd_ptr_q];
   assign lb_word_valid_o = (out_count_q != {OUT_COUNT_W{1'b0}});
@@ -466,7 +593,7 @@ module fb_linebuf #(
       out_wr_ptr_q <= {OUT_PTR_W{1'b0}};
       out_rd_ptr_q <= {OUT_PTR_W{1'b0}};
       out_count_q  <= {OUT_COUNT_W{1'b0}};
-    end else if (done) begin
+    end else if (finish) begin
       out_wr_ptr_q <= {OUT_PTR_W{1'b0}};
       out_rd_ptr_q <= {OUT_PTR_W{1'b0}};
       out_count_q  <= {OUT_COUNT_W{1'b0}};

@@ -25,7 +25,12 @@ module fb_linebuf_chk #(
     input logic active_q,
     input logic above_q,
     input logic [1:0] src_valid_q,
-    input logic [1:0] pending_q,
+    input logic [3:0] queued_q,
+    input logic [1:0] wr_slot_q,
+    input logic [1:0] above_slot_q,
+    input logic [3:0] pin_mask_i,
+    input logic svc_valid_q,
+    input logic svc_conceal_q,
     input logic [2:0] out_count_q
 );
 
@@ -93,15 +98,24 @@ module fb_linebuf_chk #(
     c_both_slots_held :
     cover property (@(posedge clk_i) disable iff (!rst_ni) src_valid_q == 2'b11 && word_taken);
   end else begin : g_decoder
-    // the slot being written is neither the row above nor held by the write dma
+    // the slot being written is neither the row above, nor queued for the write dma, nor a copy
     a_write_slot_free :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> !pending_q[!above_q]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        active_q |-> !queued_q[wr_slot_q] && (wr_slot_q != above_slot_q) && !pin_mask_i[wr_slot_q]);
 
-    a_wdma_reads_pending_line :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wdma_rd_req_i |-> lb_wb_valid_o);
+    a_wdma_reads_line_in_service :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wdma_rd_req_i |-> svc_valid_q);
 
-    a_wdma_done_pending_line :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wdma_wb_done_i |-> lb_wb_valid_o);
+    a_wdma_done_line_in_service :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wdma_wb_done_i |-> svc_valid_q);
+
+    // a decoded line's read is never refused
+    a_decoded_read_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wdma_rd_req_i && !svc_conceal_q |-> lb_rd_gnt_o);
+
+    c_concealed_read_refused :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) wdma_rd_req_i && !lb_rd_gnt_o);
 
     a_grant_only_on_request :
     assert property (@(posedge clk_i) disable iff (!rst_ni) lb_rd_gnt_o |-> wdma_rd_req_i);
@@ -109,8 +123,8 @@ module fb_linebuf_chk #(
     a_read_returns :
     assert property (@(posedge clk_i) disable iff (!rst_ni) lb_rd_gnt_o |-> ##2 lb_rd_valid_o);
 
-    c_both_slots_pending :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) pending_q == 2'b11);
+    c_two_lines_queued :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(queued_q) >= 2);
   end
 
 endmodule
@@ -142,6 +156,11 @@ bind fb_linebuf fb_linebuf_chk #(
     .active_q(active_q),
     .above_q(above_q),
     .src_valid_q(src_valid_q),
-    .pending_q(pending_q),
+    .queued_q(queued_q),
+    .wr_slot_q(wr_slot_q),
+    .above_slot_q(above_slot_q),
+    .pin_mask_i(pin_mask_i),
+    .svc_valid_q(svc_valid_q),
+    .svc_conceal_q(svc_conceal_q),
     .out_count_q(out_count_q)
 );
