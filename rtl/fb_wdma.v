@@ -9,6 +9,7 @@ module fb_wdma #(
     lb_wb_valid_i,
     lb_wb_desc_i,
     lb_wb_height_i,
+    wdma_wb_take_o,
     wdma_rd_req_o,
     wdma_rd_word_o,
     lb_rd_gnt_i,
@@ -69,6 +70,7 @@ module fb_wdma #(
   input wire [LANES-1:0] lb_wb_valid_i;
   input wire [LANES*DLINE_W-1:0] lb_wb_desc_i;
   input wire [LANES*HEIGHT_W-1:0] lb_wb_height_i;
+  output wire [LANES-1:0] wdma_wb_take_o;
   output wire [LANES-1:0] wdma_rd_req_o;
   output wire [WORD_ADDR_W-1:0] wdma_rd_word_o;
   input wire [LANES-1:0] lb_rd_gnt_i;
@@ -129,8 +131,8 @@ module fb_wdma #(
   reg [OUTSTANDING_W-1:0] outstanding_q;
   reg [BURST_BEAT_W-1:0] w_count_q;
   reg bready_q;
-  reg [LANES-1:0] frame_mask_q;
-  reg [FRAME_W-1:0] frame_track_q;
+  reg [LANES-1:0] frame_mask_q[0:1];
+  reg [FRAME_W-1:0] frame_track_q[0:1];
 
   wire [PAGE_LEFT_W-1:0] page_left;
   reg [BURST_W-1:0] burst_beats;
@@ -159,6 +161,7 @@ module fb_wdma #(
   wire bq_frame_end;
   wire b_beat;
   wire [LANES-1:0] lane_bit;
+  wire bq_parity;
   wire [LANES-1:0] mask_base;
   wire [LANES-1:0] mask_next;
 
@@ -181,6 +184,7 @@ module fb_wdma #(
       .lb_wb_desc_i(lb_wb_desc_i),
       .lb_wb_height_i(lb_wb_height_i),
       .lane_release_i(wdma_wb_done_o),
+      .lane_take_o(wdma_wb_take_o),
       .job_valid_o(job_valid),
       .job_take_i(job_take),
       .job_lane_o(job_lane),
@@ -345,8 +349,11 @@ module fb_wdma #(
   assign bq_concealed = bq_head[LANE_IDX_W+FRAME_W+1];
   assign bq_line_end = bq_head[BQ_W-1];
   assign lane_bit = {{(LANES - 1) {1'b0}}, 1'b1} << bq_lane;
-  assign mask_base = ((frame_mask_q != {LANES{1'b0}}) && (bq_frame != frame_track_q)) ?
-                     {LANES{1'b0}} : frame_mask_q;
+  // lanes can be a frame apart, so frames of each parity are gathered apart
+  assign bq_parity = bq_frame[0];
+  assign mask_base = ((frame_mask_q[bq_parity] != {LANES{1'b0}}) &&
+                      (bq_frame != frame_track_q[bq_parity])) ? {LANES{1'b0}} :
+                     frame_mask_q[bq_parity];
   assign mask_next = mask_base | lane_bit;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -356,8 +363,10 @@ module fb_wdma #(
       evt_dec_frame_o <= 1'b0;
       evt_wr_err_o <= 1'b0;
       evt_conceal_o <= 1'b0;
-      frame_mask_q <= {LANES{1'b0}};
-      frame_track_q <= {FRAME_W{1'b0}};
+      frame_mask_q[0] <= {LANES{1'b0}};
+      frame_mask_q[1] <= {LANES{1'b0}};
+      frame_track_q[0] <= {FRAME_W{1'b0}};
+      frame_track_q[1] <= {FRAME_W{1'b0}};
     end else begin
       bready_q <= 1'b1;
       evt_dec_line_o <= 1'b0;
@@ -370,12 +379,12 @@ module fb_wdma #(
           evt_dec_line_o <= 1'b1;
           evt_conceal_o  <= bq_concealed;
           if (bq_frame_end) begin
-            frame_track_q <= bq_frame;
+            frame_track_q[bq_parity] <= bq_frame;
             if (&mask_next) begin
               evt_dec_frame_o <= 1'b1;
-              frame_mask_q <= {LANES{1'b0}};
+              frame_mask_q[bq_parity] <= {LANES{1'b0}};
             end else begin
-              frame_mask_q <= mask_next;
+              frame_mask_q[bq_parity] <= mask_next;
             end
           end
         end

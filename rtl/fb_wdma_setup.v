@@ -10,6 +10,7 @@ module fb_wdma_setup #(
     lb_wb_desc_i,
     lb_wb_height_i,
     lane_release_i,
+    lane_take_o,
     job_valid_o,
     job_take_i,
     job_lane_o,
@@ -56,6 +57,7 @@ module fb_wdma_setup #(
   input wire [LANES*DLINE_W-1:0] lb_wb_desc_i;
   input wire [LANES*HEIGHT_W-1:0] lb_wb_height_i;
   input wire [LANES-1:0] lane_release_i;
+  output wire [LANES-1:0] lane_take_o;
   output reg job_valid_o;
   input wire job_take_i;
   output reg [LANE_IDX_W-1:0] job_lane_o;
@@ -70,6 +72,7 @@ module fb_wdma_setup #(
   output wire setup_busy_o;
 
   integer i;
+  genvar g;
 
   reg [LANES-1:0] in_service_q;
   reg [LANE_IDX_W-1:0] next_lane_q;
@@ -91,6 +94,8 @@ module fb_wdma_setup #(
   reg [LANE_IDX_W-1:0] pick;
   reg [LANE_IDX_W-1:0] candidate;
   wire [LANES-1:0] waiting;
+  wire [LANES-1:0] waiting_decoded;
+  wire [LANES-1:0] candidates;
   wire take_line;
   wire [DLINE_W-1:0] pick_desc;
   wire [HEIGHT_W-1:0] pick_height;
@@ -115,13 +120,22 @@ module fb_wdma_setup #(
   assign waiting = lb_wb_valid_i & ~in_service_q;
   assign setup_busy_o = (step_q != STEP_IDLE) || (|in_service_q);
 
+  // decoded lines go before concealed ones
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_waiting
+      assign waiting_decoded[g] = waiting[g] && !lb_wb_desc_i[g*DLINE_W+DESC_CONCEALED_BIT];
+    end
+  endgenerate
+
+  assign candidates = (|waiting_decoded) ? waiting_decoded : waiting;
+
   // round robin over lanes with a finished line
   always @* begin
     pick_valid = 1'b0;
     pick = {LANE_IDX_W{1'b0}};
     for (i = LANES - 1; i >= 0; i = i - 1) begin
       candidate = (next_lane_q + i[LANE_IDX_W-1:0]) & LANE_MASK;
-      if (waiting[candidate]) begin
+      if (candidates[candidate]) begin
         pick_valid = 1'b1;
         pick = candidate;
       end
@@ -132,6 +146,7 @@ module fb_wdma_setup #(
   assign pick_height = lb_wb_height_i[pick*HEIGHT_W+:HEIGHT_W];
   assign pick_line   = pick_desc[DESC_LINE_LSB+:LINE_W];
   assign take_line   = pick_valid && (step_q == STEP_IDLE) && !job_valid_o;
+  assign lane_take_o = take_line ? ({{(LANES - 1) {1'b0}}, 1'b1} << pick) : {LANES{1'b0}};
 
   // a lane stays in service from the pick until its last data beat has been sent
   always @(posedge clk_i or negedge rst_ni) begin

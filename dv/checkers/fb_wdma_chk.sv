@@ -21,6 +21,7 @@ module fb_wdma_chk #(
     input logic [LANES-1:0] wdma_rd_req_o,
     input logic [LANES-1:0] wdma_wb_done_o,
     input logic [LANES-1:0] lb_wb_valid_i,
+    input logic [LANES-1:0] wdma_wb_take_o,
     input logic evt_dec_line_o,
     input logic evt_dec_frame_o,
     input logic evt_wr_err_o,
@@ -129,11 +130,26 @@ module fb_wdma_chk #(
   a_one_read_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wdma_rd_req_o));
 
-  a_read_pending_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (wdma_rd_req_o & ~lb_wb_valid_i) == '0);
+  // a lane's line is taken while offered, then read and released before the lane's next take
+  logic [LANES-1:0] taken;
 
-  a_release_pending_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (wdma_wb_done_o & ~lb_wb_valid_i) == '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) taken <= '0;
+    else taken <= (taken | wdma_wb_take_o) & ~wdma_wb_done_o;
+  end
+
+  a_take_offered_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(wdma_wb_take_o) && ((wdma_wb_take_o & ~lb_wb_valid_i) == '0));
+
+  a_take_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wdma_wb_take_o & taken) == '0);
+
+  a_read_taken_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wdma_rd_req_o & ~taken) == '0);
+
+  a_release_taken_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wdma_wb_done_o & ~taken) == '0);
 
   c_in_flight_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) in_flight == BURSTS_MAX);
@@ -166,6 +182,7 @@ bind fb_wdma fb_wdma_chk #(
     .wdma_rd_req_o(wdma_rd_req_o),
     .wdma_wb_done_o(wdma_wb_done_o),
     .lb_wb_valid_i(lb_wb_valid_i),
+    .wdma_wb_take_o(wdma_wb_take_o),
     .evt_dec_line_o(evt_dec_line_o),
     .evt_dec_frame_o(evt_dec_frame_o),
     .evt_wr_err_o(evt_wr_err_o),

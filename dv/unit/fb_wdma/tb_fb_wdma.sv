@@ -27,6 +27,7 @@ module tb_fb_wdma;
   logic [LANES-1:0] rd_req;
   logic [WORD_ADDR_W-1:0] rd_word;
   logic [LANES-1:0] rd_gnt;
+  logic [LANES-1:0] wb_take;
   logic [LANES-1:0] rd_valid;
   logic [LANES*WORD_W-1:0] rd_data;
   logic [LANES-1:0] wb_done;
@@ -94,8 +95,17 @@ module tb_fb_wdma;
         .lb_wr_mask_i(wr_mask[l*8+:8]),
         .lb_wr_data_i(wr_data[l*WORD_W+:WORD_W]),
         .lb_line_done_i(line_done[l]),
+        .lb_line_abort_i(1'b0),
         .lb_done_desc_i(done_desc[l*DLINE_W+:DLINE_W]),
         .lb_done_height_i(done_height[l*HEIGHT_W+:HEIGHT_W]),
+        .lb_above_slot_o(),
+        .pin_mask_i(4'b0000),
+        .cw_valid_i(1'b0),
+        .cw_desc_i('0),
+        .cw_height_i('0),
+        .cw_slot_i(2'b00),
+        .cw_zero_i(1'b0),
+        .cw_take_o(),
         .lb_src_free_o(),
         .lb_src_slot_o(),
         .lb_src_busy_o(),
@@ -113,6 +123,7 @@ module tb_fb_wdma;
         .lb_wb_valid_o(wb_valid[l]),
         .lb_wb_desc_o(wb_desc[l*DLINE_W+:DLINE_W]),
         .lb_wb_height_o(wb_height[l*HEIGHT_W+:HEIGHT_W]),
+        .wdma_wb_take_i(wb_take[l]),
         .wdma_rd_req_i(rd_req[l]),
         .wdma_rd_word_i(rd_word),
         .lb_rd_gnt_o(rd_gnt[l]),
@@ -133,6 +144,7 @@ module tb_fb_wdma;
       .lb_wb_valid_i(wb_valid),
       .lb_wb_desc_i(wb_desc),
       .lb_wb_height_i(wb_height),
+      .wdma_wb_take_o(wb_take),
       .wdma_rd_req_o(rd_req),
       .wdma_rd_word_o(rd_word),
       .lb_rd_gnt_i(rd_gnt),
