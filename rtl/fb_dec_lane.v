@@ -14,12 +14,15 @@ module fb_dec_lane #(
     lb_wb_valid_o,
     lb_wb_desc_o,
     lb_wb_height_o,
+    wdma_wb_take_i,
     wdma_rd_req_i,
     wdma_rd_word_i,
     lb_rd_gnt_o,
     lb_rd_valid_o,
     lb_rd_data_o,
     wdma_wb_done_i,
+    dec_en_i,
+    rx_quiet_i,
     evt_lost_o,
     lane_busy_o
 );
@@ -27,6 +30,7 @@ module fb_dec_lane #(
 `include "fb_defs.vh"
 `include "fb_widths.vh"
 `include "fb_pkt.vh"
+`include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
 
@@ -41,12 +45,15 @@ module fb_dec_lane #(
   output wire lb_wb_valid_o;
   output wire [DLINE_W-1:0] lb_wb_desc_o;
   output wire [HEIGHT_W-1:0] lb_wb_height_o;
+  input wire wdma_wb_take_i;
   input wire wdma_rd_req_i;
   input wire [WORD_ADDR_W-1:0] wdma_rd_word_i;
   output wire lb_rd_gnt_o;
   output wire lb_rd_valid_o;
   output wire [WORD_W-1:0] lb_rd_data_o;
   input wire wdma_wb_done_i;
+  input wire dec_en_i;
+  input wire rx_quiet_i;
   output wire evt_lost_o;
   output wire lane_busy_o;
 
@@ -62,8 +69,28 @@ module fb_dec_lane #(
   wire [PX_PER_WORD-1:0] lb_wr_mask;
   wire [WORD_W-1:0] lb_wr_data;
   wire lb_line_done;
+  wire lb_line_abort;
   wire [DLINE_W-1:0] lb_done_desc;
   wire dlane_busy;
+  wire owe;
+  wire owe_extend;
+  wire owe_zero;
+  wire [LINE_W-1:0] owe_first;
+  wire [OWE_COUNT_W-1:0] owe_count;
+  wire [FRAME_W-1:0] owe_frame;
+  wire [WIDTH_W-1:0] owe_width;
+  wire [HEIGHT_W-1:0] owe_height;
+  wire owe_cancel;
+  wire owe_room;
+  wire owe_busy;
+  wire [DEC_SLOT_W-1:0] above_slot;
+  wire [DEC_SLOTS-1:0] pin_mask;
+  wire cw_valid;
+  wire [DLINE_W-1:0] cw_desc;
+  wire [HEIGHT_W-1:0] cw_height;
+  wire [DEC_SLOT_W-1:0] cw_slot;
+  wire cw_zero;
+  wire cw_take;
 
   fb_dlane #(
       .LANES(LANES),
@@ -90,9 +117,46 @@ module fb_dec_lane #(
       .lb_wr_mask_o(lb_wr_mask),
       .lb_wr_data_o(lb_wr_data),
       .lb_line_done_o(lb_line_done),
+      .lb_line_abort_o(lb_line_abort),
       .lb_done_desc_o(lb_done_desc),
+      .dec_en_i(dec_en_i),
+      .rx_quiet_i(rx_quiet_i),
+      .owe_o(owe),
+      .owe_extend_o(owe_extend),
+      .owe_zero_o(owe_zero),
+      .owe_first_o(owe_first),
+      .owe_count_o(owe_count),
+      .owe_frame_o(owe_frame),
+      .owe_width_o(owe_width),
+      .owe_height_o(owe_height),
+      .owe_cancel_o(owe_cancel),
+      .owe_room_i(owe_room),
       .evt_lost_o(evt_lost_o),
       .dlane_busy_o(dlane_busy)
+  );
+
+  fb_dlane_owe u_owe (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .owe_i(owe),
+      .owe_extend_i(owe_extend),
+      .owe_zero_i(owe_zero),
+      .owe_first_i(owe_first),
+      .owe_count_i(owe_count),
+      .owe_frame_i(owe_frame),
+      .owe_width_i(owe_width),
+      .owe_height_i(owe_height),
+      .owe_cancel_i(owe_cancel),
+      .owe_room_o(owe_room),
+      .above_slot_i(above_slot),
+      .pin_mask_o(pin_mask),
+      .cw_valid_o(cw_valid),
+      .cw_desc_o(cw_desc),
+      .cw_height_o(cw_height),
+      .cw_slot_o(cw_slot),
+      .cw_zero_o(cw_zero),
+      .cw_take_i(cw_take),
+      .owe_busy_o(owe_busy)
   );
 
   fb_linebuf #(
@@ -118,8 +182,17 @@ module fb_dec_lane #(
       .lb_wr_mask_i(lb_wr_mask),
       .lb_wr_data_i(lb_wr_data),
       .lb_line_done_i(lb_line_done),
+      .lb_line_abort_i(lb_line_abort),
       .lb_done_desc_i(lb_done_desc),
       .lb_done_height_i(rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W]),
+      .lb_above_slot_o(above_slot),
+      .pin_mask_i(pin_mask),
+      .cw_valid_i(cw_valid),
+      .cw_desc_i(cw_desc),
+      .cw_height_i(cw_height),
+      .cw_slot_i(cw_slot),
+      .cw_zero_i(cw_zero),
+      .cw_take_o(cw_take),
       .lb_src_free_o(),
       .lb_src_slot_o(),
       .lb_src_busy_o(),
@@ -137,6 +210,7 @@ module fb_dec_lane #(
       .lb_wb_valid_o(lb_wb_valid_o),
       .lb_wb_desc_o(lb_wb_desc_o),
       .lb_wb_height_o(lb_wb_height_o),
+      .wdma_wb_take_i(wdma_wb_take_i),
       .wdma_rd_req_i(wdma_rd_req_i),
       .wdma_rd_word_i(wdma_rd_word_i),
       .lb_rd_gnt_o(lb_rd_gnt_o),
@@ -145,6 +219,6 @@ module fb_dec_lane #(
       .wdma_wb_done_i(wdma_wb_done_i)
   );
 
-  assign lane_busy_o = dlane_busy;
+  assign lane_busy_o = dlane_busy || owe_busy;
 
 endmodule

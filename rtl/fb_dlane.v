@@ -26,7 +26,20 @@ module fb_dlane #(
     lb_wr_mask_o,
     lb_wr_data_o,
     lb_line_done_o,
+    lb_line_abort_o,
     lb_done_desc_o,
+    dec_en_i,
+    rx_quiet_i,
+    owe_o,
+    owe_extend_o,
+    owe_zero_o,
+    owe_first_o,
+    owe_count_o,
+    owe_frame_o,
+    owe_width_o,
+    owe_height_o,
+    owe_cancel_o,
+    owe_room_i,
     evt_lost_o,
     dlane_busy_o
 );
@@ -34,6 +47,7 @@ module fb_dlane #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_pkt.vh"
+  `include "fb_dec.vh"
 
   localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
   localparam integer LANES_LOG2 = (LANES > 1) ? $clog2(LANES) : 0;
@@ -84,7 +98,22 @@ module fb_dlane #(
   output reg [PX_PER_WORD-1:0] lb_wr_mask_o;
   output wire [WORD_W-1:0] lb_wr_data_o;
   output wire lb_line_done_o;
+  output wire lb_line_abort_o;
   output wire [DLINE_W-1:0] lb_done_desc_o;
+
+  // stop and concealment
+  input wire dec_en_i;
+  input wire rx_quiet_i;
+  output wire owe_o;
+  output wire owe_extend_o;
+  output wire owe_zero_o;
+  output wire [LINE_W-1:0] owe_first_o;
+  output wire [OWE_COUNT_W-1:0] owe_count_o;
+  output wire [FRAME_W-1:0] owe_frame_o;
+  output wire [WIDTH_W-1:0] owe_width_o;
+  output wire [HEIGHT_W-1:0] owe_height_o;
+  output wire owe_cancel_o;
+  input wire owe_room_i;
 
   output wire evt_lost_o;
   output wire dlane_busy_o;
@@ -147,6 +176,8 @@ module fb_dlane #(
   reg raw_pending_q;
   reg [LOST_W-1:0] lost_q;
   reg lost_pulse_q;
+  reg decoded_q;
+  reg last_lost_q;
 
   wire accept;
   wire check;
@@ -156,6 +187,13 @@ module fb_dlane #(
   wire [LOST_W-1:0] skipped;
   wire step_ok;
   wire [LOST_W-1:0] lost_add;
+  wire [LOST_W-1:0] check_owed;
+  wire check_go;
+  wire malformed;
+  wire malformed_go;
+  wire stop;
+  wire [LOST_W-1:0] stop_owed;
+  wire stop_go;
 
   assign accept = (state_q == S_IDLE) && rxp_pkt_valid_i;
   assign check = state_q == S_CHECK;
@@ -166,7 +204,18 @@ module fb_dlane #(
       {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
   assign skipped = {1'b0, {1'b0, desc_line} - expect_base};
   assign step_ok = desc_band || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
-  assign lost_add = old_rest + skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
+  assign check_owed = skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
+  assign lost_add = old_rest + check_owed;
+
+  // a run of lines to conceal waits for room only when it cannot lengthen the newest run
+  assign check_go = check && ((check_owed == {LOST_W{1'b0}}) || owe_room_i || new_frame ||
+                              last_lost_q);
+
+  // decoder disabled with the link quiet: the rest of the frame is concealed
+  assign stop = (state_q == S_IDLE) && !rxp_pkt_valid_i && !dec_en_i && rx_quiet_i && have_frame_q;
+  assign stop_owed = ({1'b0, height_q} > expect_q) ? {1'b0, {1'b0, height_q} - expect_q} :
+      {LOST_W{1'b0}};
+  assign stop_go = stop && ((stop_owed == {LOST_W{1'b0}}) || owe_room_i || last_lost_q);
 
   wire [PX_W-1:0] table_maxval;
   wire [MOD_W-1:0] table_mod;
@@ -720,10 +769,28 @@ module fb_dlane #(
   // line state machine
   wire done_ready;
 
+  // a payload that cannot be decoded ends the line as lost
   assign done_ready = words_taken && !run_index_busy_q;
-  assign lb_line_done_o = (state_q == S_DONE) && done_ready;
+  assign malformed = error_q || !exhausted;
+  assign malformed_go = (state_q == S_DONE) && done_ready && malformed && (owe_room_i || last_lost_q);
+  assign lb_line_done_o = (state_q == S_DONE) && done_ready && !malformed;
+  assign lb_line_abort_o = malformed_go;
   assign lb_done_desc_o = {1'b0, line_width_q, line_num_q, line_frame_q};
   assign dln_pkt_release_o = state_q == S_RELEASE;
+
+  // lines to conceal
+  assign owe_o = (check_go && (check_owed != {LOST_W{1'b0}})) || malformed_go ||
+      (stop_go && (stop_owed != {LOST_W{1'b0}}));
+  assign owe_extend_o = check ? (!new_frame && last_lost_q) : last_lost_q;
+  assign owe_zero_o = check ? (new_frame || !decoded_q) : !decoded_q;
+  assign owe_first_o = check ? expect_base[LINE_W-1:0] :
+      ((state_q == S_DONE) ? line_num_q : expect_q[LINE_W-1:0]);
+  assign owe_count_o = check ? check_owed :
+      ((state_q == S_DONE) ? {{(LOST_W - 1) {1'b0}}, 1'b1} : stop_owed);
+  assign owe_frame_o = check ? desc_frame : frame_q;
+  assign owe_width_o = check ? desc_width : line_width_q;
+  assign owe_height_o = check ? desc_height : height_q;
+  assign owe_cancel_o = check_go && new_frame && have_frame_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -736,6 +803,8 @@ module fb_dlane #(
       raw_pending_q <= 1'b0;
       lost_q <= {LOST_W{1'b0}};
       lost_pulse_q <= 1'b0;
+      decoded_q <= 1'b0;
+      last_lost_q <= 1'b0;
       error_q <= 1'b0;
       x_q <= {X_W{1'b0}};
       next_x_q <= {X_W{1'b0}};
@@ -746,22 +815,37 @@ module fb_dlane #(
       // lost line events, one pulse a cycle
       lost_pulse_q <= lost_q != {LOST_W{1'b0}};
       lost_q <= lost_q - {{(LOST_W - 1) {1'b0}}, (lost_q != {LOST_W{1'b0}})} +
-          (check ? lost_add : {LOST_W{1'b0}});
+          (check_go ? lost_add : {LOST_W{1'b0}}) +
+          (malformed_go ? {{(LOST_W - 1) {1'b0}}, 1'b1} : {LOST_W{1'b0}}) +
+          (stop_go ? stop_owed : {LOST_W{1'b0}});
 
       case (state_q)
         S_IDLE: begin
           if (accept) begin
             state_q <= S_CHECK;
+          end else if (stop_go) begin
+            have_frame_q <= 1'b0;
+            last_lost_q  <= 1'b0;
           end
         end
 
         S_CHECK: begin
-          have_frame_q <= 1'b1;
-          frame_q <= desc_frame;
-          expect_q <= {1'b0, desc_line} + 1'b1;
-          height_q <= desc_height;
-          in_step_q <= step_ok;
-          state_q <= step_ok ? S_SLOT : S_RELEASE;
+          if (check_go) begin
+            have_frame_q <= 1'b1;
+            frame_q <= desc_frame;
+            expect_q <= {1'b0, desc_line} + 1'b1;
+            height_q <= desc_height;
+            in_step_q <= step_ok;
+            if (new_frame) begin
+              decoded_q <= 1'b0;
+            end
+            if (check_owed != {LOST_W{1'b0}}) begin
+              last_lost_q <= 1'b1;
+            end else if (new_frame) begin
+              last_lost_q <= 1'b0;
+            end
+            state_q <= step_ok ? S_SLOT : S_RELEASE;
+          end
         end
 
         S_SLOT: begin
@@ -852,10 +936,13 @@ module fb_dlane #(
         end
 
         S_DONE: begin
-          if (done_ready) begin
-            if (error_q || !exhausted) begin
-              in_step_q <= 1'b0;
-            end
+          if (malformed_go) begin
+            in_step_q <= 1'b0;
+            last_lost_q <= 1'b1;
+            state_q <= S_RELEASE;
+          end else if (done_ready && !malformed) begin
+            decoded_q <= 1'b1;
+            last_lost_q <= 1'b0;
             if (line_raw_q) begin
               raw_pending_q <= 1'b1;
             end
@@ -923,7 +1010,7 @@ module fb_dlane #(
     if (accept) begin
       desc_q <= rxp_pkt_desc_i;
     end
-    if (check) begin
+    if (check_go) begin
       line_frame_q <= desc_frame;
       line_num_q <= desc_line;
       line_width_q <= desc_width;
@@ -956,6 +1043,6 @@ module fb_dlane #(
   assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
                            table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
                            target[TARGET_W-1:X_W]};
-  assign dlane_busy_o = (state_q != S_IDLE) || (lost_q != {LOST_W{1'b0}}) || lost_pulse_q;
+  assign dlane_busy_o = (state_q != S_IDLE) || (lost_q != {LOST_W{1'b0}}) || lost_pulse_q || stop;
 
 endmodule

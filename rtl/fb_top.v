@@ -163,6 +163,8 @@ module fb_top #(
   wire [LANES-1:0] lb_rd_valid;
   wire [LANES*WORD_W-1:0] lb_rd_data;
   wire [LANES-1:0] wdma_wb_done;
+  wire [LANES-1:0] wdma_wb_take;
+  wire rx_quiet;
   wire evt_dec_line;
   wire evt_dec_frame;
   wire evt_wr_err;
@@ -401,12 +403,15 @@ module fb_top #(
           .lb_wb_valid_o(lb_wb_valid[lane]),
           .lb_wb_desc_o(lb_wb_desc[lane*DLINE_W+:DLINE_W]),
           .lb_wb_height_o(lb_wb_height[lane*HEIGHT_W+:HEIGHT_W]),
+          .wdma_wb_take_i(wdma_wb_take[lane]),
           .wdma_rd_req_i(wdma_rd_req[lane]),
           .wdma_rd_word_i(wdma_rd_word),
           .lb_rd_gnt_o(lb_rd_gnt[lane]),
           .lb_rd_valid_o(lb_rd_valid[lane]),
           .lb_rd_data_o(lb_rd_data[lane*WORD_W+:WORD_W]),
           .wdma_wb_done_i(wdma_wb_done[lane]),
+          .dec_en_i(dec_en),
+          .rx_quiet_i(rx_quiet),
           .evt_lost_o(evt_lost[lane]),
           .lane_busy_o(dec_lane_busy[lane])
       );
@@ -424,6 +429,7 @@ module fb_top #(
       .lb_wb_valid_i(lb_wb_valid),
       .lb_wb_desc_i(lb_wb_desc),
       .lb_wb_height_i(lb_wb_height),
+      .wdma_wb_take_o(wdma_wb_take),
       .wdma_rd_req_o(wdma_rd_req),
       .wdma_rd_word_o(wdma_rd_word),
       .lb_rd_gnt_i(lb_rd_gnt),
@@ -455,6 +461,7 @@ module fb_top #(
       .wdma_busy_o(wdma_busy)
   );
 
+  assign rx_quiet = !rxp_busy;
   assign dec_busy = rxp_busy | (|dec_lane_busy) | wdma_busy;
 
 endmodule

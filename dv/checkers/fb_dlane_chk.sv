@@ -23,7 +23,13 @@ module fb_dlane_chk #(
     input logic lb_wr_en_o,
     input logic [7:0] lb_wr_mask_o,
     input logic lb_line_done_o,
+    input logic lb_line_abort_o,
     input logic [41:0] lb_done_desc_o,
+    input logic owe_o,
+    input logic [13:0] owe_count_o,
+    input logic owe_cancel_o,
+    input logic owe_room_i,
+    input logic owe_extend_o,
     input logic evt_lost_o,
     input logic dlane_busy_o
 );
@@ -38,7 +44,7 @@ module fb_dlane_chk #(
       line_open <= 1'b0;
     end else if (lb_line_start_o) begin
       line_open <= 1'b1;
-    end else if (lb_line_done_o) begin
+    end else if (lb_line_done_o || lb_line_abort_o) begin
       line_open <= 1'b0;
     end
   end
@@ -52,6 +58,9 @@ module fb_dlane_chk #(
         lb_word_ready_o,
         lb_wr_en_o,
         lb_line_done_o,
+        lb_line_abort_o,
+        owe_o,
+        owe_cancel_o,
         evt_lost_o,
         dlane_busy_o
       }
@@ -86,6 +95,16 @@ module fb_dlane_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o |=> !lb_line_done_o)
   else $error("dlane: line done longer than one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lb_line_abort_o |-> line_open && !lb_line_done_o && owe_o)
+  else $error("dlane: line dropped outside a line or without its concealment");
+
+  // concealment runs: never empty, and a new run only with room for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owe_o |-> (owe_count_o != 14'd0))
+  else $error("dlane: empty concealment run");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owe_o |-> owe_room_i || owe_extend_o || owe_cancel_o)
+  else $error("dlane: concealment run without room");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       lb_word_valid_i && !lb_word_ready_o |=> lb_word_valid_i && $stable(
       lb_word_above_i
   ))
@@ -96,6 +115,7 @@ module fb_dlane_chk #(
   // cover the interesting outcomes
   cover property (@(posedge clk_i) disable iff (!rst_ni) evt_lost_o);
   cover property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) lb_line_abort_o);
   cover property (@(posedge clk_i) disable iff (!rst_ni) lb_wr_en_o && (lb_wr_mask_o == 8'hff));
 
 endmodule

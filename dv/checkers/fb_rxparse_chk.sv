@@ -111,6 +111,25 @@ module fb_rxparse_chk #(
     cover property (@(posedge clk_i) disable iff (!rst_ni) lane_full[lane] && rx_tvalid_i && !rx_tready_o);
   end
 
+  // the receive port waits only after header beat 0, for a lane with both halves in use
+  logic live;
+  logic [2:0] stripe_seen;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live <= 1'b0;
+      stripe_seen <= 3'd0;
+    end else begin
+      live <= 1'b1;
+      if (accept && (beat == 0)) stripe_seen <= rx_tdata_i[54:52];
+    end
+  end
+
+  a_ready_falls_for_full_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live && !rx_tready_o |-> (beat == 1) && (int'(stripe_seen) < LANES) &&
+      lane_full[stripe_seen]);
+
 endmodule
 
 bind fb_rxparse fb_rxparse_chk #(

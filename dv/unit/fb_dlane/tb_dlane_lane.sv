@@ -44,6 +44,7 @@ module tb_dlane_lane #(
   logic [7:0] lb_wr_mask;
   logic [WORD_W-1:0] lb_wr_data;
   logic lb_line_done;
+  logic lb_line_abort;
   logic [41:0] lb_done_desc;
   logic evt_lost;
   logic dlane_busy;
@@ -73,7 +74,20 @@ module tb_dlane_lane #(
       .lb_wr_mask_o(lb_wr_mask),
       .lb_wr_data_o(lb_wr_data),
       .lb_line_done_o(lb_line_done),
+      .lb_line_abort_o(lb_line_abort),
       .lb_done_desc_o(lb_done_desc),
+      .dec_en_i(1'b1),
+      .rx_quiet_i(1'b0),
+      .owe_o(),
+      .owe_extend_o(),
+      .owe_zero_o(),
+      .owe_first_o(),
+      .owe_count_o(),
+      .owe_frame_o(),
+      .owe_width_o(),
+      .owe_height_o(),
+      .owe_cancel_o(),
+      .owe_room_i(1'b1),
       .evt_lost_o(evt_lost),
       .dlane_busy_o(dlane_busy)
   );
@@ -232,6 +246,12 @@ module tb_dlane_lane #(
             write_count[lb_wr_word*8+p]++;
           end
         end
+      end
+
+      // a line found malformed is dropped with its slot
+      if (lb_line_abort) begin
+        line_open <= 1'b0;
+        release_at.push_back(cycle + 1);
       end
 
       if (lb_line_done) begin

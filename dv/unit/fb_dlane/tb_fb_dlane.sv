@@ -187,8 +187,8 @@ module tb_fb_dlane;
     end
   endtask
 
-  // a lane delivers a malformed line as decoded and drops only the lines after it; unless strict,
-  // the malformed line itself is left out of the comparison
+  // a malformed line is lost: the lane does not deliver it and counts it; unless strict, the
+  // malformed line itself is left out of the comparison
   int malformed_packets = 0;
   bit malformed_strict = 1'b0;
 
@@ -495,12 +495,11 @@ module tb_fb_dlane;
 
     // malformed payloads behind a valid trailer are lines lost until the next band start
     if (only == "" || only == "malformed") begin
-      malformed_test("malformed_tail_overlay", OVERLAY, 0, 1'b0);
-      malformed_test("malformed_tail_run_edge", RUN_EDGE, 0, 1'b0);
-      malformed_test("malformed_cut_phantom", PHANTOM, 1, 1'b0);
+      malformed_test("malformed_tail_overlay", OVERLAY, 0, 1'b1);
+      malformed_test("malformed_tail_run_edge", RUN_EDGE, 0, 1'b1);
+      malformed_test("malformed_cut_phantom", PHANTOM, 1, 1'b1);
     end
-    // the same packets with the malformed line itself expected lost, as the bitstream
-    // specification requires
+    // the same packets in the strict group of the unit test list
     if (only == "malformed_strict") begin
       malformed_test("malformed_strict_tail_overlay", OVERLAY, 0, 1'b1);
       malformed_test("malformed_strict_cut_phantom", PHANTOM, 1, 1'b1);

@@ -1,0 +1,166 @@
+module fb_dlane_owe (
+    clk_i,
+    rst_ni,
+    owe_i,
+    owe_extend_i,
+    owe_zero_i,
+    owe_first_i,
+    owe_count_i,
+    owe_frame_i,
+    owe_width_i,
+    owe_height_i,
+    owe_cancel_i,
+    owe_room_o,
+    above_slot_i,
+    pin_mask_o,
+    cw_valid_o,
+    cw_desc_o,
+    cw_height_o,
+    cw_slot_o,
+    cw_zero_o,
+    cw_take_i,
+    owe_busy_o
+);
+
+  `include "fb_defs.vh"
+  `include "fb_bus.vh"
+  `include "fb_dec.vh"
+
+  localparam integer DLINE_W = `FB_DLINE_W;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  // lines to conceal, from the line sequencer
+  input wire owe_i;
+  input wire owe_extend_i;
+  input wire owe_zero_i;
+  input wire [LINE_W-1:0] owe_first_i;
+  input wire [OWE_COUNT_W-1:0] owe_count_i;
+  input wire [FRAME_W-1:0] owe_frame_i;
+  input wire [WIDTH_W-1:0] owe_width_i;
+  input wire [HEIGHT_W-1:0] owe_height_i;
+  input wire owe_cancel_i;
+  output wire owe_room_o;
+
+  // copies held in the line buffer
+  input wire [DEC_SLOT_W-1:0] above_slot_i;
+  output reg [DEC_SLOTS-1:0] pin_mask_o;
+
+  // next concealed line for the write dma
+  output wire cw_valid_o;
+  output wire [DLINE_W-1:0] cw_desc_o;
+  output wire [HEIGHT_W-1:0] cw_height_o;
+  output wire [DEC_SLOT_W-1:0] cw_slot_o;
+  output wire cw_zero_o;
+  input wire cw_take_i;
+  output wire owe_busy_o;
+
+  integer r;
+
+  reg [OWE_RUNS-1:0] valid_q;
+  reg [LINE_W-1:0] next_q[0:OWE_RUNS-1];
+  reg [OWE_COUNT_W-1:0] left_q[0:OWE_RUNS-1];
+  reg [OWE_RUNS-1:0] zero_q;
+  reg [DEC_SLOT_W-1:0] slot_q[0:OWE_RUNS-1];
+  reg [FRAME_W-1:0] frame_q;
+  reg [WIDTH_W-1:0] width_q;
+  reg [HEIGHT_W-1:0] height_q;
+
+  reg [OWE_RUNS-1:0] valid_d;
+  reg [LINE_W-1:0] next_d[0:OWE_RUNS-1];
+  reg [OWE_COUNT_W-1:0] left_d[0:OWE_RUNS-1];
+  reg [OWE_RUNS-1:0] zero_d;
+  reg [DEC_SLOT_W-1:0] slot_d[0:OWE_RUNS-1];
+
+  // runs are written oldest first; a run that follows the newest with no decoded line between
+  // only lengthens it
+  always @* begin
+    valid_d = valid_q;
+    zero_d  = zero_q;
+    for (r = 0; r < OWE_RUNS; r = r + 1) begin
+      next_d[r] = next_q[r];
+      left_d[r] = left_q[r];
+      slot_d[r] = slot_q[r];
+    end
+
+    // head line taken
+    if (cw_take_i) begin
+      next_d[0] = next_q[0] + 1'b1;
+      left_d[0] = left_q[0] - 1'b1;
+      if (left_q[0] == {{(OWE_COUNT_W - 1) {1'b0}}, 1'b1}) begin
+        valid_d = {1'b0, valid_q[1]};
+        next_d[0] = next_q[1];
+        left_d[0] = left_q[1];
+        zero_d = {1'b0, zero_q[1]};
+        slot_d[0] = slot_q[1];
+      end
+    end
+
+    // a new frame drops what is still owed
+    if (owe_cancel_i) begin
+      valid_d = {OWE_RUNS{1'b0}};
+    end
+
+    if (owe_i) begin
+      if (owe_extend_i && valid_d[1]) begin
+        left_d[1] = left_d[1] + owe_count_i;
+      end else if (owe_extend_i && valid_d[0]) begin
+        left_d[0] = left_d[0] + owe_count_i;
+      end else if (!valid_d[0]) begin
+        valid_d[0] = 1'b1;
+        next_d[0]  = owe_first_i;
+        left_d[0]  = owe_count_i;
+        zero_d[0]  = owe_zero_i;
+        slot_d[0]  = above_slot_i;
+      end else begin
+        valid_d[1] = 1'b1;
+        next_d[1]  = owe_first_i;
+        left_d[1]  = owe_count_i;
+        zero_d[1]  = owe_zero_i;
+        slot_d[1]  = above_slot_i;
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= {OWE_RUNS{1'b0}};
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    zero_q <= zero_d;
+    for (r = 0; r < OWE_RUNS; r = r + 1) begin
+      next_q[r] <= next_d[r];
+      left_q[r] <= left_d[r];
+      slot_q[r] <= slot_d[r];
+    end
+    if (owe_i) begin
+      frame_q  <= owe_frame_i;
+      width_q  <= owe_width_i;
+      height_q <= owe_height_i;
+    end
+  end
+
+  // slots held as copies
+  always @* begin
+    pin_mask_o = {DEC_SLOTS{1'b0}};
+    for (r = 0; r < OWE_RUNS; r = r + 1) begin
+      if (valid_q[r] && !zero_q[r]) begin
+        pin_mask_o[slot_q[r]] = 1'b1;
+      end
+    end
+  end
+
+  assign owe_room_o  = !valid_q[1];
+  assign cw_valid_o  = valid_q[0];
+  assign cw_desc_o   = {1'b1, width_q, next_q[0], frame_q};
+  assign cw_height_o = height_q;
+  assign cw_slot_o   = slot_q[0];
+  assign cw_zero_o   = zero_q[0];
+  assign owe_busy_o  = |valid_q;
+
+endmodule
