@@ -169,14 +169,9 @@ module fb_dlane_ri #(
   assign unused_bits = ^{tail[WIN_W-K_MAX-1:0], regular_value[ERR_W+K_MAX-1:ERR_W],
                          escape_window[WIN_W-1:K_MAX]};
 
-  fb_errunmap #(
-      .MAX_BITS(MAX_BITS)
-  ) u_unmap (
-      .interrupt_i(1'b1),
+  fb_errunmap u_unmap (
       .merrval_i(merrval),
       .k_i(k_q),
-      .near_zero_i(near_i == {NEAR_W{1'b0}}),
-      .ctx_b_i({CTX_B_W{1'b0}}),
       .ctx_n_i(n_q),
       .ctx_nn_i(nn_q),
       .ritype_i(ritype_q),

@@ -1,8 +1,7 @@
 `verilator_config
 
-// the mapping units take MAX_BITS like every other coding unit, but work on the full error width
+// the error mapping takes MAX_BITS like every other coding unit, but works on the full error width
 lint_off -rule UNUSEDPARAM -file "*/fb_errmap.v" -match "*'MAX_BITS'*"
-lint_off -rule UNUSEDPARAM -file "*/fb_errunmap.v" -match "*'MAX_BITS'*"
 
 // the reset synchronizer stages are data flops that the asynchronous reset clears
 lint_off -rule SYNCASYNCNET -file "*/fb_rst_sync.v" -match "*'*sync_q'*"

@@ -30,14 +30,10 @@ module tb_fb_errmap;
       .merrval_o(merrval)
   );
 
-  fb_errunmap #(
-      .MAX_BITS(MAX_BITS)
-  ) u_unmap (
-      .interrupt_i(interrupt),
+  // the decoder unmaps only run interruption errors here; the decode loop unmaps the regular ones
+  fb_errunmap u_unmap (
       .merrval_i(merrval),
       .k_i(k),
-      .near_zero_i(near_zero),
-      .ctx_b_i(ctx_b),
       .ctx_n_i(ctx_n),
       .ctx_nn_i(ctx_nn),
       .ritype_i(ritype),
@@ -91,7 +87,7 @@ module tb_fb_errmap;
            expected
            ));
     end
-    if ($signed(errval_back) !== e) begin
+    if (is_interrupt && $signed(errval_back) !== e) begin
       fail("errunmap", $sformatf(
            "interrupt %0d M %0d k %0d nz %0d B %0d N %0d Nn %0d RItype %0d: got %0d expected %0d",
            is_interrupt,
