@@ -232,6 +232,8 @@ module fb_dlane #(
   wire [POS_W-1:0] fetch_pos;
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
+  wire [POS_SUM_W-1:0] loop_next_base;
+  wire [4:0] loop_next_step;
 
   assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
       (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
@@ -258,7 +260,9 @@ module fb_dlane #(
       .consume_i(consume),
       .consume_bits_i(consume_bits),
       .jump_i(regular_done),
-      .jump_pos_i(loop_next_pos)
+      .jump_pos_i(loop_next_pos),
+      .jump_base_i(loop_next_base),
+      .jump_step_i(loop_next_step)
   );
 
   // row above and the neighbourhood stage at next_x_q
@@ -320,6 +324,7 @@ module fb_dlane #(
   fb_dlane_nbr #(
       .MAX_BITS(MAX_BITS)
   ) u_nbr (
+      .clk_i(clk_i),
       .rb_i(n_rb),
       .rc_i(n_rc),
       .rd_i(n_rd),
@@ -443,6 +448,7 @@ module fb_dlane #(
   fb_dlane_loop #(
       .MAX_BITS(MAX_BITS)
   ) u_loop (
+      .clk_i(clk_i),
       .ra_i(ra_q),
       .rb_i(d_rb_q),
       .rc_i(d_rc_q),
@@ -462,7 +468,6 @@ module fb_dlane #(
       .zeros_i(zeros),
       .tail_i(tail),
       .pos_i(fetch_pos),
-      .near_zero_i(near_q == {NEAR_W{1'b0}}),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .range_scaled_i(range_scaled_q),
@@ -473,6 +478,8 @@ module fb_dlane #(
       .run_o(loop_run),
       .rx_o(loop_rx),
       .next_pos_o(loop_next_pos),
+      .next_base_o(loop_next_base),
+      .next_step_o(loop_next_step),
       .error_o(loop_error),
       .bank_o(loop_bank),
       .ctx_o(loop_ctx),

@@ -20,7 +20,9 @@ module fb_dlane_fetch #(
     consume_i,
     consume_bits_i,
     jump_i,
-    jump_pos_i
+    jump_pos_i,
+    jump_base_i,
+    jump_step_i
 );
 
   `include "fb_defs.vh"
@@ -34,7 +36,13 @@ module fb_dlane_fetch #(
   localparam integer CODE_W = 64;
   localparam integer TAIL_W = 16;
   localparam integer TRIPLE_TOP = SLOTS * BEAT_W - 1;
-  localparam [POS_SUM_W:0] WINDOW_TOP = TRIPLE_TOP[POS_SUM_W:0];
+  localparam integer STEP_W = 5;
+  localparam integer STEP_MAX = (1 << STEP_W) - 1;
+  localparam integer WIDE_W = BEAT_W + STEP_MAX;
+  localparam integer PADDED_TOP = TRIPLE_TOP + STEP_MAX;
+  localparam [POS_SUM_W+1:0] WINDOW_TOP = PADDED_TOP[POS_SUM_W+1:0];
+  localparam integer WIDE_LAST = WIDE_W - 1;
+  localparam [POS_SUM_W-1:0] WIDE_TOP = WIDE_LAST[POS_SUM_W-1:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -59,6 +67,8 @@ module fb_dlane_fetch #(
   input wire [POS_SUM_W-1:0] consume_bits_i;
   input wire jump_i;
   input wire [POS_SUM_W-1:0] jump_pos_i;
+  input wire [POS_SUM_W-1:0] jump_base_i;
+  input wire [STEP_W-1:0] jump_step_i;
 
   reg [BEAT_W-1:0] slot_q[0:SLOTS-1];
   reg [SLOTS-1:0] slot_valid_q;
@@ -74,8 +84,12 @@ module fb_dlane_fetch #(
   wire [2:0] occupancy;
   wire issue;
   wire [SLOTS*BEAT_W-1:0] triple;
+  wire [SLOTS*BEAT_W+STEP_MAX-1:0] padded;
+  wire [WIDE_W-1:0] window_wide;
   wire [BEAT_W-1:0] window_next;
   wire [POS_SUM_W-1:0] pos_next;
+  wire [POS_SUM_W-1:0] pos_early;
+  wire [STEP_W-1:0] step_late;
   reg [BEAT_W-1:0] slot_placed[0:SLOTS-1];
   reg [SLOTS-1:0] valid_placed;
   wire [BEAT_IDX_W-1:0] base_next;
@@ -105,9 +119,11 @@ module fb_dlane_fetch #(
   assign pos_o = pos_q;
 
   // the window of 128 bits at the next bit position and its leading zeros are registered, so the
-  // decode loop starts from them; the window is cut from the unshifted slots, so the late position
-  // steers one shifter
+  // decode loop starts from them; the window is cut from the unshifted slots in two steps, a wide
+  // one at the position known early and a short one by the late step of k
   assign pos_next = jump_i ? jump_pos_i : (consume_i ? pos_sum : {1'b0, pos_q});
+  assign pos_early = jump_i ? jump_base_i : (consume_i ? pos_sum : {1'b0, pos_q});
+  assign step_late = jump_i ? jump_step_i : {STEP_W{1'b0}};
   assign shift = pos_next[POS_W];
   assign base_next = shift ? base_q + 1'b1 : base_q;
   assign triple = {
@@ -115,7 +131,9 @@ module fb_dlane_fetch #(
     (valid_placed[1] ? slot_placed[1] : {BEAT_W{1'b0}}),
     (valid_placed[2] ? slot_placed[2] : {BEAT_W{1'b0}})
   };
-  assign window_next = triple[WINDOW_TOP-{1'b0, pos_next}-:BEAT_W];
+  assign padded = {triple, {STEP_MAX{1'b0}}};
+  assign window_wide = padded[WINDOW_TOP-{2'b00, pos_early}-:WIDE_W];
+  assign window_next = window_wide[WIDE_TOP-{{(POS_SUM_W - STEP_W) {1'b0}}, step_late}-:BEAT_W];
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;

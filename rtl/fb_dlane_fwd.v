@@ -89,6 +89,19 @@ module fb_dlane_fwd #(
   input wire run_index_wr_en_i;
   input wire [RUN_INDEX_W-1:0] run_index_i;
 
+  // line constants, copied beside the store and its clear
+  (* keep *) reg [BITS_W-1:0] bits_q;
+  (* keep *) reg [NEAR_W-1:0] near_q;
+  (* keep *) reg [CTX_A_W-1:0] init_a_q;
+  (* keep *) reg near_zero_q;
+
+  always @(posedge clk_i) begin
+    bits_q <= bits_i;
+    near_q <= near_i;
+    init_a_q <= init_a_i;
+    near_zero_q <= near_i == {NEAR_W{1'b0}};
+  end
+
   // pending update of the last decoded pixel
   reg pend_valid_q;
   reg [CTX_BANK_W-1:0] pend_bank_q;
@@ -166,7 +179,7 @@ module fb_dlane_fwd #(
   assign forward_c = (pend_down && (pend_c != -128)) ? pend_c - 1'b1 :
       (pend_up && (pend_c != 127)) ? pend_c + 1'b1 : pend_c;
 
-  assign forward_invert = (near_i == {NEAR_W{1'b0}}) && (forward_k == {GOLOMB_K_W{1'b0}}) && pend_invert;
+  assign forward_invert = near_zero_q && (forward_k == {GOLOMB_K_W{1'b0}}) && pend_invert;
 
   // the updated context for the next pixel, formed from the registered error and the step flags
   // above; the context update leaf forms the same value for the store a cycle later
@@ -186,10 +199,21 @@ module fb_dlane_fwd #(
   assign forward_ctx[CTX_C_LSB+:CTX_C_W] = forward_c;
   assign forward_ctx[CTX_N_LSB+:CTX_N_W] = forward_n;
 
-  // the last pixel's update reaches the next pixel here, and the store a cycle later
+  // the last pixel's update reaches the next pixel here, and the store a cycle later; the row test
+  // is made a cycle ahead, because the decode row only moves to the read row when a read is taken
+  reg [CTX_BANKS-1:0] pend_hot_q;
+  reg pend_row_held_q;
+
+  always @(posedge clk_i) begin
+    pend_row_held_q <= !rd_en_i || (rd_row_i == d_row_i);
+  end
+
   generate
     for (fb = 0; fb < CTX_BANKS; fb = fb + 1) begin : g_forward
-      assign forward_hit_o[fb] = pend_valid_q && (pend_bank_q == fb) && (pend_row_q == d_row_i);
+      always @(posedge clk_i) begin
+        pend_hot_q[fb] <= upd_bank_i == fb;
+      end
+      assign forward_hit_o[fb] = pend_valid_q && pend_hot_q[fb] && pend_row_held_q;
     end
   endgenerate
 
@@ -217,7 +241,7 @@ module fb_dlane_fwd #(
   assign written_invert = written_twice_b <= written_minus_n;
 
   fb_ksel u_init_k (
-      .a_i({1'b0, init_a_i}),
+      .a_i({1'b0, init_a_q}),
       .n_i({{(CTX_N_W - 1) {1'b0}}, 1'b1}),
       .k_o(init_k)
   );
@@ -227,6 +251,9 @@ module fb_dlane_fwd #(
       .rst_ni(rst_ni),
       .clear_i(clear_i),
       .init_k_i(init_k),
+      .next_wr_en_i(pend_valid_q),
+      .next_wr_bank_i(pend_bank_q),
+      .next_wr_row_i(pend_row_q),
       .rd_en_i(rd_en_i),
       .rd_row_i(rd_row_i),
       .rd_k_o(view_k_o),
@@ -246,8 +273,8 @@ module fb_dlane_fwd #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .clear_i(clear_i),
-      .clear_bits_i(bits_i),
-      .clear_near_i(near_i),
+      .clear_bits_i(bits_q),
+      .clear_near_i(near_q),
       .rd_en_i(rd_en_i),
       .rd_row_i(rd_row_i),
       .rd_ctx_o(view_o),

@@ -3,6 +3,9 @@ module fb_dlane_kmem (
     rst_ni,
     clear_i,
     init_k_i,
+    next_wr_en_i,
+    next_wr_bank_i,
+    next_wr_row_i,
     rd_en_i,
     rd_row_i,
     rd_k_o,
@@ -21,11 +24,15 @@ module fb_dlane_kmem (
   localparam integer ROW_K_W = CTX_BANKS * GOLOMB_K_W;
   localparam integer ENTRY_W = GOLOMB_K_W + CTX_C_W + 1;
   localparam integer ROW_W = CTX_BANKS * ENTRY_W;
+  localparam integer ROW_SLOTS = 1 << CTX_ROW_W;
 
   input wire clk_i;
   input wire rst_ni;
   input wire clear_i;
   input wire [GOLOMB_K_W-1:0] init_k_i;
+  input wire next_wr_en_i;
+  input wire [CTX_BANK_W-1:0] next_wr_bank_i;
+  input wire [CTX_ROW_W-1:0] next_wr_row_i;
   input wire rd_en_i;
   input wire [CTX_ROW_W-1:0] rd_row_i;
   output wire [ROW_K_W-1:0] rd_k_o;
@@ -49,6 +56,8 @@ module fb_dlane_kmem (
   wire [ENTRY_W-1:0] init_entry;
   reg [ROW_W-1:0] rd_entry;
   wire write_kept;
+  reg [CTX_BANKS-1:0] write_view_q;
+  wire [ROW_SLOTS-1:0] valid_slots[0:CTX_BANKS-1];
   integer bank;
 
   assign write_kept = wr_en_i && !clear_i;
@@ -98,7 +107,7 @@ module fb_dlane_kmem (
       end else begin
         for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
           if (rd_en_i) begin
-            rd_valid_q[bank] <= valid_q[bank][rd_row_i];
+            rd_valid_q[bank] <= valid_slots[bank][rd_row_i];
           end
           if (wr_en_i && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == (rd_en_i ? rd_row_i : view_row_q))) begin
             override_valid_q[bank] <= 1'b1;
@@ -109,6 +118,26 @@ module fb_dlane_kmem (
         if (wr_en_i) begin
           valid_q[wr_bank_i][wr_row_i] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // valid bits in as many slots as a row number reaches; rows past the store read as unwritten
+  genvar s;
+  generate
+    for (s = 0; s < CTX_BANKS; s = s + 1) begin : g_slots
+      assign valid_slots[s] = {{(ROW_SLOTS - CTX_ROWS) {1'b0}}, valid_q[s]};
+    end
+  endgenerate
+
+  // the write of the next cycle against the row then in view, found a cycle ahead
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_view_q <= {CTX_BANKS{1'b0}};
+    end else begin
+      for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
+        write_view_q[bank] <= next_wr_en_i && (next_wr_bank_i == bank[CTX_BANK_W-1:0]) &&
+            (next_wr_row_i == (rd_en_i ? rd_row_i : view_row_q));
       end
     end
   end
@@ -137,7 +166,7 @@ module fb_dlane_kmem (
   // this cycle's write, then later writes, then the array
   always @(*) begin
     for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
-      if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == view_row_q)) begin
+      if (write_view_q[bank] && !clear_i) begin
         rd_entry[bank*ENTRY_W+:ENTRY_W] = wr_entry;
       end else if (override_valid_q[bank]) begin
         rd_entry[bank*ENTRY_W+:ENTRY_W] = override_q[bank*ENTRY_W+:ENTRY_W];

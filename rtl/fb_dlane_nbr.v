@@ -1,6 +1,7 @@
 module fb_dlane_nbr #(
     parameter integer MAX_BITS = 16
 ) (
+    clk_i,
     rb_i,
     rc_i,
     rd_i,
@@ -20,6 +21,7 @@ module fb_dlane_nbr #(
   localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
   localparam integer Q_W = 4;
 
+  input wire clk_i;
   input wire [PX_W-1:0] rb_i;
   input wire [PX_W-1:0] rc_i;
   input wire [PX_W-1:0] rd_i;
@@ -34,6 +36,22 @@ module fb_dlane_nbr #(
   wire [DIFF_W-1:0] d1;
   wire [DIFF_W-1:0] d2;
 
+  // thresholds and NEAR, one copy for each of the three quantizers
+  (* keep *) reg [THRESH_W-1:0] t1_q[0:2];
+  (* keep *) reg [THRESH_W-1:0] t2_q[0:2];
+  (* keep *) reg [THRESH_W-1:0] t3_q[0:2];
+  (* keep *) reg [NEAR_W-1:0] near_q[0:2];
+  integer i;
+
+  always @(posedge clk_i) begin
+    for (i = 0; i < 3; i = i + 1) begin
+      t1_q[i] <= t1_i;
+      t2_q[i] <= t2_i;
+      t3_q[i] <= t3_i;
+      near_q[i] <= near_i;
+    end
+  end
+
   assign d1 = {1'b0, rd_i} - {1'b0, rb_i};
   assign d2 = {1'b0, rb_i} - {1'b0, rc_i};
 
@@ -41,10 +59,10 @@ module fb_dlane_nbr #(
       .MAX_BITS(MAX_BITS)
   ) u_q1 (
       .diff_i(d1),
-      .near_i(near_i),
-      .t1_i(t1_i),
-      .t2_i(t2_i),
-      .t3_i(t3_i),
+      .near_i(near_q[0]),
+      .t1_i(t1_q[0]),
+      .t2_i(t2_q[0]),
+      .t3_i(t3_q[0]),
       .q_o(q1_o)
   );
 
@@ -52,10 +70,10 @@ module fb_dlane_nbr #(
       .MAX_BITS(MAX_BITS)
   ) u_q2 (
       .diff_i(d2),
-      .near_i(near_i),
-      .t1_i(t1_i),
-      .t2_i(t2_i),
-      .t3_i(t3_i),
+      .near_i(near_q[1]),
+      .t1_i(t1_q[1]),
+      .t2_i(t2_q[1]),
+      .t3_i(t3_q[1]),
       .q_o(q2_o)
   );
 
@@ -64,10 +82,10 @@ module fb_dlane_nbr #(
       .MAX_BITS(MAX_BITS)
   ) u_bounds (
       .ref_i(rc_i),
-      .near_i(near_i),
-      .t1_i(t1_i),
-      .t2_i(t2_i),
-      .t3_i(t3_i),
+      .near_i(near_q[2]),
+      .t1_i(t1_q[2]),
+      .t2_i(t2_q[2]),
+      .t3_i(t3_q[2]),
       .bounds_o(bounds_o)
   );
 

@@ -1,10 +1,16 @@
 module fb_dlane_rec #(
     parameter integer MAX_BITS = 16
 ) (
-    px_i,
+    clk_i,
+    ra_i,
+    rb_i,
+    gradient_i,
+    med_ra_i,
+    med_rb_i,
+    c_i,
+    sign_i,
     half_i,
     negative_i,
-    subtract_i,
     near_i,
     maxval_i,
     range_scaled_i,
@@ -19,14 +25,93 @@ module fb_dlane_rec #(
   localparam integer HALF_W = ERR_W - 1;
   localparam integer TERMS = 8;
 
-  input wire [PX_W-1:0] px_i;
+  input wire clk_i;
+  input wire [PX_W-1:0] ra_i;
+  input wire [PX_W-1:0] rb_i;
+  input wire [PX_W+1:0] gradient_i;
+  input wire med_ra_i;
+  input wire med_rb_i;
+  input wire [CTX_C_W-1:0] c_i;
+  input wire sign_i;
   input wire [HALF_W-1:0] half_i;
   input wire negative_i;
-  input wire subtract_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [SCALED_W-1:0] range_scaled_i;
   output reg [PX_W-1:0] rx_o;
+
+  // line constants, copied beside this candidate
+  (* keep *) reg [NEAR_W-1:0] near_q;
+  (* keep *) reg [PX_W-1:0] maxval_q;
+  (* keep *) reg [SCALED_W-1:0] range_scaled_q;
+
+  always @(posedge clk_i) begin
+    near_q <= near_i;
+    maxval_q <= maxval_i;
+    range_scaled_q <= range_scaled_i;
+  end
+
+  // prediction: the median corrected by C with the context's sign, clamped to the range; the median
+  // is Ra, Rb or Ra + Rb - Rc, so each sum with Ra and its bound tests are adds of Ra to terms known
+  // early, and the median's choice comes after them
+  wire [PX_W+1:0] c_signed;
+  wire [PX_W+1:0] ra_term;
+  wire [PX_W+1:0] plane_term;
+  wire [PX_W+1:0] over_offset;
+  wire [PX_W+1:0] ra_sum;
+  wire [PX_W+1:0] ra_over;
+  wire [PX_W+1:0] plane_sum;
+  wire [PX_W+1:0] plane_over;
+  wire [PX_W+1:0] rb_sum;
+  wire [PX_W+1:0] rb_over;
+  wire [PX_W+1:0] ra_wide;
+  wire [PX_W-1:0] from_ra;
+  wire [PX_W-1:0] from_rb;
+  wire [PX_W-1:0] from_plane;
+  reg [PX_W-1:0] prediction;
+  wire subtract;
+
+  function automatic [PX_W-1:0] clamp;
+    input [PX_W+1:0] sum;
+    input [PX_W+1:0] over;
+    input [PX_W-1:0] top;
+    begin
+      if (sum[PX_W+1]) begin
+        clamp = {PX_W{1'b0}};
+      end else if (!over[PX_W+1]) begin
+        clamp = top;
+      end else begin
+        clamp = sum[PX_W-1:0];
+      end
+    end
+  endfunction
+
+  assign c_signed = {{(PX_W + 2 - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i};
+  assign ra_term = sign_i ? -c_signed : c_signed;
+  assign plane_term = gradient_i + ra_term;
+  assign over_offset = ~{2'b00, maxval_q};
+  assign ra_wide = {2'b00, ra_i};
+  assign ra_sum = ra_wide + ra_term;
+  assign ra_over = ra_wide + (ra_term + over_offset);
+  assign plane_sum = ra_wide + plane_term;
+  assign plane_over = ra_wide + (plane_term + over_offset);
+  assign rb_sum = {2'b00, rb_i} + ra_term;
+  assign rb_over = rb_sum + over_offset;
+  assign from_ra = clamp(ra_sum, ra_over, maxval_q);
+  assign from_rb = clamp(rb_sum, rb_over, maxval_q);
+  assign from_plane = clamp(plane_sum, plane_over, maxval_q);
+
+  always @(*) begin
+    if (med_ra_i) begin
+      prediction = from_ra;
+    end else if (med_rb_i) begin
+      prediction = from_rb;
+    end else begin
+      prediction = from_plane;
+    end
+  end
+
+  assign subtract = sign_i ^ negative_i;
 
   wire [SUM_W-1:0] half;
   wire [SUM_W-1:0] flip;
@@ -81,16 +166,16 @@ module fb_dlane_rec #(
 
   // the error times 2 NEAR + 1 as six rows in carry-save form; the error's sign, the direction and
   // the prediction come late, so they enter last, and a subtraction inverts both rows and adds two
-  assign flip = {SUM_W{subtract_i}};
-  assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_i, 1'b1};
+  assign flip = {SUM_W{subtract}};
+  assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
   assign row[0] = half;
-  assign row[1] = near_i[0] ? (half << 1) : {SUM_W{1'b0}};
-  assign row[2] = near_i[1] ? (half << 2) : {SUM_W{1'b0}};
-  assign row[3] = near_i[2] ? (half << 3) : {SUM_W{1'b0}};
-  assign row[4] = near_i[3] ? (half << 4) : {SUM_W{1'b0}};
+  assign row[1] = near_q[0] ? (half << 1) : {SUM_W{1'b0}};
+  assign row[2] = near_q[1] ? (half << 2) : {SUM_W{1'b0}};
+  assign row[3] = near_q[2] ? (half << 3) : {SUM_W{1'b0}};
+  assign row[4] = near_q[3] ? (half << 4) : {SUM_W{1'b0}};
   assign row[5] = negative_i ? step : {SUM_W{1'b0}};
-  assign twos = {{(SUM_W - 2) {1'b0}}, subtract_i, 1'b0};
-  assign px = {{(SUM_W - PX_W) {1'b0}}, px_i};
+  assign twos = {{(SUM_W - 2) {1'b0}}, subtract, 1'b0};
+  assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
 
   assign level1[0] = full_sum(row[0], row[1], row[2]);
   assign level1[1] = full_carry(row[0], row[1], row[2]);
@@ -104,9 +189,9 @@ module fb_dlane_rec #(
   assign carry_save = full_carry(level4[0], level4[1], px);
 
   // every sum and bound test of the modulo wrap and clamp, side by side
-  assign near = {{(SUM_W - NEAR_W) {1'b0}}, near_i};
-  assign maxval = {{(SUM_W - PX_W) {1'b0}}, maxval_i};
-  assign range = {{(SUM_W - SCALED_W) {1'b0}}, range_scaled_i};
+  assign near = {{(SUM_W - NEAR_W) {1'b0}}, near_q};
+  assign maxval = {{(SUM_W - PX_W) {1'b0}}, maxval_q};
+  assign range = {{(SUM_W - SCALED_W) {1'b0}}, range_scaled_q};
   assign offset[0] = {SUM_W{1'b0}};
   assign offset[1] = near;
   assign offset[2] = ~(maxval + near);
@@ -127,11 +212,11 @@ module fb_dlane_rec #(
   assign wrap_down = !total[2][SUM_W-1];
 
   assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[3][SUM_W-1] ? maxval_i : total[0][PX_W-1:0]);
+      (!total[3][SUM_W-1] ? maxval_q : total[0][PX_W-1:0]);
   assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[5][SUM_W-1] ? maxval_i : total[4][PX_W-1:0]);
+      (!total[5][SUM_W-1] ? maxval_q : total[4][PX_W-1:0]);
   assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[7][SUM_W-1] ? maxval_i : total[6][PX_W-1:0]);
+      (!total[7][SUM_W-1] ? maxval_q : total[6][PX_W-1:0]);
 
   always @(*) begin
     if (wrap_up) begin

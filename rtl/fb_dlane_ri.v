@@ -64,6 +64,21 @@ module fb_dlane_ri #(
   output wire [CTX_N_W-1:0] ri_n_o;
   output wire [CTX_N_W-1:0] ri_nn_o;
 
+  // line constants, copied beside the interruption pixel's logic
+  (* keep *) reg [NEAR_W-1:0] near_q;
+  (* keep *) reg [ZEROS_W-1:0] line_limit_q;
+  (* keep *) reg [GOLOMB_K_W-1:0] qbpp_q;
+  (* keep *) reg [PX_W-1:0] maxval_q;
+  (* keep *) reg [SCALED_W-1:0] range_scaled_q;
+
+  always @(posedge clk_i) begin
+    near_q <= near_i;
+    line_limit_q <= limit_i;
+    qbpp_q <= qbpp_i;
+    maxval_q <= maxval_i;
+    range_scaled_q <= range_scaled_i;
+  end
+
   // set up in the first cycle of the interruption pixel
   reg ritype_q;
   reg negative_q;
@@ -96,7 +111,7 @@ module fb_dlane_ri #(
   assign temp_plain = {1'b0, ri_a_i[0+:CTX_A_W]};
   assign temp_run = {1'b0, ri_a_i[CTX_A_W+:CTX_A_W]} +
       {{(TEMP_W - CTX_N_W + 1) {1'b0}}, ri_n_i[CTX_N_W+1+:CTX_N_W-1]};
-  assign limit_ri = limit_i - {{(ZEROS_W - RUN_J_W) {1'b0}}, run_j_i} - 1'b1;
+  assign limit_ri = line_limit_q - {{(ZEROS_W - RUN_J_W) {1'b0}}, run_j_i} - 1'b1;
 
   fb_ksel u_ksel_plain (
       .a_i(temp_plain),
@@ -129,7 +144,7 @@ module fb_dlane_ri #(
       px_q <= ritype ? ra_i : rb_i;
       k_q <= k_now;
       limit_q <= limit_ri;
-      escape_zeros_q <= limit_ri - {2'b00, qbpp_i} - 1'b1;
+      escape_zeros_q <= limit_ri - {2'b00, qbpp_q} - 1'b1;
       escape_shift_q <= 7'd64 - limit_ri;
       a_q <= a_now;
       n_q <= n_now;
@@ -158,7 +173,7 @@ module fb_dlane_ri #(
       (tail[WIN_W-1-:K_MAX] >> (K_MAX[GOLOMB_K_W-1:0] - k_used));
   assign regular_value = ({{(ERR_W + K_MAX - ZEROS_W) {1'b0}}, zeros_i} << k_used) |
       {{ERR_W{1'b0}}, low_bits};
-  assign qbpp_mask = ~({K_MAX{1'b1}} << qbpp_i);
+  assign qbpp_mask = ~({K_MAX{1'b1}} << qbpp_q);
   assign escape_window = window_i >> escape_shift_q;
   assign escape_value = {1'b0, escape_window[K_MAX-1:0] & qbpp_mask} + 1'b1;
   assign merrval = escape ? escape_value : regular_value[ERR_W-1:0];
@@ -189,7 +204,7 @@ module fb_dlane_ri #(
       .MAX_BITS(MAX_BITS)
   ) u_nearmul (
       .err_i(errval_q),
-      .near_i(near_i),
+      .near_i(near_q),
       .err_scaled_o(scaled)
   );
 
@@ -199,9 +214,9 @@ module fb_dlane_ri #(
       .px_i(px_q),
       .err_scaled_i(scaled),
       .negative_i(negative_q),
-      .near_i(near_i),
-      .maxval_i(maxval_i),
-      .range_scaled_i(range_scaled_i),
+      .near_i(near_q),
+      .maxval_i(maxval_q),
+      .range_scaled_i(range_scaled_q),
       .rx_o(rx_o)
   );
 
