@@ -31,5 +31,7 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_dlane_ri.v
 ../../../rtl/fb_dlane.v
 ../../checkers/fb_dlane_chk.sv
+../../checkers/fb_dlane_fwd_chk.sv
+../../checkers/fb_dlane_kmem_chk.sv
 tb_dlane_lane.sv
 tb_fb_dlane.sv

@@ -1,0 +1,27 @@
+module fb_dlane_fwd_chk (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic pend_valid_q,
+    input logic [3:0] pend_bank_q,
+    input logic [5:0] pend_row_q,
+    input logic [5:0] d_row_i,
+    input logic [8:0] forward_hit_o
+);
+
+  logic [8:0] hit_direct;
+
+  always_comb begin
+    for (int bank = 0; bank < 9; bank++) begin
+      hit_direct[bank] = pend_valid_q && (pend_bank_q == bank) && (pend_row_q == d_row_i);
+    end
+  end
+
+  // the hit found a cycle ahead equals the direct compare, so the decode row only moves with a read
+  assert property (@(posedge clk_i) disable iff (!rst_ni) forward_hit_o == hit_direct)
+  else $error("dlane fwd: forwarding hit differs from the pending update's bank and row");
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |forward_hit_o);
+
+endmodule
+
+bind fb_dlane_fwd fb_dlane_fwd_chk u_fwd_chk (.*);
