@@ -98,9 +98,20 @@ otherwise. ``rx_tready_o`` falls only after header beat 0 of a packet whose lane
 fb_dlane tracks the frame and line of its stripe and decodes each committed packet. Its loop has two
 registers, the reconstruction Ra and the bit position. The code window and its leading-zero count are
 registered, every candidate code value is formed per k ahead of the loop, and the forwarded context's k, bias
-and map inversion come from bounds found a cycle earlier. A raw packet is copied at 8 pixels a cycle. The
-reconstructed words go to the decoder line buffer, which hands each finished line to fb_wdma and keeps it as
-the row above of the next line.
+and map inversion come from bounds found a cycle earlier. Everything that does not depend on Ra is formed
+for each of the 9 candidates or banks: the reconstruction, the next bit position and the context update
+(k, bias flags and sum). Ra then only selects q3 and picks among them. The prediction adds Ra to terms known
+early, so the median is chosen after the adds. The bit fetch cuts the next window at the part of the position
+known early, then by the late step of k. Hits of the forwarded update and of the store's pending write on
+the row in view are found a cycle ahead.
+
+The line constants (NEAR, MAXVAL, the range and scaled range, qbpp, LIMIT and T1 to T3) are registered by
+fb_dlane when the packet is checked. Every group of their readers in the loop sub-modules keeps its own copy,
+loaded each cycle from those registers and held apart through synthesis, so no constant drives the loop from
+afar. The copies lag by one cycle, which the line start covers, because the loop starts a cycle after it.
+
+A raw packet is copied at 8 pixels a cycle. The reconstructed words go to the decoder line buffer, which
+hands each finished line to fb_wdma and keeps it as the row above of the next line.
 
 fb_wdma collects finished stripe-lines from the lanes, packs them into the destination container and writes
 them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.
