@@ -33,6 +33,7 @@ module fb_dec_lane #(
 `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
+  localparam integer WB_WORD_W = 2 * WORD_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -47,10 +48,10 @@ module fb_dec_lane #(
   output wire [HEIGHT_W-1:0] lb_wb_height_o;
   input wire wdma_wb_take_i;
   input wire wdma_rd_req_i;
-  input wire [WORD_ADDR_W-1:0] wdma_rd_word_i;
+  input wire [WB_WORD_ADDR_W-1:0] wdma_rd_word_i;
   output wire lb_rd_gnt_o;
   output wire lb_rd_valid_o;
-  output wire [WORD_W-1:0] lb_rd_data_o;
+  output wire [WB_WORD_W-1:0] lb_rd_data_o;
   input wire wdma_wb_done_i;
   input wire dec_en_i;
   input wire rx_quiet_i;

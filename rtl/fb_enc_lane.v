@@ -171,7 +171,7 @@ module fb_enc_lane #(
       .lb_wb_height_o(),
       .wdma_wb_take_i(1'b0),
       .wdma_rd_req_i(1'b0),
-      .wdma_rd_word_i({WORD_ADDR_W{1'b0}}),
+      .wdma_rd_word_i({(WORD_ADDR_W - 1) {1'b0}}),
       .lb_rd_gnt_o(),
       .lb_rd_valid_o(),
       .lb_rd_data_o(),

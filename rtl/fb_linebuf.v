@@ -71,6 +71,7 @@ module fb_linebuf #(
   localparam integer HALF_INDEX_W = SLOT_BYTE_W - HALF_OFFSET_W;
   localparam integer WORD_BYTES_MAX = 16;
   localparam integer DLINE_W = `FB_DLINE_W;
+  localparam integer WB_WORD_W = 2 * WORD_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -128,10 +129,10 @@ module fb_linebuf #(
   output wire [HEIGHT_W-1:0] lb_wb_height_o;
   input wire wdma_wb_take_i;
   input wire wdma_rd_req_i;
-  input wire [WORD_ADDR_W-1:0] wdma_rd_word_i;
+  input wire [WB_WORD_ADDR_W-1:0] wdma_rd_word_i;
   output wire lb_rd_gnt_o;
   output reg lb_rd_valid_o;
-  output reg [WORD_W-1:0] lb_rd_data_o;
+  output reg [WB_WORD_W-1:0] lb_rd_data_o;
   input wire wdma_wb_done_i;
 
   localparam integer OUT_DEPTH = 4;
@@ -228,9 +229,9 @@ module fb_linebuf #(
   wire [HALF_W-1:0] even_data;
   wire [HALF_W-1:0] odd_data;
   wire [WORD_W-1:0] rec_data;
-  wire rec_rd_en;
-  wire [REC_ADDR_W-1:0] rec_rd_addr;
+  wire [WB_WORD_W-1:0] wb_data;
   wire [WORD_W-1:0] rec_wr_mask;
+  reg s1_odd_q;
   wire wdma_gnt;
   wire [AXI_DATA_W-1:0] window;
   wire [8*WORD_BYTES_MAX-1:0] word_bytes_le;
@@ -505,24 +506,85 @@ module fb_linebuf #(
   // a line concealed as zeros needs no read, so it is never refused
   assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && (svc_zero_q || !issue);
   assign lb_rd_gnt_o = wdma_gnt;
-  assign rec_rd_en = issue || (wdma_gnt && !svc_zero_q);
-  assign rec_rd_addr = issue ? {above_sel, issued_q[WORD_ADDR_W-1:0]} : {svc_sel, wdma_rd_word_i};
 
-  fb_ram_1r1w #(
-      .WIDTH  (WORD_W),
-      .DEPTH  (REC_DEPTH),
-      .MASK_EN(1)
-  ) u_reconstructed (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .wr_en_i(lb_wr_en_i),
-      .wr_addr_i({write_sel, lb_wr_word_i}),
-      .wr_data_i(lb_wr_data_i),
-      .wr_mask_i(rec_wr_mask),
-      .rd_en_i(rec_rd_en),
-      .rd_addr_i(rec_rd_addr),
-      .rd_data_o(rec_data)
-  );
+  generate
+    if (DECODER != 0) begin : g_rec_banks
+      // even and odd words in two banks, so the write dma reads 16 pixels a cycle
+      localparam integer BANK_DEPTH = REC_DEPTH / 2;
+      localparam integer BANK_ADDR_W = REC_ADDR_W - 1;
+      wire [BANK_ADDR_W-1:0] wr_row;
+      wire [BANK_ADDR_W-1:0] issue_row;
+      wire [BANK_ADDR_W-1:0] wdma_row;
+      wire [BANK_ADDR_W-1:0] rd_row;
+      wire wdma_read;
+      wire [WORD_W-1:0] even_word;
+      wire [WORD_W-1:0] odd_word;
+
+      assign wr_row = {write_sel, lb_wr_word_i[WORD_ADDR_W-1:1]};
+      assign issue_row = {above_sel, issued_q[WORD_ADDR_W-1:1]};
+      assign wdma_row = {svc_sel, wdma_rd_word_i};
+      assign rd_row = issue ? issue_row : wdma_row;
+      assign wdma_read = wdma_gnt && !svc_zero_q;
+
+      fb_ram_1r1w #(
+          .WIDTH  (WORD_W),
+          .DEPTH  (BANK_DEPTH),
+          .MASK_EN(1)
+      ) u_rec_even (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(lb_wr_en_i && !lb_wr_word_i[0]),
+          .wr_addr_i(wr_row),
+          .wr_data_i(lb_wr_data_i),
+          .wr_mask_i(rec_wr_mask),
+          .rd_en_i((issue && !issued_q[0]) || wdma_read),
+          .rd_addr_i(rd_row),
+          .rd_data_o(even_word)
+      );
+
+      fb_ram_1r1w #(
+          .WIDTH  (WORD_W),
+          .DEPTH  (BANK_DEPTH),
+          .MASK_EN(1)
+      ) u_rec_odd (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(lb_wr_en_i && lb_wr_word_i[0]),
+          .wr_addr_i(wr_row),
+          .wr_data_i(lb_wr_data_i),
+          .wr_mask_i(rec_wr_mask),
+          .rd_en_i((issue && issued_q[0]) || wdma_read),
+          .rd_addr_i(rd_row),
+          .rd_data_o(odd_word)
+      );
+
+      assign rec_data = s1_odd_q ? odd_word : even_word;
+      assign wb_data  = {odd_word, even_word};
+    end else begin : g_rec_single
+      fb_ram_1r1w #(
+          .WIDTH  (WORD_W),
+          .DEPTH  (REC_DEPTH),
+          .MASK_EN(1)
+      ) u_reconstructed (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(lb_wr_en_i),
+          .wr_addr_i({write_sel, lb_wr_word_i}),
+          .wr_data_i(lb_wr_data_i),
+          .wr_mask_i(rec_wr_mask),
+          .rd_en_i(issue),
+          .rd_addr_i({above_sel, issued_q[WORD_ADDR_W-1:0]}),
+          .rd_data_o(rec_data)
+      );
+
+      // an encoder lane has no write-back
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire write_back_unused;
+      assign write_back_unused = ^{svc_sel, wdma_rd_word_i, s1_odd_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign wb_data = {WB_WORD_W{1'b0}};
+    end
+  endgenerate
 
   // read pipeline
   always @(posedge clk_i or negedge rst_ni) begin
@@ -541,6 +603,7 @@ module fb_linebuf #(
 
   always @(posedge clk_i) begin
     if (issue) begin
+      s1_odd_q <= issued_q[0];
       s1_last_q <= (issued_q + 1'b1) == words_q;
       s1_odd_first_q <= half_first[0];
       s1_offset_q <= byte_pos_q[HALF_OFFSET_W-1:0];
@@ -555,7 +618,7 @@ module fb_linebuf #(
     end
     wdma_s1_zero_q <= svc_zero_q;
     if (wdma_s1_q) begin
-      lb_rd_data_o <= wdma_s1_zero_q ? {WORD_W{1'b0}} : rec_data;
+      lb_rd_data_o <= wdma_s1_zero_q ? {WB_WORD_W{1'b0}} : wb_data;
     end
   end
 

@@ -38,6 +38,8 @@ module fb_rxparse #(
   `include "fb_pkt.vh"
 
   localparam integer LANE_BITS = $clog2(LANES);
+  localparam integer LANE_LAST = LANES - 1;
+  localparam [LANE_IDX_W-1:0] LANE_MASK = LANE_LAST[LANE_IDX_W-1:0];
   localparam [3:0] LANES_FIELD = LANES[3:0];
   localparam [BITS_W-1:0] BITS_LOW = BITS_MIN[BITS_W-1:0];
   localparam [BITS_W-1:0] BITS_HIGH = MAX_BITS[BITS_W-1:0];
@@ -267,7 +269,9 @@ module fb_rxparse #(
   reg [NEAR_W-1:0] near_out_q;
 
   wire lane_line_seen = |(line_seen_q & lane_commit);
-  wire [LINE_W-1:0] lane_last_line = last_line_q[stripe_q[LANE_IDX_W-1:0]*LINE_W+:LINE_W];
+  // the stripe index is masked, so it stays below LANES in every build
+  wire [LANE_IDX_W-1:0] stripe_lane = stripe_q[LANE_IDX_W-1:0] & LANE_MASK;
+  wire [LINE_W-1:0] lane_last_line = last_line_q[stripe_lane*LINE_W+:LINE_W];
   wire new_frame = !frame_seen_q || (frame_q != last_frame_q) ||
                    (lane_line_seen && (line_q <= lane_last_line));
 
@@ -298,7 +302,7 @@ module fb_rxparse #(
         frame_seen_q <= 1'b1;
         last_frame_q <= frame_q;
         line_seen_q <= new_frame ? lane_commit : (line_seen_q | lane_commit);
-        last_line_q[stripe_q[LANE_IDX_W-1:0]*LINE_W+:LINE_W] <= line_q;
+        last_line_q[stripe_lane*LINE_W+:LINE_W] <= line_q;
       end
     end
   end

@@ -78,8 +78,10 @@ module fb_top #(
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
   `include "fb_pkt.vh"
+  `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
+  localparam integer WB_WORD_W = 2 * WORD_W;
 
   wire rst_n;
 
@@ -158,10 +160,10 @@ module fb_top #(
   wire [LANES*DLINE_W-1:0] lb_wb_desc;
   wire [LANES*HEIGHT_W-1:0] lb_wb_height;
   wire [LANES-1:0] wdma_rd_req;
-  wire [WORD_ADDR_W-1:0] wdma_rd_word;
+  wire [WB_WORD_ADDR_W-1:0] wdma_rd_word;
   wire [LANES-1:0] lb_rd_gnt;
   wire [LANES-1:0] lb_rd_valid;
-  wire [LANES*WORD_W-1:0] lb_rd_data;
+  wire [LANES*WB_WORD_W-1:0] lb_rd_data;
   wire [LANES-1:0] wdma_wb_done;
   wire [LANES-1:0] wdma_wb_take;
   wire rx_quiet;
@@ -408,7 +410,7 @@ module fb_top #(
           .wdma_rd_word_i(wdma_rd_word),
           .lb_rd_gnt_o(lb_rd_gnt[lane]),
           .lb_rd_valid_o(lb_rd_valid[lane]),
-          .lb_rd_data_o(lb_rd_data[lane*WORD_W+:WORD_W]),
+          .lb_rd_data_o(lb_rd_data[lane*WB_WORD_W+:WB_WORD_W]),
           .wdma_wb_done_i(wdma_wb_done[lane]),
           .dec_en_i(dec_en),
           .rx_quiet_i(rx_quiet),

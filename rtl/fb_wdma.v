@@ -44,8 +44,10 @@ module fb_wdma #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
+  `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
+  localparam integer WB_WORD_W = 2 * WORD_W;
   localparam integer BEAT_ADDR_W = ADDR_W - BEAT_OFFSET_W;
   localparam integer WORDS_W = WORD_ADDR_W + 1;
   localparam integer BURST_W = 5;
@@ -72,10 +74,10 @@ module fb_wdma #(
   input wire [LANES*HEIGHT_W-1:0] lb_wb_height_i;
   output wire [LANES-1:0] wdma_wb_take_o;
   output wire [LANES-1:0] wdma_rd_req_o;
-  output wire [WORD_ADDR_W-1:0] wdma_rd_word_o;
+  output wire [WB_WORD_ADDR_W-1:0] wdma_rd_word_o;
   input wire [LANES-1:0] lb_rd_gnt_i;
   input wire [LANES-1:0] lb_rd_valid_i;
-  input wire [LANES*WORD_W-1:0] lb_rd_data_i;
+  input wire [LANES*WB_WORD_W-1:0] lb_rd_data_i;
   output reg [LANES-1:0] wdma_wb_done_o;
 
   // axi4 write master

@@ -24,10 +24,15 @@ module fb_wdma_pack #(
 
   `include "fb_defs.vh"
   `include "fb_widths.vh"
+  `include "fb_dec.vh"
 
+  // the line buffer hands over two words, 16 pixels, a cycle
   localparam integer WORDS_W = WORD_ADDR_W + 1;
-  localparam integer WORD_BYTES_MAX = 16;
-  localparam integer WORD_BYTES_W = 5;
+  localparam integer PAIRS_W = WB_WORD_ADDR_W + 1;
+  localparam integer PAIR_PX = 2 * PX_PER_WORD;
+  localparam integer WB_WORD_W = 2 * WORD_W;
+  localparam integer WORD_BYTES_MAX = 32;
+  localparam integer WORD_BYTES_W = 6;
   localparam integer SPAN_BYTES = AXI_STRB_W + WORD_BYTES_MAX;
   localparam integer SPAN_POS_W = BEAT_OFFSET_W + 1;
   localparam integer BEAT_FIFO_W = AXI_DATA_W + AXI_STRB_W;
@@ -38,6 +43,8 @@ module fb_wdma_pack #(
   localparam integer CREDIT_LIMIT_INT = BEAT_DEPTH - 2;
   localparam [CREDIT_W-1:0] CREDIT_LIMIT = CREDIT_LIMIT_INT[CREDIT_W-1:0];
   localparam integer PX_FIELD_W = 16;
+  localparam integer LANE_LAST = LANES - 1;
+  localparam [LANE_IDX_W-1:0] LANE_MASK = LANE_LAST[LANE_IDX_W-1:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -49,10 +56,10 @@ module fb_wdma_pack #(
   output wire pack_idle_o;
   output wire pack_free_o;
   output wire [LANES-1:0] wdma_rd_req_o;
-  output wire [WORD_ADDR_W-1:0] wdma_rd_word_o;
+  output wire [WB_WORD_ADDR_W-1:0] wdma_rd_word_o;
   input wire [LANES-1:0] lb_rd_gnt_i;
   input wire [LANES-1:0] lb_rd_valid_i;
-  input wire [LANES*WORD_W-1:0] lb_rd_data_i;
+  input wire [LANES*WB_WORD_W-1:0] lb_rd_data_i;
   output wire beat_valid_o;
   input wire beat_ready_i;
   output wire [AXI_DATA_W-1:0] beat_data_o;
@@ -63,9 +70,10 @@ module fb_wdma_pack #(
   reg running_q;
   reg flush_q;
   reg [LANE_IDX_W-1:0] lane_q;
-  reg [WORDS_W-1:0] words_q;
-  reg [WORDS_W-1:0] requested_q;
-  reg [WORDS_W-1:0] assembled_q;
+  reg [PAIRS_W-1:0] pairs_q;
+  reg odd_q;
+  reg [PAIRS_W-1:0] requested_q;
+  reg [PAIRS_W-1:0] assembled_q;
   reg [CONTAINER_W-1:0] container_q;
   reg [FLIGHT_W-1:0] flight_q;
   reg [BEAT_OFFSET_W-1:0] pos_q;
@@ -78,8 +86,15 @@ module fb_wdma_pack #(
   wire request;
   wire grant;
   wire word_valid;
-  wire [WORD_W-1:0] word;
+  wire [LANE_IDX_W-1:0] lane_sel;
+  wire [WB_WORD_W-1:0] word;
   wire last_word;
+  wire half_word;
+  // only the pair count of the rounded word count is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS_W-1:0] start_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PAIRS_W-1:0] start_pairs;
   reg [8*WORD_BYTES_MAX-1:0] word_bytes;
   reg [WORD_BYTES_W-1:0] word_size;
   reg [PX_FIELD_W-1:0] px;
@@ -95,14 +110,21 @@ module fb_wdma_pack #(
 
   // word reads, with room reserved in the beat buffer for every word in flight
   assign credit_used = {1'b0, beat_count} + {{(CREDIT_W - FLIGHT_W) {1'b0}}, flight_q};
-  assign request = running_q && !flush_q && beat_room && (requested_q != words_q) &&
+  assign request = running_q && !flush_q && beat_room && (requested_q != pairs_q) &&
                    (credit_used <= CREDIT_LIMIT);
   assign wdma_rd_req_o = request ? ({{(LANES - 1) {1'b0}}, 1'b1} << lane_q) : {LANES{1'b0}};
-  assign wdma_rd_word_o = requested_q[WORD_ADDR_W-1:0];
-  assign grant = request && lb_rd_gnt_i[lane_q];
-  assign word_valid = running_q && lb_rd_valid_i[lane_q];
-  assign word = lb_rd_data_i[lane_q*WORD_W+:WORD_W];
-  assign last_word = (assembled_q + 1'b1) == words_q;
+  assign wdma_rd_word_o = requested_q[WB_WORD_ADDR_W-1:0];
+  // masked, so the index stays below LANES in every build
+  assign lane_sel = lane_q & LANE_MASK;
+  assign grant = request && lb_rd_gnt_i[lane_sel];
+  assign word_valid = running_q && lb_rd_valid_i[lane_sel];
+  assign word = lb_rd_data_i[lane_sel*WB_WORD_W+:WB_WORD_W];
+  assign last_word = (assembled_q + 1'b1) == pairs_q;
+  assign start_rounded = start_words_i + 1'b1;
+  assign start_pairs = start_rounded[WORDS_W-1:1];
+
+  // an odd word count leaves one word in the last pair
+  assign half_word = last_word && odd_q;
   assign pack_idle_o = !running_q;
   // the next start may come with the last word when no flush follows
   assign pack_free_o = !running_q ||
@@ -111,9 +133,11 @@ module fb_wdma_pack #(
   // container packing, little endian
   always @* begin
     word_bytes = {(8 * WORD_BYTES_MAX) {1'b0}};
-    for (i = 0; i < PX_PER_WORD; i = i + 1) begin
+    for (i = 0; i < PAIR_PX; i = i + 1) begin
       px = {PX_FIELD_W{1'b0}};
-      px[MAX_BITS-1:0] = word[i*MAX_BITS+:MAX_BITS];
+      if (!half_word || (i < PX_PER_WORD)) begin
+        px[MAX_BITS-1:0] = word[i*MAX_BITS+:MAX_BITS];
+      end
       case (container_q)
         CONTAINER_8: word_bytes[i*8+:8] = px[7:0];
         CONTAINER_10: word_bytes[i*10+:10] = px[9:0];
@@ -122,11 +146,14 @@ module fb_wdma_pack #(
       endcase
     end
     case (container_q)
-      CONTAINER_8: word_size = 5'd8;
-      CONTAINER_10: word_size = 5'd10;
-      CONTAINER_12: word_size = 5'd12;
-      default: word_size = 5'd16;
+      CONTAINER_8: word_size = 6'd16;
+      CONTAINER_10: word_size = 6'd20;
+      CONTAINER_12: word_size = 6'd24;
+      default: word_size = 6'd32;
     endcase
+    if (half_word) begin
+      word_size = word_size >> 1;
+    end
   end
 
   assign word_strb = ~({WORD_BYTES_MAX{1'b1}} << word_size);
@@ -136,7 +163,7 @@ module fb_wdma_pack #(
                      ({{(8 * AXI_STRB_W) {1'b0}}, word_bytes} << {pos_q, 3'b000});
   assign span_strb = {{WORD_BYTES_MAX{1'b0}}, acc_strb_q} |
                      ({{AXI_STRB_W{1'b0}}, word_strb} << pos_q);
-  assign span_end = {1'b0, pos_q} + {1'b0, word_size};
+  assign span_end = {1'b0, pos_q} + word_size;
   assign beat_full = span_end[SPAN_POS_W-1];
   assign span_rest = span_end[BEAT_OFFSET_W-1:0] != {BEAT_OFFSET_W{1'b0}};
 
@@ -157,8 +184,8 @@ module fb_wdma_pack #(
     if (!rst_ni) begin
       running_q <= 1'b0;
       flush_q <= 1'b0;
-      requested_q <= {WORDS_W{1'b0}};
-      assembled_q <= {WORDS_W{1'b0}};
+      requested_q <= {PAIRS_W{1'b0}};
+      assembled_q <= {PAIRS_W{1'b0}};
       flight_q <= {FLIGHT_W{1'b0}};
       pos_q <= {BEAT_OFFSET_W{1'b0}};
       acc_strb_q <= {AXI_STRB_W{1'b0}};
@@ -170,8 +197,8 @@ module fb_wdma_pack #(
       end
       if (start_i) begin
         running_q <= 1'b1;
-        requested_q <= {WORDS_W{1'b0}};
-        assembled_q <= {WORDS_W{1'b0}};
+        requested_q <= {PAIRS_W{1'b0}};
+        assembled_q <= {PAIRS_W{1'b0}};
         pos_q <= start_offset_i;
         acc_strb_q <= {AXI_STRB_W{1'b0}};
       end else if (flush_q) begin
@@ -186,9 +213,7 @@ module fb_wdma_pack #(
           assembled_q <= assembled_q + 1'b1;
           pos_q <= span_end[BEAT_OFFSET_W-1:0];
           if (beat_full) begin
-            acc_strb_q <= {
-              {(AXI_STRB_W - WORD_BYTES_MAX) {1'b0}}, span_strb[SPAN_BYTES-1:AXI_STRB_W]
-            };
+            acc_strb_q <= span_strb[SPAN_BYTES-1:AXI_STRB_W];
           end else begin
             acc_strb_q <= span_strb[AXI_STRB_W-1:0];
           end
@@ -208,14 +233,13 @@ module fb_wdma_pack #(
   always @(posedge clk_i) begin
     if (start_i) begin
       lane_q <= start_lane_i;
-      words_q <= start_words_i;
+      pairs_q <= start_pairs;
+      odd_q <= start_words_i[0];
       container_q <= start_container_i;
       acc_q <= {AXI_DATA_W{1'b0}};
     end else if (word_valid) begin
       if (beat_full) begin
-        acc_q <= {
-          {(8 * (AXI_STRB_W - WORD_BYTES_MAX)) {1'b0}}, span_data[8*SPAN_BYTES-1:AXI_DATA_W]
-        };
+        acc_q <= span_data[8*SPAN_BYTES-1:AXI_DATA_W];
       end else begin
         acc_q <= span_data[AXI_DATA_W-1:0];
       end

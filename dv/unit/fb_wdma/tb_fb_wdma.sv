@@ -9,8 +9,10 @@ module tb_fb_wdma;
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
+  `include "fb_dec.vh"
 
   localparam int DLINE_W = `FB_DLINE_W;
+  localparam int WB_WORD_W = 2 * WORD_W;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -25,11 +27,11 @@ module tb_fb_wdma;
   logic [LANES*DLINE_W-1:0] wb_desc;
   logic [LANES*HEIGHT_W-1:0] wb_height;
   logic [LANES-1:0] rd_req;
-  logic [WORD_ADDR_W-1:0] rd_word;
+  logic [WB_WORD_ADDR_W-1:0] rd_word;
   logic [LANES-1:0] rd_gnt;
   logic [LANES-1:0] wb_take;
   logic [LANES-1:0] rd_valid;
-  logic [LANES*WORD_W-1:0] rd_data;
+  logic [LANES*WB_WORD_W-1:0] rd_data;
   logic [LANES-1:0] wb_done;
   logic [AXI_ID_W-1:0] awid;
   logic [ADDR_W-1:0] awaddr;
@@ -71,6 +73,16 @@ module tb_fb_wdma;
   logic [LANES*DLINE_W-1:0] done_desc;
   logic [LANES*HEIGHT_W-1:0] done_height;
 
+  // concealed lines offered by the lane stand-ins
+  logic [LANES-1:0] cw_valid;
+  logic [LANES*DLINE_W-1:0] cw_desc;
+  logic [LANES*HEIGHT_W-1:0] cw_height;
+  logic [LANES*DEC_SLOT_W-1:0] cw_slot;
+  logic [LANES-1:0] cw_zero;
+  logic [LANES-1:0] cw_take;
+  logic [LANES*DEC_SLOTS-1:0] pin_mask;
+  logic [LANES*DEC_SLOT_W-1:0] above_slot;
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     fb_linebuf #(
         .LANES(LANES),
@@ -98,14 +110,14 @@ module tb_fb_wdma;
         .lb_line_abort_i(1'b0),
         .lb_done_desc_i(done_desc[l*DLINE_W+:DLINE_W]),
         .lb_done_height_i(done_height[l*HEIGHT_W+:HEIGHT_W]),
-        .lb_above_slot_o(),
-        .pin_mask_i(4'b0000),
-        .cw_valid_i(1'b0),
-        .cw_desc_i('0),
-        .cw_height_i('0),
-        .cw_slot_i(2'b00),
-        .cw_zero_i(1'b0),
-        .cw_take_o(),
+        .lb_above_slot_o(above_slot[l*DEC_SLOT_W+:DEC_SLOT_W]),
+        .pin_mask_i(pin_mask[l*DEC_SLOTS+:DEC_SLOTS]),
+        .cw_valid_i(cw_valid[l]),
+        .cw_desc_i(cw_desc[l*DLINE_W+:DLINE_W]),
+        .cw_height_i(cw_height[l*HEIGHT_W+:HEIGHT_W]),
+        .cw_slot_i(cw_slot[l*DEC_SLOT_W+:DEC_SLOT_W]),
+        .cw_zero_i(cw_zero[l]),
+        .cw_take_o(cw_take[l]),
         .lb_src_free_o(),
         .lb_src_slot_o(),
         .lb_src_busy_o(),
@@ -128,7 +140,7 @@ module tb_fb_wdma;
         .wdma_rd_word_i(rd_word),
         .lb_rd_gnt_o(rd_gnt[l]),
         .lb_rd_valid_o(rd_valid[l]),
-        .lb_rd_data_o(rd_data[l*WORD_W+:WORD_W]),
+        .lb_rd_data_o(rd_data[l*WB_WORD_W+:WB_WORD_W]),
         .wdma_wb_done_i(wb_done[l])
     );
   end
@@ -211,19 +223,27 @@ module tb_fb_wdma;
     return int'(h[31:0]) & ((1 << bits) - 1);
   endfunction
 
-  // expected byte of a destination line, packed independently of the design
-  function automatic logic [7:0] line_byte(input int unsigned frame, input int unsigned line,
-                                           input int unsigned index);
+  // expected byte of a destination line, packed independently of the design; each stripe-line
+  // carries its own line, the line it was concealed from, or -1 for zeros
+  int source_line[2][64][LANES];
+  int unsigned conceal_percent = 0;
+
+  function automatic logic [7:0] stored_byte(input int unsigned frame, input int unsigned line,
+                                             input int unsigned index);
     int unsigned cb;
+    int unsigned sw;
     logic [7:0] value;
     cb = container_bits(container);
+    sw = width / LANES;
     value = 0;
     for (int b = 0; b < 8; b++) begin
       int unsigned p;
       int unsigned x;
+      int source;
       p = index * 8 + b;
       x = p / cb;
-      value[b] = (pixel(frame, line, x) >> (p % cb)) & 1;
+      source = source_line[frame%2][line][x/sw];
+      if (source >= 0) value[b] = (pixel(frame, source, x) >> (p % cb)) & 1;
     end
     return value;
   endfunction
@@ -354,6 +374,12 @@ module tb_fb_wdma;
     end
   end
 
+  // write dma reads that the line buffer refused
+  int unsigned refused_reads = 0;
+  always @(posedge clk) begin
+    if (rst_n && ((rd_req & ~rd_gnt) != '0)) refused_reads++;
+  end
+
   // events
   int unsigned line_events = 0;
   int unsigned frame_events = 0;
@@ -380,8 +406,12 @@ module tb_fb_wdma;
     initial begin
       bit first;
       bit immediate;
+      int last_line;
+      int last_frame;
       first = 1'b1;
       immediate = 1'b0;
+      cw_valid[l] = 1'b0;
+      pin_mask[l*DEC_SLOTS+:DEC_SLOTS] = '0;
       line_start[l] = 1'b0;
       word_ready[l] = 1'b0;
       wr_en[l] = 1'b0;
@@ -391,12 +421,38 @@ module tb_fb_wdma;
         @(negedge clk);
         first = 1'b1;
         immediate = 1'b0;
+        last_line = -1;
+        last_frame = -1;
         for (int f = 0; f < frames && rst_n; f++) begin
           for (int y = 0; y < height && rst_n; y++) begin
             int unsigned sw;
             int unsigned w;
             int unsigned concealed;
             sw = width / LANES;
+            source_line[f%2][y][l] = y;
+            // a concealed line: a copy of the last line written in this frame, or zeros
+            if ($urandom_range(99, 0) < conceal_percent) begin
+              @(negedge clk);
+              cw_valid[l] = 1'b1;
+              cw_desc[l*DLINE_W+:DLINE_W] = {1'b1, width[WIDTH_W-1:0], y[LINE_W-1:0], f[FRAME_W-1:0]};
+              cw_height[l*HEIGHT_W+:HEIGHT_W] = height;
+              cw_zero[l] = (last_frame != f);
+              cw_slot[l*DEC_SLOT_W+:DEC_SLOT_W] = above_slot[l*DEC_SLOT_W+:DEC_SLOT_W];
+              if (last_frame == f) begin
+                pin_mask[l*DEC_SLOTS+:DEC_SLOTS] = 1 << above_slot[l*DEC_SLOT_W+:DEC_SLOT_W];
+                source_line[f%2][y][l] = source_line[f%2][last_line][l];
+              end else begin
+                source_line[f%2][y][l] = -1;
+              end
+              do @(posedge clk); while (!cw_take[l] && rst_n);
+              @(negedge clk);
+              cw_valid[l] = 1'b0;
+              pin_mask[l*DEC_SLOTS+:DEC_SLOTS] = '0;
+              concealed_lines++;
+              lines_done[l]++;
+              immediate = 1'b1;
+              continue;
+            end
             // the next line may start in the cycle after line done
             if (!(immediate && line_valid[l])) begin
               while (!line_valid[l] && rst_n) @(posedge clk);
@@ -420,13 +476,9 @@ module tb_fb_wdma;
               @(posedge clk);
               if (word_valid[l] && word_ready[l]) begin
                 if (!first) begin
-                  int unsigned fy;
-                  int unsigned yy;
-                  fy = (y == 0) ? f - 1 : f;
-                  yy = (y == 0) ? height - 1 : y - 1;
                   for (int p = 0; p < 8; p++) begin
                     if (word_above[l*WORD_W+p*MAX_BITS+:MAX_BITS] != pixel(
-                            fy, yy, l * sw + w * 8 + p
+                            last_frame, last_line, l * sw + w * 8 + p
                         )) begin
                       if (errors < 20)
                         $error("lane %0d line %0d: row above wrong at word %0d", l, y, w);
@@ -461,6 +513,8 @@ module tb_fb_wdma;
             @(negedge clk);
             line_done[l] = 1'b0;
             first = 1'b0;
+            last_line = y;
+            last_frame = f;
             lines_done[l]++;
             immediate = $urandom_range(1, 0);
             if (!immediate) repeat ($urandom_range(30, 0)) @(negedge clk);
@@ -547,7 +601,7 @@ module tb_fb_wdma;
                     ) ? written[a+i] : 0
                 );
               errors++;
-            end else if (mem[a+i] != line_byte(f, y, i)) begin
+            end else if (mem[a+i] != stored_byte(f, y, i)) begin
               if (errors < 20)
                 $error(
                     "%s: frame %0d line %0d byte %0d is %h, expected %h",
@@ -556,7 +610,7 @@ module tb_fb_wdma;
                     y,
                     i,
                     mem[a+i],
-                    line_byte(
+                    stored_byte(
                         f, y, i
                     )
                 );
@@ -639,6 +693,15 @@ module tb_fb_wdma;
     $display("16-bit container, lanes faster than the write port: %0.1f cycles a stripe-line",
              real'(data_last - data_first) / real'(data_lines));
     run_case("container 8 fast memory", 0, 8, 60, 0, 2);
+    // concealed lines meet the lanes' own reads on the line buffer port
+    latency_min = 20;
+    latency_max = 100;
+    ready_percent = 90;
+    conceal_percent = 30;
+    run_case("container 16 with concealed lines", 3, 16, 60, 0, 2);
+    run_case("container 12 narrow with concealed lines", 2, 12, 5, 1, 2);
+    check(refused_reads != 0, "concealed line reads refused for a lane's own reads");
+    conceal_percent = 0;
     $display("outstanding bursts at most %0d", outstanding_max);
     check(outstanding_max <= 8, "at most 8 write bursts outstanding");
     if (errors == 0) $display("TEST PASSED");
