@@ -113,8 +113,35 @@ afar. The copies lag by one cycle, which the line start covers, because the loop
 A raw packet is copied at 8 pixels a cycle. The reconstructed words go to the decoder line buffer, which
 hands each finished line to fb_wdma and keeps it as the row above of the next line.
 
+The decoder line buffer has four reconstructed slots. At any time one slot is the row above, one is being
+written, and the others are free, queued for write-back or held as a concealment copy. A line starts when a
+slot is free. A line found malformed at its end is dropped with its slot, so the row above stays the last good
+line. The even and odd words of a slot sit in two RAM banks, so fb_wdma reads 16 pixels a cycle while the lane
+reads one word of the row above.
+
+Loss handling
+~~~~~~~~~~~~~
+
+The line sequencer of fb_dlane reports every run of lines to conceal to fb_dlane_owe: lines skipped by a
+packet, a packet dropped while the lane waits for a band start, a malformed line, and the rest of the frame
+when the decoder is stopped with the link quiet. A run that follows the newest one with no decoded line
+between them lengthens it. Otherwise a new run takes the row-above slot as its copy, which stays held until
+the run's last line has been read, or no slot when no line of the frame was decoded, so the run is written as
+zeros. fb_dlane_owe keeps two runs. The sequencer holds a packet that would start a third until the oldest run
+has been written, which is the only case in which concealment can stall reception. A packet of a new frame
+drops every run at once.
+
+The line buffer offers fb_wdma its decoded lines first, then the next line of the oldest run, with the
+concealed bit set in the descriptor. fb_wdma takes decoded lines before concealed lines across lanes, one line
+at a time per lane, and tells the line buffer which one it took. On the read port of the two banks, fb_wdma
+goes before the lane's row-above reads on a decoded line, so decoding waits at most one own write-back, and
+after them on a concealed line, which has no deadline. A zero line reads nothing.
+
 fb_wdma collects finished stripe-lines from the lanes, packs them into the destination container and writes
 them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.
+Its packer takes 16 pixels a cycle, one 32-byte beat in the 16-bit container, so decoded lines take 39% of its
+cycles at 4K60 and an outage of half a frame on every lane is written within the next frame. *Frogbit-LS
+interface specification*, section "Write-back order", gives the figures.
 
 Internal interfaces
 -------------------
@@ -142,8 +169,8 @@ Token                fb_genc, fb_pack            Up to 64 right-aligned bits and
 Packet               fb_pack, fb_txmux           One beat stream per lane with ``tlast``
 Receive              fb_rxparse, fb_dlane        The head packet's parsed header, a one-cycle payload read port
                                                  and release
-Write-back           fb_linebuf, fb_wdma         A finished line's descriptor, an 8-pixel read port and slot
-                                                 release
+Write-back           fb_linebuf, fb_wdma         A finished or concealed line's descriptor, its take, a
+                                                 16-pixel read port and slot release
 ===================  ==========================  =============================================================
 
 Memories
@@ -153,7 +180,7 @@ Memories
 Store                  Size a lane                            Built from
 =====================  =====================================  ==========================================
 Source slots           2 slots of up to 31 x 256 bits         SRAM macros, two half-beat banks
-Reconstructed slots    2 x 60 x 128 bits                      SRAM macros
+Reconstructed slots    2 x 60 x 128 bits, decoder 4           SRAM macros, decoder in two word banks
 Context store          9 banks x 41 rows x 44 bits            Flops, one bank a q3 value
 Packet store           2 halves x 128 x 128 bits              SRAM macros
 Receive store          2 halves x 64 x 128 bits               SRAM macros
