@@ -876,6 +876,12 @@ static int new_frame_record(fb_decoded_frame_t **frames, int *count, const fb_he
 
 int fb_decode_stream(const fb_packet_list_t *in, int build_lanes, int max_bits, fb_decoded_frame_t **frames_out,
                      int *frame_count, fb_counters_t *counters, FILE *ctxdump) {
+  return fb_decode_stream_stop(in, build_lanes, max_bits, 0, frames_out, frame_count, counters, ctxdump);
+}
+
+int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_bits, int stop,
+                          fb_decoded_frame_t **frames_out, int *frame_count, fb_counters_t *counters,
+                          FILE *ctxdump) {
   lane_t lanes[FB_LANES_MAX];
   fb_decoded_frame_t *frames = NULL;
   int count = 0;
@@ -914,9 +920,10 @@ int fb_decode_stream(const fb_packet_list_t *in, int build_lanes, int max_bits, 
         h.bits != frames[lane->frame_index].bits || h.lanes != frames[lane->frame_index].lanes) {
       int index = -1;
       int j;
+      /* lines still owed for the old frame are never written, so they cannot overwrite the new one */
       if (lane->frame_index >= 0) {
         f = &frames[lane->frame_index];
-        for (y = lane->expected; y < f->height; y++) conceal_line(f, h.stripe, y, counters);
+        if (lane->expected < f->height) counters->lost_lines += f->height - lane->expected;
       }
       for (j = lane->frame_index + 1; j < count; j++) {
         if (frames[j].frame == h.frame && frames[j].width == h.width && frames[j].height == h.height &&
@@ -976,6 +983,17 @@ int fb_decode_stream(const fb_packet_list_t *in, int build_lanes, int max_bits, 
       counters->lines_written++;
       if (h.raw) counters->raw_lines++;
       if (h.line == h.height - 1) dump_state(ctxdump, "dec", h.frame, h.stripe, h.line, &lane->state);
+    }
+  }
+  /* a decoder disabled after the last packet conceals the rest of every lane's frame */
+  if (stop) {
+    for (l = 0; l < FB_LANES_MAX; l++) {
+      fb_decoded_frame_t *f;
+      int y;
+      if (lanes[l].frame_index < 0) continue;
+      f = &frames[lanes[l].frame_index];
+      for (y = lanes[l].expected; y < f->height; y++) conceal_line(f, l, y, counters);
+      lanes[l].expected = f->height;
     }
   }
   *frames_out = frames;

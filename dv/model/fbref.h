@@ -187,7 +187,7 @@ typedef struct {
   int near_max_seen;
 } fb_counters_t;
 
-/* concealed: -1 never written, 0 decoded, 1 concealed */
+/* concealed: -1 never written (stream ended, or the lane started a new frame), 0 decoded, 1 concealed */
 typedef struct {
   int frame;
   int width;
@@ -208,6 +208,9 @@ void fb_decoded_free(fb_decoded_frame_t *f);
 /* build_lanes 0 accepts any LANES field */
 int fb_decode_stream(const fb_packet_list_t *in, int build_lanes, int max_bits, fb_decoded_frame_t **frames,
                      int *frame_count, fb_counters_t *counters, FILE *ctxdump);
+/* stop set: the decoder is disabled after the last packet, so the rest of every lane's frame is concealed */
+int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_bits, int stop,
+                          fb_decoded_frame_t **frames, int *frame_count, fb_counters_t *counters, FILE *ctxdump);
 
 int fb_write_packets(FILE *f, const fb_packet_list_t *list);
 int fb_read_packets(FILE *f, fb_packet_list_t *list);

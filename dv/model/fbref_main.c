@@ -12,7 +12,7 @@ static void usage(void) {
           "  fbref encode --cfg CFG --in FRAME.pgm|FRAME.raw --out PACKETS.hex [--recon RECON.raw]\n"
           "               [--ctxdump FILE] [--near-from PACKETS.hex] [--near-map FILE] [--counters FILE]\n"
           "  fbref decode --in PACKETS.hex --out FRAMES.raw [--counters FILE] [--lines FILE] [--ctxdump FILE]\n"
-          "               [--lanes LANES] [--max-bits MAX_BITS]\n"
+          "               [--lanes LANES] [--max-bits MAX_BITS] [--stop]\n"
           "  fbref line --bits B --near NEAR --pixels P,P,.. [--above P,P,..] [--t1 T --t2 T --t3 T]\n"
           "  fbref selftest [-v]\n");
 }
@@ -22,6 +22,13 @@ static const char *option(int argc, char **argv, const char *name) {
   for (i = 2; i < argc - 1; i++)
     if (strcmp(argv[i], name) == 0) return argv[i + 1];
   return NULL;
+}
+
+static int flag(int argc, char **argv, const char *name) {
+  int i;
+  for (i = 2; i < argc; i++)
+    if (strcmp(argv[i], name) == 0) return 1;
+  return 0;
 }
 
 static int read_config(const char *path, fb_frame_config_t *cfg) {
@@ -275,9 +282,9 @@ static int command_decode(int argc, char **argv) {
   }
   fclose(f);
   if (dump_path) dump = fopen(dump_path, "w");
-  fb_decode_stream(&packets, option(argc, argv, "--lanes") ? atoi(option(argc, argv, "--lanes")) : 0,
-                   option(argc, argv, "--max-bits") ? atoi(option(argc, argv, "--max-bits")) : FB_BITS_MAX, &frames,
-                   &frame_count, &counters, dump);
+  fb_decode_stream_stop(&packets, option(argc, argv, "--lanes") ? atoi(option(argc, argv, "--lanes")) : 0,
+                        option(argc, argv, "--max-bits") ? atoi(option(argc, argv, "--max-bits")) : FB_BITS_MAX,
+                        flag(argc, argv, "--stop"), &frames, &frame_count, &counters, dump);
   if (dump) fclose(dump);
   f = fopen(out_path, "wb");
   if (!f) return 1;

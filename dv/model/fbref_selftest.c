@@ -458,17 +458,17 @@ static void test_losses(void) {
   free(frames);
   fb_packet_list_free(&damaged);
 
-  /* frame cut after line 12, then a whole frame 1: the rest of frame 0 is concealed */
+  /* frame cut after line 12, then a whole frame 1: the rest of frame 0 is lost, never written */
   fb_packet_list_init(&damaged);
   for (i = 0; i < 13 * 2; i++) fb_packet_list_add(&damaged, packets.packets[i].beats, packets.packets[i].beat_count);
   cfg.frame_number = 1;
   fb_encode_frame(&cfg, frame, NULL, &damaged, recon, NULL);
   fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
-  ok = frame_count == 2 && counters.concealed_lines == 14 && counters.lost_lines == 14 && counters.frames == 2 &&
-       memcmp(frames[1].pixels, frame, sizeof(frame)) == 0;
-  for (y = 13; ok && y < 20; y++)
-    if (memcmp(frames[0].pixels + y * 64, frame + 12 * 64, 64 * 2) != 0) ok = 0;
-  check(ok, "frame change conceals the rest of the old frame and decodes the new one");
+  ok = frame_count == 2 && counters.concealed_lines == 0 && counters.lost_lines == 14 && counters.frames == 2 &&
+       counters.lines_written == 66 && memcmp(frames[1].pixels, frame, sizeof(frame)) == 0;
+  for (y = 0; ok && y < 20; y++)
+    if (frames[0].concealed[y * 2] != (y < 13 ? 0 : -1) || frames[0].concealed[y * 2 + 1] != (y < 13 ? 0 : -1)) ok = 0;
+  check(ok, "frame change leaves the rest of the old frame unwritten, counted as lost, and decodes the new one");
   for (i = 0; i < frame_count; i++) fb_decoded_free(&frames[i]);
   free(frames);
   fb_packet_list_free(&damaged);
@@ -536,6 +536,173 @@ static void test_losses(void) {
   fb_packet_list_free(&packets);
 }
 
+static void free_frames(fb_decoded_frame_t *frames, int count) {
+  int i;
+  for (i = 0; i < count; i++) fb_decoded_free(&frames[i]);
+  free(frames);
+}
+
+static void copy_packets(fb_packet_list_t *to, const fb_packet_list_t *from, int first, int end) {
+  int i;
+  for (i = first; i < end && i < from->count; i++)
+    fb_packet_list_add(to, from->packets[i].beats, from->packets[i].beat_count);
+}
+
+/* lines first to last of a stripe all in one state: 0 decoded, 1 concealed, -1 unwritten */
+static int line_states(const fb_decoded_frame_t *f, int stripe, int first, int last, int state) {
+  int y;
+  for (y = first; y <= last; y++)
+    if (f->concealed[y * f->lanes + stripe] != state) return 0;
+  return 1;
+}
+
+static int line_equals(const fb_decoded_frame_t *f, int stripe, int y, const uint16_t *expected) {
+  int sw = f->width / f->lanes;
+  return memcmp(f->pixels + (size_t)y * f->width + (size_t)stripe * sw, expected, (size_t)sw * 2) == 0;
+}
+
+/* the loss rules one by one, each with counts worked out by hand */
+static void test_loss_rules(void) {
+  fb_frame_config_t cfg;
+  uint16_t frame[64 * 20], recon[64 * 20], zeros[32];
+  fb_packet_list_t packets, other, damaged;
+  fb_decoded_frame_t *frames;
+  fb_counters_t counters;
+  int frame_count, i, y, ok;
+  memset(&cfg, 0, sizeof(cfg));
+  memset(zeros, 0, sizeof(zeros));
+  cfg.width = 64;
+  cfg.height = 20;
+  cfg.bits = 10;
+  cfg.lanes = 2;
+  cfg.restart_lines = 8;
+  cfg.frame_number = 7;
+  make_frame(frame, 64, 20, 10, 1);
+  fb_packet_list_init(&packets);
+  fb_encode_frame(&cfg, frame, NULL, &packets, recon, NULL);
+
+  /* lines 5..7 of stripe 0 lost: line 8 starts a band, so decoding resumes with it */
+  fb_packet_list_init(&damaged);
+  for (i = 0; i < packets.count; i++)
+    if (!(i % 2 == 0 && i / 2 >= 5 && i / 2 <= 7)) copy_packets(&damaged, &packets, i, i + 1);
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 1 && counters.lost_lines == 3 && counters.concealed_lines == 3 && counters.lines_decoded == 37 &&
+       counters.lines_written == 40 && line_states(&frames[0], 0, 5, 7, 1) && line_states(&frames[0], 0, 8, 19, 0);
+  for (y = 5; ok && y <= 7; y++) ok = line_equals(&frames[0], 0, y, recon + 4 * 64);
+  check(ok, "loss revealed by a band start resumes with that packet");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+
+  /* one line lost on both lanes at once */
+  fb_packet_list_init(&damaged);
+  for (i = 0; i < packets.count; i++)
+    if (i / 2 != 10) copy_packets(&damaged, &packets, i, i + 1);
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 1 && counters.lost_lines == 12 && counters.concealed_lines == 12 &&
+       line_states(&frames[0], 0, 10, 15, 1) && line_states(&frames[0], 1, 10, 15, 1) &&
+       line_states(&frames[0], 1, 16, 19, 0) && line_equals(&frames[0], 1, 15, recon + 9 * 64 + 32);
+  check(ok, "one line lost on every lane conceals the rest of the band on each");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+
+  /* the last line of a frame lost at one band a frame: frame 8 starts a new frame and decodes whole */
+  cfg.restart_lines = 0;
+  fb_packet_list_free(&packets);
+  fb_packet_list_init(&packets);
+  fb_encode_frame(&cfg, frame, NULL, &packets, recon, NULL);
+  fb_packet_list_init(&damaged);
+  copy_packets(&damaged, &packets, 0, 19 * 2 + 1);
+  cfg.frame_number = 8;
+  fb_encode_frame(&cfg, frame, NULL, &damaged, recon, NULL);
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 2 && counters.lost_lines == 1 && counters.concealed_lines == 0 && counters.lines_written == 79 &&
+       frames[0].concealed[19 * 2 + 1] == -1 && line_states(&frames[1], 1, 0, 19, 0) &&
+       memcmp(frames[1].pixels, recon, sizeof(recon)) == 0;
+  check(ok, "last line lost at RESTART_LINES 0: counted as lost, never written, next frame whole");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+  cfg.restart_lines = 8;
+  cfg.frame_number = 7;
+  fb_packet_list_free(&packets);
+  fb_packet_list_init(&packets);
+  fb_encode_frame(&cfg, frame, NULL, &packets, recon, NULL);
+
+  /* frame 7 cut after line 12, resumed at line 10 of frame 263 (same low 8 bits) and cut after line 14, then
+     line 3 of a frame with the same 16-bit number: each starts a new frame, zeros from line 0 up to the band */
+  cfg.frame_number = 263;
+  fb_packet_list_init(&other);
+  fb_encode_frame(&cfg, frame, NULL, &other, recon, NULL);
+  fb_packet_list_init(&damaged);
+  copy_packets(&damaged, &packets, 0, 13 * 2);
+  copy_packets(&damaged, &other, 10 * 2, 15 * 2);
+  copy_packets(&damaged, &other, 3 * 2, other.count);
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 3 && frames[1].frame == 263 && frames[2].frame == 263 &&
+       counters.lost_lines == 14 + 2 * 15 + 2 * 5 + 2 * 8 && counters.concealed_lines == 2 * 15 + 2 * 8 &&
+       counters.lines_written == 26 + 2 * 15 + 2 * 20 && line_states(&frames[1], 0, 0, 14, 1) &&
+       line_states(&frames[1], 1, 15, 19, -1) && line_states(&frames[2], 1, 0, 7, 1) &&
+       line_states(&frames[2], 0, 8, 19, 0) && line_equals(&frames[2], 0, 7, zeros) &&
+       memcmp(frames[2].pixels + 8 * 64, recon + 8 * 64, 12 * 64 * 2) == 0;
+  check(ok, "frame number repeat: a lower line starts a new frame whatever FRAME holds");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+  fb_packet_list_free(&other);
+
+  /* decoder stopped after line 12 of stripe 0 and line 9 of stripe 1: the rest is concealed */
+  fb_packet_list_init(&damaged);
+  for (i = 0; i < packets.count; i++)
+    if ((i % 2 == 0 && i / 2 <= 12) || (i % 2 == 1 && i / 2 <= 9)) copy_packets(&damaged, &packets, i, i + 1);
+  fb_decode_stream_stop(&damaged, 2, 16, 1, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 1 && counters.concealed_lines == 7 + 10 && counters.lost_lines == 17 &&
+       counters.lines_written == 40 && line_states(&frames[0], 0, 13, 19, 1) && line_states(&frames[0], 1, 10, 19, 1) &&
+       line_equals(&frames[0], 0, 19, recon + 12 * 64) && line_equals(&frames[0], 1, 19, recon + 9 * 64 + 32);
+  free_frames(frames, frame_count);
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = ok && counters.concealed_lines == 0 && counters.lost_lines == 0 && line_states(&frames[0], 0, 13, 19, -1);
+  check(ok, "decoder stopped with the link quiet conceals the rest of every lane's frame");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+
+  /* a payload that passes the CRC but has bits after its last pixel: lost, concealed up to the band */
+  {
+    int target = -1;
+    for (i = 2 * 2; i < 6 * 2 && target < 0; i++) {
+      fb_header_t h;
+      fb_header_unpack(packets.packets[i].beats, &h);
+      if (!h.raw && h.length % 128 != 0) target = i;
+    }
+    ok = target >= 0;
+    if (ok) {
+      fb_packet_t *p;
+      fb_header_t h;
+      uint32_t crc;
+      int last;
+      fb_packet_list_init(&damaged);
+      copy_packets(&damaged, &packets, 0, packets.count);
+      p = &damaged.packets[target];
+      fb_header_unpack(p->beats, &h);
+      h.length++;
+      fb_header_pack(&h, p->beats);
+      last = (p->beat_count - 1) * FB_BEAT_BYTES;
+      crc = ~fb_crc32(0xFFFFFFFFu, p->beats, (size_t)last);
+      p->beats[last] = (uint8_t)crc;
+      p->beats[last + 1] = (uint8_t)(crc >> 8);
+      p->beats[last + 2] = (uint8_t)(crc >> 16);
+      p->beats[last + 3] = (uint8_t)(crc >> 24);
+      fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+      y = target / 2;
+      ok = counters.decode_errors == 1 && counters.crc_errors == 0 && counters.header_errors == 0 &&
+           counters.lost_lines == 8 - y && counters.concealed_lines == 8 - y &&
+           line_states(&frames[0], target % 2, y, 7, 1) && line_equals(&frames[0], target % 2, 7,
+                                                                        recon + (y - 1) * 64 + (target % 2) * 32);
+      free_frames(frames, frame_count);
+      fb_packet_list_free(&damaged);
+    }
+    check(ok, "undecodable payload that passes the CRC is a lost line");
+  }
+  fb_packet_list_free(&packets);
+}
+
 int fb_selftest(int verbose_flag) {
   verbose = verbose_flag;
   test_crc();
@@ -546,6 +713,7 @@ int fb_selftest(int verbose_flag) {
   test_checkerboard();
   test_round_trips();
   test_losses();
+  test_loss_rules();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
