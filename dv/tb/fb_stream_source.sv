@@ -22,6 +22,17 @@ module fb_stream_source #(
   bit drop_set[int unsigned];
   flip_t flip_list[$];
 
+  // packets cut short by an early tlast or run past their end, by packet index as pushed
+  int unsigned cut_set[int unsigned];
+  int unsigned extend_set[int unsigned];
+  int unsigned push_packet = 0;
+  int unsigned push_beat_index = 0;
+
+  // line pacing: a packet starts no earlier than its line's slot, counted from set_pace
+  int unsigned line_period = 0;
+  int unsigned packets_per_line = 1;
+  longint unsigned pace_origin = 0;
+
   // packet and beat of the head of the queue
   int unsigned packet_index = 0;
   int unsigned beat_index = 0;
@@ -34,8 +45,58 @@ module fb_stream_source #(
   int unsigned packet_end_index[$];
 
   function automatic void push_beat(input logic [DATA_W-1:0] data, input bit last);
+    int unsigned packet = push_packet;
+    int unsigned beat = push_beat_index;
+    if (last) begin
+      push_packet++;
+      push_beat_index = 0;
+    end else begin
+      push_beat_index++;
+    end
+
+    // the cut beat carries tlast and the rest of the packet is never sent
+    if (cut_set.exists(packet) && beat + 1 >= cut_set[packet]) begin
+      if (beat + 1 == cut_set[packet]) begin
+        data_queue.push_back(data);
+        last_queue.push_back(1'b1);
+      end
+      return;
+    end
+
+    // the trailer loses tlast and copies of it follow, the final copy with tlast
+    if (extend_set.exists(packet) && last) begin
+      data_queue.push_back(data);
+      last_queue.push_back(1'b0);
+      for (int unsigned i = 0; i < extend_set[packet]; i++) begin
+        data_queue.push_back(data);
+        last_queue.push_back(i + 1 == extend_set[packet]);
+      end
+      return;
+    end
+
     data_queue.push_back(data);
     last_queue.push_back(last);
+  endfunction
+
+  function automatic void cut_packet(input int unsigned packet, input int unsigned beats);
+    if (beats == 0) fb_tb_pkg::fail(NAME, "a packet cannot be cut to zero beats");
+    cut_set[packet] = beats;
+  endfunction
+
+  function automatic void extend_packet(input int unsigned packet, input int unsigned beats);
+    if (beats == 0) fb_tb_pkg::fail(NAME, "a packet must be extended by one beat or more");
+    extend_set[packet] = beats;
+  endfunction
+
+  function automatic void set_pace(input int unsigned period, input int unsigned per_line);
+    line_period = period;
+    packets_per_line = per_line == 0 ? 1 : per_line;
+    pace_origin = cycle;
+  endfunction
+
+  function automatic bit pace_ready();
+    if (line_period == 0 || beat_index != 0) return 1'b1;
+    return cycle >= pace_origin + longint'(packet_index / packets_per_line) * line_period;
   endfunction
 
   function automatic void drop_packet(input int unsigned packet);
@@ -59,6 +120,11 @@ module fb_stream_source #(
     end
     drop_set.delete();
     flip_list.delete();
+    cut_set.delete();
+    extend_set.delete();
+    push_packet = 0;
+    push_beat_index = 0;
+    line_period = 0;
     packet_end_cycle.delete();
     packet_end_index.delete();
     if (keep == 0) begin
@@ -147,7 +213,7 @@ module fb_stream_source #(
       end
 
       if (!(tvalid_o && !tready_i)) begin
-        if (data_queue.size() != 0 && !fb_tb_pkg::chance(gap_percent)) begin
+        if (data_queue.size() != 0 && pace_ready() && !fb_tb_pkg::chance(gap_percent)) begin
           tvalid_o <= 1'b1;
           tdata_o  <= apply_flips(data_queue[0]);
           tlast_o  <= last_queue[0];
