@@ -61,6 +61,66 @@ task automatic check_clean_counters();
   foreach (counters[i]) check_counter(counters[i], 0, $sformatf("error counter at %h", counters[i]));
 endtask
 
+function automatic int required_plusarg(input string name);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  fb_tb_pkg::fail("top", {"+", name, "= is needed by this test"});
+  return -1;
+endfunction
+
+// the monitor's status call: lines done, CRC errors, concealed lines and the largest NEAR seen
+task automatic monitor_status(output logic [31:0] lines_done, output logic [31:0] crc_errors,
+                              output logic [31:0] concealed_lines, output logic [31:0] near_max_seen);
+  reg_read(REG_DEC_LINES, lines_done);
+  reg_read(REG_CRC_ERRORS, crc_errors);
+  reg_read(REG_CONCEALED_LINES, concealed_lines);
+  reg_read(REG_NEAR_MAX_SEEN, near_max_seen);
+  near_max_seen = near_max_seen & 32'hF;
+endtask
+
+// counters and interrupt after a run with link faults, against the model's decode of the same stream
+task automatic check_loss_counters(input bit encoder_ran);
+  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen, value;
+  logic [31:0] expected_irq = '0;
+  int exp_lines = required_plusarg("exp_dec_lines");
+  int exp_crc = required_plusarg("exp_crc");
+  int exp_hdr = required_plusarg("exp_hdr");
+  int exp_lost = required_plusarg("exp_lost");
+  int exp_concealed = required_plusarg("exp_concealed");
+  int exp_near_max = required_plusarg("exp_near_max");
+  int exp_dec_frame = required_plusarg("exp_dec_frame");
+  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
+  if (lines_done != exp_lines)
+    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines));
+  if (crc_errors != exp_crc)
+    fb_tb_pkg::fail("counters", $sformatf("CRC_ERRORS is %0d, the model gives %0d", crc_errors, exp_crc));
+  if (concealed_lines != exp_concealed) begin
+    fb_tb_pkg::fail("counters", $sformatf(
+                    "CONCEALED_LINES is %0d, the model gives %0d", concealed_lines, exp_concealed));
+  end
+  if (near_max_seen != exp_near_max) begin
+    fb_tb_pkg::fail("counters", $sformatf("NEAR_MAX_SEEN is %0d, the model gives %0d", near_max_seen, exp_near_max));
+  end
+  check_counter(REG_LOST_LINES, exp_lost, "LOST_LINES");
+  check_counter(REG_HDR_ERRORS, exp_hdr, "HDR_ERRORS");
+  check_counter(REG_WR_ERRORS, u_mem.write_errors_injected, "WR_ERRORS");
+  check_counter(REG_RD_ERRORS, u_mem.read_error_bursts, "RD_ERRORS");
+  check_counter(REG_SYNC_ERRORS, 0, "SYNC_ERRORS");
+
+  // every IRQ_STATUS bit, set or clear, follows from the counts
+  if (encoder_ran) expected_irq[IRQ_ENC_FRAME_BIT] = 1'b1;
+  if (exp_dec_frame != 0) expected_irq[IRQ_DEC_FRAME_BIT] = 1'b1;
+  if (exp_crc != 0) expected_irq[IRQ_CRC_ERR_BIT] = 1'b1;
+  if (exp_lost != 0 || exp_concealed != 0) expected_irq[IRQ_LOST_BIT] = 1'b1;
+  if (u_mem.write_errors_injected != 0 || u_mem.read_error_bursts != 0) expected_irq[IRQ_AXI_ERR_BIT] = 1'b1;
+  if (exp_hdr != 0) expected_irq[IRQ_HDR_ERR_BIT] = 1'b1;
+  reg_read(REG_IRQ_STATUS, value);
+  if (value != expected_irq) begin
+    fb_tb_pkg::fail("irq", $sformatf("IRQ_STATUS is %h, the counts give %h", value, expected_irq));
+  end
+  if (irq !== (expected_irq != 0)) fb_tb_pkg::fail("irq", $sformatf("irq_o %b with IRQ_STATUS %h", irq, value));
+endtask
+
 task automatic wait_status_bit(input int bit_index, input bit value, input int unsigned limit, input string what);
   logic [31:0] status;
   for (int unsigned i = 0; i < limit; i++) begin
@@ -221,13 +281,27 @@ task automatic test_decode();
   report_counters();
 endtask
 
+task automatic add_link_faults();
+  foreach (drop_list[i]) u_source.drop_packet(drop_list[i]);
+  // flips come as packet, beat, bit triples, cuts and extensions as packet, beats pairs
+  for (int i = 0; i + 2 < flip_list.size(); i += 3) u_source.flip_bit(flip_list[i], flip_list[i+1], flip_list[i+2]);
+  for (int i = 0; i + 1 < cut_list.size(); i += 2) u_source.cut_packet(cut_list[i], cut_list[i+1]);
+  for (int i = 0; i + 1 < extend_list.size(); i += 2) u_source.extend_packet(extend_list[i], extend_list[i+1]);
+endtask
+
+task automatic add_write_errors();
+  if (error_line_end > error_line_first) begin
+    u_mem.add_error_window(dst_base + error_line_first * dst_stride, dst_base + error_line_end * dst_stride, 2'b10,
+                           1'b0, 1'b1);
+  end
+endtask
+
 task automatic test_loopback();
   start_encoder_frame();
   program_decoder();
   enable_loopback();
-  foreach (drop_list[i]) u_source.drop_packet(drop_list[i]);
-  // flips come as packet, beat, bit triples
-  for (int i = 0; i + 2 < flip_list.size(); i += 3) u_source.flip_bit(flip_list[i], flip_list[i+1], flip_list[i+2]);
+  add_link_faults();
+  add_write_errors();
   set_enables(1'b1, 1'b1);
   send_frames();
   wait_packets(expected_packets, 20000);
@@ -235,17 +309,187 @@ task automatic test_loopback();
   final_packets = expected_beats.size() != 0;
   final_destination = 1'b1;
   final_exact = recon_pixels.size() != 0;
-  if (drop_list.size() == 0 && flip_list.size() == 0) begin
+  if (!$test$plusargs("exp_dec_lines")) begin
     final_encoder_latency = line_period >= 617;
     final_decoder_latency = line_period >= 617;
     check_clean_counters();
   end else begin
-    check_counter(REG_CRC_ERRORS, plusarg_int("exp_crc", 0), "CRC_ERRORS");
-    check_counter(REG_LOST_LINES, plusarg_int("exp_lost", 0), "LOST_LINES");
-    check_counter(REG_CONCEALED_LINES, plusarg_int("exp_concealed", 0), "CONCEALED_LINES");
-    if (plusarg_int("exp_crc", 0) != 0) check_irq_bit(IRQ_CRC_ERR_BIT, "CRC_ERR");
-    if (plusarg_int("exp_lost", 0) != 0) check_irq_bit(IRQ_LOST_BIT, "LOST");
+    check_loss_counters(1'b1);
   end
+  if ($test$plusargs("no_rx_stall")) check_no_rx_stall();
+  report_counters();
+endtask
+
+task automatic check_no_rx_stall();
+  if (rx_stall_cycles != 0) begin
+    fb_tb_pkg::fail("receive", $sformatf(
+                    "receive port stalled for %0d cycles, first at cycle %0d", rx_stall_cycles, rx_first_stall));
+  end
+  fb_tb_pkg::note("receive", $sformatf("%0d stall cycles", rx_stall_cycles));
+endtask
+
+// no write leaves the block and no counter moves for a number of cycles
+task automatic check_quiet(input int unsigned cycles, input string what);
+  logic [31:0] counts_before[COUNTERS];
+  logic [31:0] counts_after[COUNTERS];
+  int unsigned writes = u_mem.write_bursts;
+  for (int i = 0; i < COUNTERS; i++) reg_read(REG_ENC_LINES + 12'(4 * i), counts_before[i]);
+  repeat (cycles) begin
+    @(posedge clk);
+    if (awvalid || wvalid) begin
+      fb_tb_pkg::fail("stop", {"write issued ", what});
+      break;
+    end
+  end
+  if (u_mem.write_bursts != writes) fb_tb_pkg::fail("stop", {"write burst taken ", what});
+  for (int i = 0; i < COUNTERS; i++) begin
+    reg_read(REG_ENC_LINES + 12'(4 * i), counts_after[i]);
+    if (counts_after[i] != counts_before[i]) begin
+      fb_tb_pkg::fail("stop", $sformatf("counter %0d moved from %0d to %0d %s", i, counts_before[i], counts_after[i], what));
+    end
+  end
+endtask
+
+// DEC_BUSY falls only once the last write response has returned
+task automatic wait_decoder_stopped(input int unsigned limit);
+  logic [31:0] status;
+  for (int unsigned i = 0; i < limit; i++) begin
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_DEC_BUSY_BIT]) begin
+      if (!u_mem.idle()) fb_tb_pkg::fail("stop", "DEC_BUSY low with write transfers outstanding");
+      if (!status[STATUS_DEC_IDLE_BIT]) fb_tb_pkg::fail("stop", "DEC_IDLE low with DEC_EN and DEC_BUSY clear");
+      fb_tb_pkg::note("stop", $sformatf("DEC_BUSY fell after %0d status reads", i + 1));
+      return;
+    end
+    repeat (20) @(posedge clk);
+  end
+  fb_tb_pkg::fail("stop", "DEC_BUSY did not fall");
+endtask
+
+// receive beats from the line and the owed lines of an outage on every lane of the first frame
+task automatic check_outage(input int first, input int end_line);
+  longint unsigned arrival[][];
+  longint unsigned next_frame;
+  longint unsigned owed_done = 0;
+  longint unsigned worst = 0;
+  int worst_frame = -1;
+  int worst_line = -1;
+  int unsigned missing = 0;
+  int bits_per_pixel = container_bits(dst_fmt);
+  arrival = new[2];
+  for (int f = 0; f < 2; f++) begin
+    arrival[f] = new[height];
+    for (int y = 0; y < height; y++) arrival[f][y] = 0;
+  end
+  foreach (u_source.packet_end_index[i]) begin
+    int index = u_source.packet_end_index[i];
+    int f = index / (height * LANES);
+    int y = (index / LANES) % height;
+    if (f < 2 && u_source.packet_end_cycle[i] > arrival[f][y]) arrival[f][y] = u_source.packet_end_cycle[i];
+  end
+  next_frame = arrival[1][0];
+  if (next_frame == 0) begin
+    fb_tb_pkg::fail("outage", "no packet of the second frame arrived");
+    return;
+  end
+
+  // every owed stripe-line has a write response before the next frame's first line has arrived
+  for (int y = first; y < end_line; y++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      bit seen = 1'b0;
+      foreach (u_mem.write_log[i]) begin
+        longint offset = longint'(u_mem.write_log[i].first_byte) - longint'(dst_base);
+        if (offset < 0 || offset / dst_stride != y) continue;
+        if (((offset % dst_stride) * 8 / bits_per_pixel) / stripe_width != lane) continue;
+        if (u_mem.write_log[i].cycle >= next_frame) continue;
+        seen = 1'b1;
+        if (u_mem.write_log[i].cycle > owed_done) owed_done = u_mem.write_log[i].cycle;
+      end
+      if (!seen) begin
+        missing++;
+        if (missing <= 4) fb_tb_pkg::fail("outage", $sformatf("owed line %0d of lane %0d not written in time", y, lane));
+      end
+    end
+  end
+
+  // every decoded line keeps the decoder latency: its last response after its last receive beat
+  for (int f = 0; f < 2; f++) begin
+    for (int y = 0; y < height; y++) begin
+      longint unsigned done = 0;
+      longint unsigned limit = f == 0 ? arrival[1][y] : 64'hFFFF_FFFF_FFFF_FFFF;
+      if (f == 0 && y >= first && y < end_line) continue;
+      if (arrival[f][y] == 0) begin
+        fb_tb_pkg::fail("outage", $sformatf("no packet of line %0d in frame %0d", y, f));
+        continue;
+      end
+      foreach (u_mem.write_log[i]) begin
+        longint offset = longint'(u_mem.write_log[i].first_byte) - longint'(dst_base);
+        if (offset < 0 || offset / dst_stride != y) continue;
+        if (u_mem.write_log[i].cycle <= arrival[f][y] || u_mem.write_log[i].cycle >= limit) continue;
+        if (u_mem.write_log[i].cycle > done) done = u_mem.write_log[i].cycle;
+      end
+      if (done == 0) begin
+        fb_tb_pkg::fail("outage", $sformatf("no write response for line %0d of frame %0d", y, f));
+        continue;
+      end
+      if (done - arrival[f][y] > worst) begin
+        worst = done - arrival[f][y];
+        worst_frame = f;
+        worst_line = y;
+      end
+    end
+  end
+  if (missing == 0) begin
+    $display("MEASURE outage_owed_lines %0d stripe-lines written %0d cycles after the outage ended, next frame after %0d, make %s",
+             (end_line - first) * LANES, owed_done - arrival[0][end_line], next_frame - arrival[0][end_line],
+             make_target);
+  end
+  $display("MEASURE outage_decoder_latency %0d cycles (worst decoded line, frame %0d line %0d), target %0d, make %s",
+           worst, worst_frame, worst_line, LATENCY_TARGET, make_target);
+  if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("outage", "decoder latency over target during the outage");
+endtask
+
+// a packet stream from a file with the model's decode of it: losses, a quiet link and a stop
+task automatic test_decode_loss();
+  string input_path;
+  string after_path;
+  logic [127:0] beats[$];
+  bit lasts[$];
+  int stop_delay = plusarg_int("stop_delay", -1);
+  if (!$value$plusargs("input=%s", input_path)) begin
+    fb_tb_pkg::fail("top", "+input= is needed by this test");
+    return;
+  end
+  if (fb_tb_pkg::load_beats(input_path, beats, lasts) == 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
+  program_decoder();
+  add_link_faults();
+  add_write_errors();
+  set_enables(1'b0, 1'b1);
+  if (line_period != 0) u_source.set_pace(line_period, LANES);
+  foreach (beats[i]) u_source.push_beat(beats[i], lasts[i]);
+  if (stop_delay >= 0) begin
+    // the link goes quiet, then the decoder is disabled while it still works on the last lines
+    while (u_source.pending_beats() != 0 || rx_tvalid) @(posedge clk);
+    repeat (stop_delay) @(posedge clk);
+    set_enables(1'b0, 1'b0);
+    wait_decoder_stopped(5000);
+    check_quiet(2000, "after DEC_BUSY fell");
+    if ($value$plusargs("after=%s", after_path)) begin
+      // packets for a disabled decoder are taken and dropped without a trace
+      beats.delete();
+      lasts.delete();
+      void'(fb_tb_pkg::load_beats(after_path, beats, lasts));
+      foreach (beats[i]) u_source.push_beat(beats[i], lasts[i]);
+      while (u_source.pending_beats() != 0 || rx_tvalid) @(posedge clk);
+      check_quiet(2000, "for packets sent to the disabled decoder");
+    end
+  end
+  wait_writes_done(20000);
+  final_destination = 1'b1;
+  final_exact = 1'b1;
+  check_loss_counters(1'b0);
+  if ($test$plusargs("no_rx_stall")) check_no_rx_stall();
+  if ($test$plusargs("outage_first")) check_outage(plusarg_int("outage_first", 0), plusarg_int("outage_end", 0));
   report_counters();
 endtask
 
@@ -450,6 +694,7 @@ task automatic run_test(input string name);
     "reg_after_reset": test_reg_after_reset();
     "encode": test_encode();
     "decode": test_decode();
+    "decode_loss": test_decode_loss();
     "loopback": test_loopback();
     "reset_mid": test_reset_mid();
     "pulse_in_reset": test_pulse_in_reset();

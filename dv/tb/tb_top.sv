@@ -228,6 +228,16 @@ module tb_top;
   fb_context_probe #(.LANES(LANES)) u_probe (.clk_i(clk));
 `endif
 
+  // receive stalls, for the tests in which the port must never hold a packet back
+  longint unsigned rx_stall_cycles = 0;
+  longint unsigned rx_first_stall = 0;
+  always @(posedge clk) begin
+    if (rst_n && rx_tvalid && !rx_tready) begin
+      if (rx_stall_cycles == 0) rx_first_stall = u_source.cycle;
+      rx_stall_cycles++;
+    end
+  end
+
   // loopback channel: transmit beats queue into the receive source
   int unsigned loopback_depth = 256;
   bit loopback = 1'b0;
@@ -292,6 +302,7 @@ module tb_top;
   string make_target;
   string capture_path;
   string destination_path;
+  string line_state_path;
   int frames;
   int width;
   int height;
@@ -312,6 +323,14 @@ module tb_top;
   int reset_cycle;
   int drop_list[$];
   int flip_list[$];
+  int cut_list[$];
+  int extend_list[$];
+  // state of each stripe-line of the destination after the run, from the model: 0 decoded in the last frame,
+  // 1 concealed, 2 decoded in an earlier frame, -1 never written
+  int line_state[];
+  // destination lines [first, end) whose writes are answered with an error, so memory keeps nothing there
+  int error_line_first = 0;
+  int error_line_end = 0;
   bit check_targets;
   bit garbage_bits;
   logic [ADDR_W-1:0] src_base;
@@ -371,6 +390,7 @@ module tb_top;
     if (!$value$plusargs("target=%s", make_target)) make_target = "test";
     if (!$value$plusargs("capture=%s", capture_path)) capture_path = "";
     if (!$value$plusargs("destination=%s", destination_path)) destination_path = "";
+    if (!$value$plusargs("line_state=%s", line_state_path)) line_state_path = "";
     frames = plusarg_int("frames", 1);
     restart_lines = plusarg_int("restart", 16);
     near_ceiling = plusarg_int("near", 0);
@@ -393,6 +413,10 @@ module tb_top;
     dst_base = 32'h4000_0000;
     if ($value$plusargs("drop=%s", text)) parse_list(text, drop_list);
     if ($value$plusargs("flip=%s", text)) parse_list(text, flip_list);
+    if ($value$plusargs("cut=%s", text)) parse_list(text, cut_list);
+    if ($value$plusargs("extend=%s", text)) parse_list(text, extend_list);
+    error_line_first = plusarg_int("wr_error_first", 0);
+    error_line_end = plusarg_int("wr_error_end", 0);
     u_mem.configure(latency_min, latency_max, ready_percent, plusarg_int("r_gap", 0));
     u_sink.stall_percent  = tx_stall_percent;
     u_source.gap_percent  = rx_gap_percent;
@@ -426,10 +450,39 @@ module tb_top;
       foreach (expected_last[i]) if (expected_last[i]) expected_packets++;
     end
     stripe_width = width / LANES;
+    if (line_state_path != "") load_line_state();
     if (src_fmt < 0) src_fmt = default_container(bits);
     if (dst_fmt < 0) dst_fmt = default_container(bits);
     src_stride = line_bytes(src_fmt) + 64;
     dst_stride = line_bytes(dst_fmt) + 32;
+  endtask
+
+  // one "line stripe state" triple a line, every stripe-line of the frame exactly once
+  task automatic load_line_state();
+    int fd;
+    int line;
+    int stripe;
+    int state;
+    int entries = 0;
+    line_state = new[height * LANES];
+    foreach (line_state[i]) line_state[i] = -2;
+    fd = $fopen(line_state_path, "r");
+    if (fd == 0) begin
+      fb_tb_pkg::fail("top", {"cannot read ", line_state_path});
+      return;
+    end
+    while ($fscanf(fd, "%d %d %d", line, stripe, state) == 3) begin
+      if (line < 0 || line >= height || stripe < 0 || stripe >= LANES || state < -1 || state > 2) begin
+        fb_tb_pkg::fail("top", $sformatf("line state file: bad entry %0d %0d %0d", line, stripe, state));
+        continue;
+      end
+      line_state[line*LANES+stripe] = state;
+      entries++;
+    end
+    $fclose(fd);
+    if (entries != height * LANES) begin
+      fb_tb_pkg::fail("top", $sformatf("line state file holds %0d entries, %0d expected", entries, height * LANES));
+    end
   endtask
 
   // lines in a little-endian bit stream, with random bits above BITS and in the stride padding
@@ -477,6 +530,15 @@ module tb_top;
     logic [ADDR_W-1:0] line_base = dst_base + y * dst_stride;
     for (int i = first; i <= last; i++) if (!u_mem.byte_written(line_base + i)) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function automatic bit destination_touched(input int x, input int y);
+    int bits_per_pixel = container_bits(dst_fmt);
+    int first = (x * bits_per_pixel) / 8;
+    int last = (x * bits_per_pixel + bits_per_pixel - 1) / 8;
+    logic [ADDR_W-1:0] line_base = dst_base + y * dst_stride;
+    for (int i = first; i <= last; i++) if (u_mem.byte_written(line_base + i)) return 1'b1;
+    return 1'b0;
   endfunction
 
   // configuration
@@ -645,6 +707,8 @@ module tb_top;
     int unsigned unwritten = 0;
     int unsigned bound_misses = 0;
     int unsigned stray = 0;
+    int unsigned kept_unwritten = 0;
+    int unsigned skipped = 0;
     int bits_per_pixel = container_bits(dst_fmt);
     if (u_sink.beat_queue.size() != 0) collect_near(u_sink.beat_queue, u_sink.last_queue, near_of);
     else collect_near(expected_beats, expected_last, near_of);
@@ -655,6 +719,26 @@ module tb_top;
         int unsigned source = source_pixels[y*width+x];
         int near = near_of[y*LANES+stripe];
         int difference = int'(got) - int'(source);
+        int state = line_state.size() != 0 ? line_state[y*LANES+stripe] : 0;
+        if (y >= error_line_first && y < error_line_end) begin
+          skipped++;
+          continue;
+        end
+        if (state == -1) begin
+          if (destination_touched(x, y)) begin
+            kept_unwritten++;
+            if (kept_unwritten <= 4) begin
+              fb_tb_pkg::fail("decode", $sformatf(
+                              "pixel (%0d, %0d) written, the model leaves line %0d of stripe %0d unwritten",
+                              x,
+                              y,
+                              y,
+                              stripe
+                              ));
+            end
+          end
+          continue;
+        end
         if (!destination_written(x, y)) begin
           unwritten++;
           if (unwritten <= 4) fb_tb_pkg::fail("decode", $sformatf("pixel (%0d, %0d) never written", x, y));
@@ -676,7 +760,8 @@ module tb_top;
         end
         if (near < 0) near = 0;
         if (((lock_mask >> stripe) & 1) != 0) near = 0;
-        if (difference > near || -difference > near) begin
+        // a concealed line, or one left from an earlier frame, is bound by the model's values alone
+        if (state == 0 && (difference > near || -difference > near)) begin
           bound_misses++;
           if (bound_misses <= 4) begin
             fb_tb_pkg::fail("decode", $sformatf("pixel (%0d, %0d) off by %0d, NEAR %0d", x, y, difference, near));
@@ -691,12 +776,15 @@ module tb_top;
     if (stray != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines", stray));
     if (exact && recon_pixels.size() == 0) fb_tb_pkg::fail("decode", "no reconstruction to compare with");
     if (width * height == 0) fb_tb_pkg::fail("decode", "no pixels to compare");
+    if (skipped == width * height) fb_tb_pkg::fail("decode", "every pixel lies in the error window");
     fb_tb_pkg::note("decode", $sformatf(
-                    "%0d pixels compared, %0d differ from the model, %0d unwritten, %0d beyond NEAR",
-                    width * height,
+                    "%0d pixels compared, %0d differ from the model, %0d unwritten, %0d beyond NEAR, %0d written against the model, %0d in the error window",
+                    width * height - skipped,
                     mismatches,
                     unwritten,
-                    bound_misses
+                    bound_misses,
+                    kept_unwritten,
+                    skipped
                     ));
   endfunction
 

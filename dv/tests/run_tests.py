@@ -22,11 +22,21 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
-         drop=(), flip=(), frames=1, second=None, group="quick"):
-    """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart."""
+         drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), segments=None, stop_after=None,
+         write_errors=None):
+    """One entry of the list.
+
+    second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
+    index in the stream: drop, flip (packet, beat, bit; beat -1 is the trailer), cut (packet, beats kept, the last
+    of them with tlast) and extend (packet, copies of the trailer sent after it, the last with tlast). segments
+    builds the stream of a decode_loss test from pieces of frames (see build_segments), stop_after ends its link
+    before that packet index and then disables the decoder, and write_errors names destination lines [first, end)
+    whose writes are answered with SLVERR.
+    """
     return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
-                frames=frames, second=second, group=group)
+                frames=frames, second=second, group=group, cut=list(cut), extend=list(extend), segments=segments,
+                stop_after=stop_after, write_errors=write_errors)
 
 
 STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
@@ -99,6 +109,44 @@ def test_list():
     tests.append(test("loopback_drop_flip", "loopback", seed=102, frame="noise_low_s64_b10", restart=8,
                       drop=(3, 64), flip=((40, 0, 100), (90, 3, 5))))
 
+    # losses, concealment and the decoder's stop, against the model's decode of the same stream
+    lane = 8
+    tests += [
+        # frame 7 cut after line 9; frame 263 (same low 8 bits) from line 6 to 12 on lanes 0-3 and from the band
+        # start at line 8 to the end on lanes 4-7; then frame 263 again (65,536 frames on) from line 5 to 11
+        test("frame_number_repeat", "decode_loss", seed=150, frame="phantom_s64_b12", restart=4,
+             segments=[dict(frame=7, image="inverted", start=0, end=10),
+                       dict(frame=263, image="inverted", start=6, end=13, starts=[6, 6, 6, 6, 8, 8, 8, 8],
+                            ends=[13, 13, 13, 13, 16, 16, 16, 16]),
+                       dict(frame=263, image="frame", start=5, end=12)]),
+        test("loss_last_line_rl0", "loopback", seed=151, frame="phantom_s64_b12", restart=0, frames=2,
+             drop=(15 * lane + 3, 15 * lane + 7), plusargs=STALLS),
+        test("loss_one_line_all_lanes", "loopback", seed=152, frame="phantom_s64_b12", restart=4,
+             drop=tuple(range(5 * lane, 6 * lane))),
+        test("loss_write_backpressure", "loopback", seed=153, frame="phantom_s128_b12", restart=4,
+             drop=(3 * lane + 1, 4 * lane + 6, 5 * lane + 2, 9 * lane + 5),
+             plusargs=("+ready=15", "+lat_min=40", "+lat_max=160", "+rx_gap=20")),
+        test("loss_write_errors", "loopback", seed=154, frame="phantom_s128_b12", restart=4,
+             drop=(3 * lane + 1, 4 * lane + 6, 5 * lane + 2, 9 * lane + 5), write_errors=(4, 6),
+             plusargs=("+ready=30",)),
+        test("flip_each_beat", "loopback", seed=155, frame="overlay_black_s64_b8", restart=4,
+             flip=((2 * lane + 1, 0, 20), (5 * lane + 2, 1, 100), (9 * lane + 3, 2, 127), (13 * lane + 4, -1, 7))),
+        test("flip_header_checks", "loopback", seed=156, frame="overlay_black_s64_b8", restart=4,
+             flip=((3 * lane + 0, 0, 3), (6 * lane + 5, 0, 71), (10 * lane + 6, 1, 40))),
+        test("packet_cut_short", "loopback", seed=157, frame="phantom_s64_b12", restart=4,
+             cut=((2 * lane + 1, 1), (6 * lane + 3, 2), (10 * lane + 5, 3)), plusargs=("+rx_gap=20",)),
+        test("packet_overrun", "loopback", seed=158, frame="phantom_s64_b12", restart=4,
+             extend=((3 * lane + 2, 1), (7 * lane + 6, 3)), plusargs=("+rx_gap=20",)),
+        test("stop_quiet_link", "decode_loss", seed=159, frame="phantom_s64_b12", restart=4,
+             drop=(5 * lane + 2, 9 * lane + 6), stop_after=11 * lane + 3),
+        test("conceal_meets_decode", "decode_loss", seed=160, frame="noise_full_s960_b12", restart=8,
+             drop=tuple(2 * lane + s for s in range(6)) + tuple(10 * lane + s for s in range(2, 8)),
+             plusargs=("+ready=20", "+lat_min=60", "+lat_max=120")),
+        test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=8, frames=2,
+             drop=tuple(range(8 * lane, 40 * lane)),
+             plusargs=("+period=617", "+outage_first=8", "+outage_end=40", "+no_rx_stall", "+check_targets=1")),
+    ]
+
     # errors on the memory ports
     tests.append(test("axi_errors", "axi_errors", seed=110, frame="phantom_s64_b12"))
 
@@ -160,21 +208,49 @@ def raw_to_hex(raw_path, hex_path, width, height, bits):
     hex_path.write_text("\n".join(lines) + "\n")
 
 
-def apply_faults(packets_path, out_path, drop, flip):
-    """Copy a model packet file with whole packets left out and single bits inverted."""
-    lines = packets_path.read_text().split()
+def read_packets(path):
+    """A packet file as a list of packets, each a list of its beat lines."""
     packets = []
     current = []
-    for line in lines:
+    for line in path.read_text().split():
         current.append(line)
         if line[0] == "1":
             packets.append(current)
             current = []
+    if current:
+        raise RuntimeError(f"{path} ends inside a packet")
+    return packets
+
+
+def write_packets(packets, path):
+    path.write_text("".join(line + "\n" for packet in packets for line in packet))
+
+
+def resolve_flips(packets, flip):
+    """Flips with beat -1 name the trailer, which is the packet's last beat. A flip of beat 2 must hit payload."""
+    resolved = []
+    for packet, beat, bit in flip:
+        if beat == 2 and len(packets[packet]) < 4:
+            raise RuntimeError(f"packet {packet} has no payload beat to flip")
+        resolved.append((packet, len(packets[packet]) - 1 if beat < 0 else beat, bit))
+    return resolved
+
+
+def apply_faults(packets, drop, flip, cut, extend):
+    """The model packets as the stream source sends them with the test's link faults, each with its index."""
+    packets = [list(packet) for packet in packets]
     for packet, beat, bit in flip:
         word = int(packets[packet][beat][1:], 16) ^ (1 << bit)
         packets[packet][beat] = packets[packet][beat][0] + format(word, "032x")
-    kept = [packet for index, packet in enumerate(packets) if index not in set(drop)]
-    out_path.write_text("\n".join(line for packet in kept for line in packet) + "\n")
+    for packet, beats in cut:
+        if not 1 <= beats < len(packets[packet]):
+            raise RuntimeError(f"packet {packet} of {len(packets[packet])} beats cannot be cut to {beats}")
+        packets[packet] = packets[packet][:beats - 1] + ["1" + packets[packet][beats - 1][1:]]
+    for packet, beats in extend:
+        trailer = packets[packet][-1][1:]
+        packets[packet] = packets[packet][:-1] + ["0" + trailer] * (beats + 1)
+        packets[packet][-1] = "1" + trailer
+    return [(index, packet) for index, packet in enumerate(packets) if index not in set(drop)]
 
 
 def read_pgm(path):
@@ -207,6 +283,92 @@ def model_encode(model, work, tag, entry, settings, width, height, bits, frames_
     if run(command, log=work / f"model_encode_{tag}.log").returncode != 0:
         raise RuntimeError("the model could not encode the frame")
     return packets, recon
+
+
+def build_segments(model, work, entry, segments, pixels, width, height, bits):
+    """A packet stream made of pieces of frames, each coded by the model with its own frame number.
+
+    Each segment gives frame (the frame number), image ("frame" for the test's frame, "inverted" for it with
+    every pixel inverted), start and end (its lines [start, end)) and optionally starts and ends, the same per
+    lane.
+    """
+    maxval = (1 << bits) - 1
+    stream = []
+    for index, segment in enumerate(segments):
+        image = pixels if segment["image"] == "frame" else [maxval - value for value in pixels]
+        raw = work / f"segment{index}.raw"
+        write_raw_frames(image, 1, raw)
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+        packets_path, _ = model_encode(model, work, f"segment{index}", entry, settings, width, height, bits, raw,
+                                       segment["frame"])
+        packets = read_packets(packets_path)
+        starts = segment.get("starts", [segment["start"]] * entry["lanes"])
+        ends = segment.get("ends", [segment["end"]] * entry["lanes"])
+        for packet_index, packet in enumerate(packets):
+            line, stripe = packet_index // entry["lanes"], packet_index % entry["lanes"]
+            if starts[stripe] <= line < ends[stripe]:
+                stream.append(packet)
+    return stream
+
+
+def expected_destination(model, work, entry, faulty, width, height, bits, stop):
+    """Model decode of the faulty stream: the destination after the run, the state of every stripe-line in it
+    and the counters, with the plusargs that pass them on."""
+    counters = work / "counters.txt"
+    decoded = work / "decoded.raw"
+    lines = work / "lines.txt"
+    command = [str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes", str(entry["lanes"]),
+               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines)]
+    if stop:
+        command.append("--stop")
+    if run(command, log=work / "model_decode.log").returncode != 0:
+        raise RuntimeError("the model could not decode the faulty stream")
+    values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
+
+    # later frames overwrite earlier ones line by line, and a line the model never writes keeps what was there
+    lanes = entry["lanes"]
+    stripe_width = width // lanes
+    records = []
+    for line in lines.read_text().splitlines():
+        frame, y, stripe, _, status = (int(field) for field in line.split())
+        if y == 0 and stripe == 0:
+            records.append({})
+        records[-1][(y, stripe)] = status
+    data = decoded.read_bytes()
+    size = width * height * 2
+    if len(data) != size * len(records):
+        raise RuntimeError("the model's decoded frames do not all have the test frame's size")
+    values_out = [0] * (width * height)
+    state = {(y, s): -1 for y in range(height) for s in range(lanes)}
+    source = {}
+    dec_frame = 0
+    for index, record in enumerate(records):
+        if len(record) != height * lanes:
+            raise RuntimeError("the model's decoded frames do not all have the test frame's size")
+        frame_bytes = data[index * size:(index + 1) * size]
+        for (y, stripe), status in record.items():
+            if status < 0:
+                continue
+            if y == height - 1:
+                dec_frame = 1
+            for x in range(stripe * stripe_width, (stripe + 1) * stripe_width):
+                offset = 2 * (y * width + x)
+                values_out[y * width + x] = frame_bytes[offset] | frame_bytes[offset + 1] << 8
+            state[(y, stripe)] = status
+            source[(y, stripe)] = index
+    last = len(records) - 1
+    for key, status in state.items():
+        if status == 0 and source[key] != last:
+            state[key] = 2
+    recon_raw = work / "recon_expected.raw"
+    write_raw_frames(values_out, 1, recon_raw)
+    line_state = work / "line_state.txt"
+    line_state.write_text("".join(f"{y} {s} {state[(y, s)]}\n" for y in range(height) for s in range(lanes)))
+    plusargs = [f"+exp_crc={values['crc_errors']}", f"+exp_hdr={values['header_errors']}",
+                f"+exp_lost={values['lost_lines']}", f"+exp_concealed={values['concealed_lines']}",
+                f"+exp_dec_lines={values['lines_written']}", f"+exp_near_max={values['near_max_seen']}",
+                f"+exp_dec_frame={dec_frame}", f"+line_state={line_state}"]
+    return recon_raw, plusargs
 
 
 def last_frame(raw_path, width, height):
@@ -243,22 +405,36 @@ def prepare(entry, work, frames, model):
                      f"+restart_b={entry['second']['restart']}"]
     recon_last = work / "recon_last.raw"
     recon_last.write_bytes(last_frame(recon_raw, width, height))
-    if entry["drop"] or entry["flip"]:
+    faults = entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"]
+    if faults or entry["write_errors"] or entry["kind"] == "decode_loss":
+        # the stream source applies the faults by packet index, the model decodes the same faulty stream
+        packets = read_packets(expected)
+        stop = None
+        if entry["kind"] == "decode_loss":
+            if entry["segments"]:
+                packets = build_segments(model, work, entry, entry["segments"], pixels, width, height, bits)
+            stop = entry["stop_after"]
+            if stop is not None:
+                plusargs.append("+stop_delay=50")
+                write_packets(packets[stop:], work / "after.hex")
+                plusargs.append(f"+after={work / 'after.hex'}")
+                packets = packets[:stop]
+            clean = work / "stream.hex"
+            write_packets(packets, clean)
+            plusargs.append(f"+input={clean}")
+        flips = resolve_flips(packets, entry["flip"])
         faulty = work / "faulty.hex"
-        apply_faults(expected, faulty, entry["drop"], entry["flip"])
-        counters = work / "counters.txt"
-        decoded = work / "decoded.raw"
-        result = run([str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes",
-                      str(entry["lanes"]), "--max-bits", str(entry["max_bits"]), "--counters", str(counters)],
-                     log=work / "model_decode.log")
-        if result.returncode != 0:
-            raise RuntimeError("the model could not decode the faulty stream")
-        recon_last.write_bytes(last_frame(decoded, width, height))
-        values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
-        plusargs += [f"+exp_crc={values['crc_errors']}", f"+exp_lost={values['lost_lines']}",
-                     f"+exp_concealed={values['concealed_lines']}"]
+        indexed = apply_faults(packets, entry["drop"], flips, entry["cut"], entry["extend"])
+        write_packets([packet for _, packet in indexed], faulty)
+        expected_raw, more = expected_destination(model, work, entry, faulty, width, height, bits, stop is not None)
+        recon_last.write_bytes(expected_raw.read_bytes())
+        plusargs += more
         plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
-        plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in entry["flip"])] if entry["flip"] else []
+        plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in flips)] if flips else []
+        plusargs += ["+cut=" + ",".join(f"{p},{b}" for p, b in entry["cut"])] if entry["cut"] else []
+        plusargs += ["+extend=" + ",".join(f"{p},{b}" for p, b in entry["extend"])] if entry["extend"] else []
+    if entry["write_errors"]:
+        plusargs += [f"+wr_error_first={entry['write_errors'][0]}", f"+wr_error_end={entry['write_errors'][1]}"]
     recon_hex = work / "recon.hex"
     raw_to_hex(recon_last, recon_hex, width, height, bits)
     plusargs += [f"+frame={frame_hex}", f"+recon={recon_hex}", f"+near={entry['near']}",
