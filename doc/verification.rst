@@ -36,8 +36,10 @@ fb_lines_pacer       ``lines_ready`` pulses with ``frame_start`` on line 0, ever
                      every N cycles. A pulse can be left out.
 fb_stream_sink       Takes transmit beats into packets with random TREADY stalls, checks that TDATA and
                      TLAST are stable while stalled and that TVALID is low in reset.
-fb_stream_source     Sends packets on the receive port with random TVALID gaps, drops whole packets or
-                     inverts single bits on request.
+fb_stream_source     Sends packets on the receive port with random TVALID gaps. On request it drops whole
+                     packets, inverts single bits, cuts a packet short with an early TLAST, runs a packet
+                     past its end with copies of its trailer beat, and paces packets at one line of LANES
+                     packets every N cycles, a dropped packet keeping its slot.
 loopback             The sink passes each transmit beat to the source, through a queue of 256 beats that
                      stalls the transmit port when full.
 fb_watchdog          Fails a test that makes no progress on any port for a set number of cycles.
@@ -60,8 +62,15 @@ smooth lines with raw lines between them. Each class exists at 8, 10, 12 and 16 
 
 ``dv/tests/run_tests.py`` holds the test list. For each test it writes the model configuration, runs the
 reference model on the frame, applies the link faults of the test to the model's packets and decodes them
-with the model where the test has faults, then runs the simulator with the files and the test's seed. It
-prints one line per test and closes with ``N passed, N failed``. A failure listed in
+with the model where the test has faults, then runs the simulator with the files and the test's seed. The
+stream source applies the same faults by packet index, so the device sees the stream that the model decoded.
+From the model's decode the script builds the destination as it must stand after the run, a later frame
+overwriting an earlier one line by line, and the state of each stripe-line in it: decoded in the last frame,
+concealed, left from an earlier frame, or never written. It passes the model's counters on as the expected
+register values. A ``decode_loss`` test sends a packet file to the receive port instead of running the
+encoder. Its stream can be built from pieces of frames that the model codes with chosen frame numbers, and
+it can end early, after which the decoder is disabled and the model conceals the rest of each lane's frame
+(``fbref decode --stop``). It prints one line per test and closes with ``N passed, N failed``. A failure listed in
 ``dv/known_failures.txt`` with a reason is reported but does not fail the run. Any other failure, or a test
 that could not run, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
 ``--sim verilator`` runs the same tests in Verilator, and ``--only`` takes test names as regular expressions.
@@ -76,14 +85,21 @@ Check                                  Rule
 Packets                                Every transmit beat equals the model's, bit for bit, with TLAST on
                                        the same beats, in the same order
 Decoded frame                          Every destination pixel equals the model's reconstruction, or its
-                                       decode of the faulty stream in a fault test
+                                       decode of the faulty stream in a fault test. A stripe-line that the
+                                       model never writes must have no byte written
 Error bound                            Every decoded pixel is within the NEAR of its stripe-line, taken
-                                       from the packet headers, and exact on locked stripes
-Destination bytes                      Every pixel was written by the block, no byte between a line's end
+                                       from the packet headers, and exact on locked stripes. Lines that the
+                                       model conceals are held to the model's values alone
+Destination bytes                      Every pixel was written by the block, except in an address window
+                                       that answers writes with an error, no byte between a line's end
                                        and the stride was written, and the 16-bit container carries zeros
                                        above BITS
-Counters and interrupt                 Error counters stay zero in clean runs and equal the model's counts
-                                       in fault tests, IRQ_STATUS bits are set and ``irq_o`` follows them
+Counters and interrupt                 Error counters stay zero in clean runs. In fault tests DEC_LINES,
+                                       CRC_ERRORS, CONCEALED_LINES and NEAR_MAX_SEEN are read as the
+                                       monitor's status call reads them, and with LOST_LINES and
+                                       HDR_ERRORS equal the model's counts, WR_ERRORS and RD_ERRORS equal
+                                       the error bursts the memory model gave, and IRQ_STATUS holds
+                                       exactly the bits that these counts set. ``irq_o`` follows them
 Bus protocol                           The assertions of the bus models, plus the fixed AXI attributes,
                                        RREADY and BREADY high out of reset, TVALID held within a packet,
                                        and idle ports in reset
@@ -147,8 +163,38 @@ Test or group                      Purpose
                                    one band a frame, NEAR up to 15 with locked stripes
 ``loopback_drop``, ``_flip``       A lost packet, a corrupted packet, both, decode and counters against
                                    the model's decode of the same stream
-``loss_at_band_end``               A packet lost on the last line of a band
+``loss_at_band_end``               A packet lost on the last line of a band, decoding resumes at the
+                                   band start that reveals the loss
 ``outage_all_lanes``               Eight lines lost on every lane
+``loss_one_line_all_lanes``        One line lost on every lane at once
+``loss_last_line_rl0``             The last line of a frame lost at RESTART_LINES 0 on two lanes: the
+                                   line is never written, counts as lost only, the next frame is whole
+``loss_write_backpressure``        Losses on four lanes with AWREADY and WREADY at 15% and write
+                                   responses after 40 to 160 cycles
+``loss_write_errors``              The same losses with SLVERR on two destination lines, which hold
+                                   concealed and decoded lines
+``flip_each_beat``                 One bit inverted in header beat 0, header beat 1, the payload and
+                                   the trailer of four packets: CRC errors
+``flip_header_checks``             Bits inverted in SYNC, LENGTH and the LANES field: header errors,
+                                   one of them also with a bad CRC
+``packet_cut_short``               TLAST on header beat 0, on header beat 1 and on the first payload
+                                   beat
+``packet_overrun``                 Packets that run one and three beats past the end that LENGTH
+                                   implies, the extra beats copies of the trailer
+``frame_number_repeat``            Frame 7 cut in mid-frame, reception resumes at a lower line of frame
+                                   263 (the same low 8 bits of the 16-bit FRAME), on four lanes at a band
+                                   start. Those four finish the frame, the others are cut again, then
+                                   all resume at a lower line of a frame with the same 16-bit number.
+                                   Each lower line starts a new frame and the old tails stay unwritten
+``stop_quiet_link``                DEC_EN cleared 50 cycles after the link went quiet in mid-frame, with
+                                   two lanes still owing lines: the rest of every lane's frame is
+                                   concealed, DEC_BUSY falls only with no write outstanding, then
+                                   packets for the disabled decoder change nothing
+``conceal_meets_decode``           Losses on six lanes followed at once by raw lines queued back to
+                                   back, under write backpressure, so that concealment writes and
+                                   decoded lines meet on the decoder line buffer's read port
+``outage_half_frame``              Lines 8 to 39 of a 3840 x 64 frame lost on every lane, then a clean
+                                   frame, packets paced at one line every 617 cycles (see below)
 ``axi_errors``                     SLVERR on source reads and DECERR on destination writes, RD_ERRORS,
                                    WR_ERRORS, AXI_ERR and its clearing by a write of one
 ``config_error``                   An invalid width stops the encoder before any read
@@ -184,13 +230,32 @@ Reset with transfers outstanding                    ``reset_mid_*``
 The model's self-tests show which coding corners its round trips reach. Line and branch coverage of the RTL
 is taken from the Verilator runs.
 
+An outage of half a frame on every lane must be written within the following frame while decoding goes on at
+full rate. Because a lane writes nothing more for a frame once its next frame has started, the owed lines must
+in fact be written before the first packet of the next frame. ``outage_half_frame`` runs this scaled by the
+frame height, 64 lines for 2,160, with the full width of 3840 pixels and the 4K60 pace of one line of 8
+packets every 617 cycles kept. Lines 8 to 39, half the frame, are lost on every lane. A band starts every 8
+lines, so decoding resumes at line 40 and the lanes write the 32 owed lines each in the background during the
+24 line periods of lines 40 to 63. A clean frame follows. The test fails when an owed line has no write
+response before the first packet of the next frame has arrived, when a decoded line of either frame takes
+longer than the decoder latency target from its last receive beat to its last write response, or when the
+receive port holds back any beat. CONCEALED_LINES and DEC_LINES equal to the model's counts show that no owed
+line was dropped.
+
 Not covered
 -----------
 
 The comparison of the encoder's and decoder's context stores at every band end needs a probe with
-hierarchical references into the lanes and is not yet part of the testbench. An outage of 256 frames
-(``frame_number_repeat``) and the compression measurement against a JPEG-LS encoder are not run by the
-testbench.
+hierarchical references into the lanes and is not yet part of the testbench. The compression measurement
+against a JPEG-LS encoder is not run by the testbench. ``frame_number_repeat`` builds the frame numbers of an
+outage of 256 and of 65,536 frames into the stream rather than running that many frames.
+
+The loss tests run on the default build (LANES 8, MAX_BITS 16) only. The reference model has no timing, so
+the loss tests leave a lane time to write its owed lines before its next frame starts. A new frame that
+arrives while a lane still owes lines, whose count then depends on timing, is not tested. A frame whose
+header changes WIDTH, HEIGHT, BITS or LANES without a new frame number and without a lower line is not
+tested either, because the interface specification does not say whether it starts a new frame (the model
+starts one). The decoder is stopped only with the link quiet, not while packets still arrive.
 
 Reference model
 ---------------
@@ -224,6 +289,8 @@ Command                                                     Effect
 ``--counters FILE``, ``--lines FILE``, ``--ctxdump FILE``   Also writes the counters, the state of every
                                                             stripe-line and the decoder's context stores
 ``--lanes N``, ``--max-bits N``                             The build's LANES and MAX_BITS for the header checks
+``--stop``                                                  The decoder is disabled after the last packet, so the
+                                                            rest of every lane's current frame is concealed
 ``fbref line --bits B --near N --pixels P,P,...``           Codes one stripe-line and prints every pixel's coding
                                                             step and the payload bits (``--above`` gives the row
                                                             above, by default the band-start constant)
@@ -264,7 +331,8 @@ The decoder's counters file has one ``name value`` pair a line: ``frames``, ``li
 (decoded and concealed, as DEC_LINES counts them), ``crc_errors``, ``header_errors``, ``lost_lines``,
 ``concealed_lines``, ``raw_lines``, ``decode_errors`` (always 0 for packets made by a conforming encoder) and
 ``near_max_seen``. The lines file has one line per stripe-line of every decoded frame: frame number, line,
-stripe, NEAR (-1 if not decoded) and status (0 decoded, 1 concealed, -1 never written because the stream ended).
+stripe, NEAR (-1 if not decoded) and status (0 decoded, 1 concealed, -1 never written because the stream ended
+or the lane started a new frame first).
 
 Context store dumps
 ~~~~~~~~~~~~~~~~~~~
@@ -329,6 +397,12 @@ Checkerboard                                    A half-scale checkerboard sends 
 Losses                                          A lost packet, a corrupted packet, a frame cut short, an
                                                 encoder restart, header errors, with concealed pixels and
                                                 counters checked against values worked out from the loss rules
+Loss rules                                      A loss revealed by a band start resumes there, one line lost on
+                                                every lane, the last line lost at RESTART_LINES 0 (never
+                                                written, lost only), frame numbers that repeat in their low 8
+                                                and in all 16 bits, the decoder stopped with two lanes at
+                                                different lines, and a payload that passes its CRC but has a
+                                                bit after its last pixel
 Packet files                                    Write and read back
 ==============================================  ============================================================
 
