@@ -96,8 +96,10 @@ Destination bytes                      Every pixel was written by the block, exc
                                        above BITS
 Counters and interrupt                 Error counters stay zero in clean runs. In fault tests DEC_LINES,
                                        CRC_ERRORS, CONCEALED_LINES and NEAR_MAX_SEEN are read as the
-                                       monitor's status call reads them, and with LOST_LINES and
-                                       HDR_ERRORS equal the model's counts, WR_ERRORS and RD_ERRORS equal
+                                       monitor's status call reads them, and with LOST_LINES,
+                                       HDR_ERRORS and DEC_FRAMES equal the model's counts (a frame ends
+                                       when every lane has written its last line or moved on to a newer
+                                       frame), WR_ERRORS and RD_ERRORS equal
                                        the error bursts the memory model gave, and IRQ_STATUS holds
                                        exactly the bits that these counts set. ``irq_o`` follows them
 Bus protocol                           The assertions of the bus models, plus the fixed AXI attributes,

@@ -88,7 +88,7 @@ task automatic check_loss_counters(input bit encoder_ran);
   int exp_lost = required_plusarg("exp_lost");
   int exp_concealed = required_plusarg("exp_concealed");
   int exp_near_max = required_plusarg("exp_near_max");
-  int exp_dec_frame = required_plusarg("exp_dec_frame");
+  int exp_dec_frames = required_plusarg("exp_dec_frames");
   monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
   if (lines_done != exp_lines)
     fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines));
@@ -102,6 +102,7 @@ task automatic check_loss_counters(input bit encoder_ran);
     fb_tb_pkg::fail("counters", $sformatf("NEAR_MAX_SEEN is %0d, the model gives %0d", near_max_seen, exp_near_max));
   end
   check_counter(REG_LOST_LINES, exp_lost, "LOST_LINES");
+  check_counter(REG_DEC_FRAMES, exp_dec_frames, "DEC_FRAMES");
   check_counter(REG_HDR_ERRORS, exp_hdr, "HDR_ERRORS");
   check_counter(REG_WR_ERRORS, u_mem.write_errors_injected, "WR_ERRORS");
   check_counter(REG_RD_ERRORS, u_mem.read_error_bursts, "RD_ERRORS");
@@ -109,7 +110,7 @@ task automatic check_loss_counters(input bit encoder_ran);
 
   // every IRQ_STATUS bit, set or clear, follows from the counts
   if (encoder_ran) expected_irq[IRQ_ENC_FRAME_BIT] = 1'b1;
-  if (exp_dec_frame != 0) expected_irq[IRQ_DEC_FRAME_BIT] = 1'b1;
+  if (exp_dec_frames != 0) expected_irq[IRQ_DEC_FRAME_BIT] = 1'b1;
   if (exp_crc != 0) expected_irq[IRQ_CRC_ERR_BIT] = 1'b1;
   if (exp_lost != 0 || exp_concealed != 0) expected_irq[IRQ_LOST_BIT] = 1'b1;
   if (u_mem.write_errors_injected != 0 || u_mem.read_error_bursts != 0) expected_irq[IRQ_AXI_ERR_BIT] = 1'b1;

@@ -341,7 +341,14 @@ def expected_destination(model, work, entry, faulty, width, height, bits, stop):
     values_out = [0] * (width * height)
     state = {(y, s): -1 for y in range(height) for s in range(lanes)}
     source = {}
-    dec_frame = 0
+
+    # a decoder frame ends when every lane has written its last line or moved on to a newer frame
+    joined = [{s for (y, s), status in record.items() if status >= 0} for record in records]
+    ended = 0
+    for index, record in enumerate(records):
+        later = set().union(*joined[index + 1:]) if index + 1 < len(records) else set()
+        if all(record[(height - 1, s)] >= 0 or s in later for s in range(lanes)):
+            ended += 1
     for index, record in enumerate(records):
         if len(record) != height * lanes:
             raise RuntimeError("the model's decoded frames do not all have the test frame's size")
@@ -349,8 +356,6 @@ def expected_destination(model, work, entry, faulty, width, height, bits, stop):
         for (y, stripe), status in record.items():
             if status < 0:
                 continue
-            if y == height - 1:
-                dec_frame = 1
             for x in range(stripe * stripe_width, (stripe + 1) * stripe_width):
                 offset = 2 * (y * width + x)
                 values_out[y * width + x] = frame_bytes[offset] | frame_bytes[offset + 1] << 8
@@ -367,7 +372,7 @@ def expected_destination(model, work, entry, faulty, width, height, bits, stop):
     plusargs = [f"+exp_crc={values['crc_errors']}", f"+exp_hdr={values['header_errors']}",
                 f"+exp_lost={values['lost_lines']}", f"+exp_concealed={values['concealed_lines']}",
                 f"+exp_dec_lines={values['lines_written']}", f"+exp_near_max={values['near_max_seen']}",
-                f"+exp_dec_frame={dec_frame}", f"+line_state={line_state}"]
+                f"+exp_dec_frames={ended}", f"+line_state={line_state}"]
     return recon_raw, plusargs
 
 
