@@ -40,6 +40,8 @@ module fb_dlane #(
     owe_height_o,
     owe_cancel_o,
     owe_room_i,
+    leave_o,
+    leave_frame_o,
     evt_lost_o,
     dlane_busy_o
 );
@@ -60,7 +62,6 @@ module fb_dlane #(
   localparam integer POS_SUM_W = 8;
   localparam integer X_W = PX_X_W + 1;
   localparam integer TARGET_W = 17;
-  localparam integer LOST_W = HEIGHT_W + 2;
   localparam integer POS_W = 7;
   localparam integer BIAS_W = MAX_BITS + 4;
 
@@ -71,10 +72,7 @@ module fb_dlane #(
   localparam [3:0] S_RI_CODE = 4'd5;
   localparam [3:0] S_RAW = 4'd6;
   localparam [3:0] S_DONE = 4'd7;
-  localparam [3:0] S_RELEASE = 4'd8;
-  localparam [3:0] S_GAP = 4'd9;
   localparam [3:0] S_RI_REC = 4'd10;
-  localparam [3:0] S_CHECK = 4'd11;
 
   input wire clk_i;
   input wire rst_ni;
@@ -114,40 +112,77 @@ module fb_dlane #(
   output wire [HEIGHT_W-1:0] owe_height_o;
   output wire owe_cancel_o;
   input wire owe_room_i;
+  output wire leave_o;
+  output wire [FRAME_W-1:0] leave_frame_o;
 
   output wire evt_lost_o;
   output wire dlane_busy_o;
 
   reg [3:0] state_q;
 
-  // packet descriptor fields, registered when the packet is taken
-  reg [PKT_DESC_W-1:0] desc_q;
-  wire [FRAME_W-1:0] desc_frame;
-  wire [LINE_W-1:0] desc_line;
+  // line sequencer: packets, frames, lost lines and their concealment
+  wire [PKT_DESC_W-1:0] desc;
+  wire load;
+  wire line_go;
+  wire line_end;
+  wire line_close;
+  wire malformed;
+  wire seq_busy;
+
+  fb_dlane_seq #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS)
+  ) u_seq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rxp_pkt_valid_i(rxp_pkt_valid_i),
+      .rxp_pkt_desc_i(rxp_pkt_desc_i),
+      .dln_pkt_release_o(dln_pkt_release_o),
+      .dec_en_i(dec_en_i),
+      .rx_quiet_i(rx_quiet_i),
+      .desc_o(desc),
+      .load_o(load),
+      .line_go_o(line_go),
+      .line_end_i(line_end),
+      .line_malformed_i(malformed),
+      .line_close_o(line_close),
+      .lb_line_done_o(lb_line_done_o),
+      .lb_line_abort_o(lb_line_abort_o),
+      .lb_done_desc_o(lb_done_desc_o),
+      .owe_o(owe_o),
+      .owe_extend_o(owe_extend_o),
+      .owe_zero_o(owe_zero_o),
+      .owe_first_o(owe_first_o),
+      .owe_count_o(owe_count_o),
+      .owe_frame_o(owe_frame_o),
+      .owe_width_o(owe_width_o),
+      .owe_height_o(owe_height_o),
+      .owe_cancel_o(owe_cancel_o),
+      .owe_room_i(owe_room_i),
+      .leave_o(leave_o),
+      .leave_frame_o(leave_frame_o),
+      .evt_lost_o(evt_lost_o),
+      .seq_busy_o(seq_busy)
+  );
+
+  // packet fields of the line
   wire [NEAR_W-1:0] desc_near;
   wire desc_raw;
   wire desc_band;
   wire desc_ctx_reset;
   wire [PKT_LEN_W-1:0] desc_length;
   wire [WIDTH_W-1:0] desc_width;
-  wire [HEIGHT_W-1:0] desc_height;
   wire [BITS_W-1:0] desc_bits;
 
-  assign desc_frame = desc_q[PD_FRAME_LSB+:FRAME_W];
-  assign desc_line = desc_q[PD_LINE_LSB+:LINE_W];
-  assign desc_near = desc_q[PD_NEAR_LSB+:NEAR_W];
-  assign desc_raw = desc_q[PD_RAW_BIT];
-  assign desc_band = desc_q[PD_BAND_BIT];
-  assign desc_ctx_reset = desc_q[PD_CTXRST_BIT];
-  assign desc_length = desc_q[PD_LEN_LSB+:PKT_LEN_W];
-  assign desc_width = desc_q[PD_WIDTH_LSB+:WIDTH_W];
-  assign desc_height = desc_q[PD_HEIGHT_LSB+:HEIGHT_W];
-  assign desc_bits = desc_q[PD_BITS_LSB+:BITS_W];
+  assign desc_near = desc[PD_NEAR_LSB+:NEAR_W];
+  assign desc_raw = desc[PD_RAW_BIT];
+  assign desc_band = desc[PD_BAND_BIT];
+  assign desc_ctx_reset = desc[PD_CTXRST_BIT];
+  assign desc_length = desc[PD_LEN_LSB+:PKT_LEN_W];
+  assign desc_width = desc[PD_WIDTH_LSB+:WIDTH_W];
+  assign desc_bits = desc[PD_BITS_LSB+:BITS_W];
 
   // line constants
-  reg [FRAME_W-1:0] line_frame_q;
-  reg [LINE_W-1:0] line_num_q;
-  reg [WIDTH_W-1:0] line_width_q;
   reg line_raw_q;
   reg line_band_q;
   reg line_reset_q;
@@ -166,56 +201,7 @@ module fb_dlane #(
   reg [X_W-1:0] sw_q;
   reg [WORD_ADDR_W:0] words_q;
   reg error_q;
-
-  // frame and line tracking
-  reg have_frame_q;
-  reg [FRAME_W-1:0] frame_q;
-  reg [LINE_W:0] expect_q;
-  reg [HEIGHT_W-1:0] height_q;
-  reg in_step_q;
   reg raw_pending_q;
-  reg [LOST_W-1:0] lost_q;
-  reg lost_pulse_q;
-  reg decoded_q;
-  reg last_lost_q;
-
-  wire accept;
-  wire check;
-  wire new_frame;
-  wire [LINE_W:0] expect_base;
-  wire [LOST_W-1:0] old_rest;
-  wire [LOST_W-1:0] skipped;
-  wire step_ok;
-  wire [LOST_W-1:0] lost_add;
-  wire [LOST_W-1:0] check_owed;
-  wire check_go;
-  wire malformed;
-  wire malformed_go;
-  wire stop;
-  wire [LOST_W-1:0] stop_owed;
-  wire stop_go;
-
-  assign accept = (state_q == S_IDLE) && rxp_pkt_valid_i;
-  assign check = state_q == S_CHECK;
-  assign new_frame = !have_frame_q || (desc_frame != frame_q) || ({1'b0, desc_line} < expect_q) ||
-      (desc_width != line_width_q) || (desc_height != height_q) || (desc_bits != bits_q);
-  assign expect_base = new_frame ? {(LINE_W + 1) {1'b0}} : expect_q;
-  assign old_rest = (have_frame_q && new_frame && ({1'b0, height_q} > expect_q)) ?
-      {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
-  assign skipped = {1'b0, {1'b0, desc_line} - expect_base};
-  assign step_ok = desc_band || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
-  assign check_owed = skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
-  assign lost_add = old_rest + check_owed;
-
-  // a run of lines to conceal waits for room only when it cannot lengthen the newest run
-  assign check_go = check && ((check_owed == {LOST_W{1'b0}}) || owe_room_i || new_frame ||
-                              last_lost_q);
-
-  // decoder disabled with the link quiet: the rest of the frame is concealed
-  assign stop = (state_q == S_IDLE) && !rxp_pkt_valid_i && !dec_en_i && rx_quiet_i && have_frame_q;
-  assign stop_owed = ({1'b0, height_q} > expect_q) ? {1'b0, {1'b0, height_q} - expect_q} :
-      {LOST_W{1'b0}};
-  assign stop_go = stop && ((stop_owed == {LOST_W{1'b0}}) || owe_room_i || last_lost_q);
 
   wire [PX_W-1:0] table_maxval;
   wire [MOD_W-1:0] table_mod;
@@ -779,39 +765,12 @@ module fb_dlane #(
   // a payload that cannot be decoded ends the line as lost
   assign done_ready = words_taken && !run_index_busy_q;
   assign malformed = error_q || !exhausted;
-  assign malformed_go = (state_q == S_DONE) && done_ready && malformed && (owe_room_i || last_lost_q);
-  assign lb_line_done_o = (state_q == S_DONE) && done_ready && !malformed;
-  assign lb_line_abort_o = malformed_go;
-  assign lb_done_desc_o = {1'b0, line_width_q, line_num_q, line_frame_q};
-  assign dln_pkt_release_o = state_q == S_RELEASE;
-
-  // lines to conceal
-  assign owe_o = (check_go && (check_owed != {LOST_W{1'b0}})) || malformed_go ||
-      (stop_go && (stop_owed != {LOST_W{1'b0}}));
-  assign owe_extend_o = check ? (!new_frame && last_lost_q) : last_lost_q;
-  assign owe_zero_o = check ? (new_frame || !decoded_q) : !decoded_q;
-  assign owe_first_o = check ? expect_base[LINE_W-1:0] :
-      ((state_q == S_DONE) ? line_num_q : expect_q[LINE_W-1:0]);
-  assign owe_count_o = check ? check_owed :
-      ((state_q == S_DONE) ? {{(LOST_W - 1) {1'b0}}, 1'b1} : stop_owed);
-  assign owe_frame_o = check ? desc_frame : frame_q;
-  assign owe_width_o = check ? desc_width : line_width_q;
-  assign owe_height_o = check ? desc_height : height_q;
-  assign owe_cancel_o = check_go && new_frame && have_frame_q;
+  assign line_end = (state_q == S_DONE) && done_ready;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= S_IDLE;
-      have_frame_q <= 1'b0;
-      frame_q <= {FRAME_W{1'b0}};
-      expect_q <= {(LINE_W + 1) {1'b0}};
-      height_q <= {HEIGHT_W{1'b0}};
-      in_step_q <= 1'b0;
       raw_pending_q <= 1'b0;
-      lost_q <= {LOST_W{1'b0}};
-      lost_pulse_q <= 1'b0;
-      decoded_q <= 1'b0;
-      last_lost_q <= 1'b0;
       error_q <= 1'b0;
       x_q <= {X_W{1'b0}};
       next_x_q <= {X_W{1'b0}};
@@ -819,39 +778,10 @@ module fb_dlane #(
     end else begin
       lb_wr_en_o <= 1'b0;
 
-      // lost line events, one pulse a cycle
-      lost_pulse_q <= lost_q != {LOST_W{1'b0}};
-      lost_q <= lost_q - {{(LOST_W - 1) {1'b0}}, (lost_q != {LOST_W{1'b0}})} +
-          (check_go ? lost_add : {LOST_W{1'b0}}) +
-          (malformed_go ? {{(LOST_W - 1) {1'b0}}, 1'b1} : {LOST_W{1'b0}}) +
-          (stop_go ? stop_owed : {LOST_W{1'b0}});
-
       case (state_q)
         S_IDLE: begin
-          if (accept) begin
-            state_q <= S_CHECK;
-          end else if (stop_go) begin
-            have_frame_q <= 1'b0;
-            last_lost_q  <= 1'b0;
-          end
-        end
-
-        S_CHECK: begin
-          if (check_go) begin
-            have_frame_q <= 1'b1;
-            frame_q <= desc_frame;
-            expect_q <= {1'b0, desc_line} + 1'b1;
-            height_q <= desc_height;
-            in_step_q <= step_ok;
-            if (new_frame) begin
-              decoded_q <= 1'b0;
-            end
-            if (check_owed != {LOST_W{1'b0}}) begin
-              last_lost_q <= 1'b1;
-            end else if (new_frame) begin
-              last_lost_q <= 1'b0;
-            end
-            state_q <= step_ok ? S_SLOT : S_RELEASE;
+          if (line_go) begin
+            state_q <= S_SLOT;
           end
         end
 
@@ -943,22 +873,12 @@ module fb_dlane #(
         end
 
         S_DONE: begin
-          if (malformed_go) begin
-            in_step_q <= 1'b0;
-            last_lost_q <= 1'b1;
-            state_q <= S_RELEASE;
-          end else if (done_ready && !malformed) begin
-            decoded_q <= 1'b1;
-            last_lost_q <= 1'b0;
-            if (line_raw_q) begin
+          if (line_close) begin
+            if (line_raw_q && !malformed) begin
               raw_pending_q <= 1'b1;
             end
-            state_q <= S_RELEASE;
+            state_q <= S_IDLE;
           end
-        end
-
-        S_RELEASE: begin
-          state_q <= S_GAP;
         end
 
         default: begin
@@ -1014,23 +934,17 @@ module fb_dlane #(
 
   // per-line constants, taken with the packet
   always @(posedge clk_i) begin
-    if (accept) begin
-      desc_q <= rxp_pkt_desc_i;
-    end
-    if (check_go) begin
-      line_frame_q <= desc_frame;
-      line_num_q <= desc_line;
-      line_width_q <= desc_width;
+    if (load) begin
       line_raw_q <= desc_raw;
       line_band_q <= desc_band;
       line_reset_q <= desc_band || desc_ctx_reset || raw_pending_q;
       line_length_q <= desc_length;
       bits_q <= desc_bits;
       near_q <= desc_near;
-      t1_q <= desc_q[PD_T1_LSB+:THRESH_W];
-      t2_q <= desc_q[PD_T2_LSB+:THRESH_W];
-      t3_q <= desc_q[PD_T3_LSB+:THRESH_W];
-      p0_q <= desc_q[PD_P0_LSB+:PX_W];
+      t1_q <= desc[PD_T1_LSB+:THRESH_W];
+      t2_q <= desc[PD_T2_LSB+:THRESH_W];
+      t3_q <= desc[PD_T3_LSB+:THRESH_W];
+      p0_q <= desc[PD_P0_LSB+:PX_W];
       maxval_q <= table_maxval;
       range_scaled_q <= table_range_scaled;
       qbpp_q <= table_qbpp;
@@ -1043,13 +957,12 @@ module fb_dlane #(
     end
   end
 
-  assign evt_lost_o = lost_pulse_q;
 
   // table values and fields this lane has no use for
   wire unused_fields;
   assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
                            table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
                            target[TARGET_W-1:X_W]};
-  assign dlane_busy_o = (state_q != S_IDLE) || (lost_q != {LOST_W{1'b0}}) || lost_pulse_q || stop;
+  assign dlane_busy_o = (state_q != S_IDLE) || seq_busy;
 
 endmodule

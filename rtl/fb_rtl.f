@@ -52,6 +52,7 @@ rtl/fb_dlane_loop.v
 rtl/fb_dlane_ri.v
 rtl/fb_dlane_run.v
 rtl/fb_dlane_owe.v
+rtl/fb_dlane_seq.v
 rtl/fb_dlane.v
 rtl/fb_dec_lane.v
 rtl/fb_wdma_setup.v

@@ -1,0 +1,276 @@
+module fb_dlane_seq #(
+    parameter integer LANES = 8,
+    parameter integer MAX_BITS = 16
+) (
+    clk_i,
+    rst_ni,
+    rxp_pkt_valid_i,
+    rxp_pkt_desc_i,
+    dln_pkt_release_o,
+    dec_en_i,
+    rx_quiet_i,
+    desc_o,
+    load_o,
+    line_go_o,
+    line_end_i,
+    line_malformed_i,
+    line_close_o,
+    lb_line_done_o,
+    lb_line_abort_o,
+    lb_done_desc_o,
+    owe_o,
+    owe_extend_o,
+    owe_zero_o,
+    owe_first_o,
+    owe_count_o,
+    owe_frame_o,
+    owe_width_o,
+    owe_height_o,
+    owe_cancel_o,
+    owe_room_i,
+    leave_o,
+    leave_frame_o,
+    evt_lost_o,
+    seq_busy_o
+);
+
+  `include "fb_defs.vh"
+  `include "fb_widths.vh"
+  `include "fb_pkt.vh"
+  `include "fb_dec.vh"
+
+  localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
+  localparam integer LOST_W = OWE_COUNT_W;
+
+  localparam [2:0] Q_IDLE = 3'd0;
+  localparam [2:0] Q_CHECK = 3'd1;
+  localparam [2:0] Q_LINE = 3'd2;
+  localparam [2:0] Q_RELEASE = 3'd3;
+  localparam [2:0] Q_GAP = 3'd4;
+
+  input wire clk_i;
+  input wire rst_ni;
+
+  input wire rxp_pkt_valid_i;
+  input wire [PKT_DESC_W-1:0] rxp_pkt_desc_i;
+  output wire dln_pkt_release_o;
+  input wire dec_en_i;
+  input wire rx_quiet_i;
+
+  // line hand-over to the pixel datapath
+  output reg [PKT_DESC_W-1:0] desc_o;
+  output wire load_o;
+  output wire line_go_o;
+  input wire line_end_i;
+  input wire line_malformed_i;
+  output wire line_close_o;
+
+  output wire lb_line_done_o;
+  output wire lb_line_abort_o;
+  output wire [DLINE_W-1:0] lb_done_desc_o;
+
+  // lines to conceal
+  output wire owe_o;
+  output wire owe_extend_o;
+  output wire owe_zero_o;
+  output wire [LINE_W-1:0] owe_first_o;
+  output wire [OWE_COUNT_W-1:0] owe_count_o;
+  output wire [FRAME_W-1:0] owe_frame_o;
+  output wire [WIDTH_W-1:0] owe_width_o;
+  output wire [HEIGHT_W-1:0] owe_height_o;
+  output wire owe_cancel_o;
+  input wire owe_room_i;
+
+  // a frame left for a newer one before its last line
+  output wire leave_o;
+  output wire [FRAME_W-1:0] leave_frame_o;
+
+  output wire evt_lost_o;
+  output wire seq_busy_o;
+
+  reg [2:0] state_q;
+
+  // packet descriptor fields
+  wire [FRAME_W-1:0] desc_frame;
+  wire [LINE_W-1:0] desc_line;
+  wire desc_band;
+  wire [WIDTH_W-1:0] desc_width;
+  wire [HEIGHT_W-1:0] desc_height;
+  wire [BITS_W-1:0] desc_bits;
+
+  assign desc_frame = desc_o[PD_FRAME_LSB+:FRAME_W];
+  assign desc_line = desc_o[PD_LINE_LSB+:LINE_W];
+  assign desc_band = desc_o[PD_BAND_BIT];
+  assign desc_width = desc_o[PD_WIDTH_LSB+:WIDTH_W];
+  assign desc_height = desc_o[PD_HEIGHT_LSB+:HEIGHT_W];
+  assign desc_bits = desc_o[PD_BITS_LSB+:BITS_W];
+
+  // frame and line tracking
+  reg have_frame_q;
+  reg [FRAME_W-1:0] frame_q;
+  reg [LINE_W:0] expect_q;
+  reg [HEIGHT_W-1:0] height_q;
+  reg [WIDTH_W-1:0] width_q;
+  reg [BITS_W-1:0] bits_q;
+  reg [LINE_W-1:0] line_num_q;
+  reg in_step_q;
+  reg decoded_q;
+  reg last_lost_q;
+  reg [LOST_W-1:0] lost_q;
+  reg lost_pulse_q;
+
+  wire accept;
+  wire check;
+  wire new_frame;
+  wire [LINE_W:0] expect_base;
+  wire [LOST_W-1:0] old_rest;
+  wire [LOST_W-1:0] skipped;
+  wire step_ok;
+  wire [LOST_W-1:0] check_owed;
+  wire [LOST_W-1:0] lost_add;
+  wire check_go;
+  wire malformed_go;
+  wire stop;
+  wire [LOST_W-1:0] stop_owed;
+  wire stop_go;
+
+  // a packet starts a new frame on another frame number or geometry, or a line below the expected one
+  assign accept = (state_q == Q_IDLE) && rxp_pkt_valid_i;
+  assign check = state_q == Q_CHECK;
+  assign new_frame = !have_frame_q || (desc_frame != frame_q) || ({1'b0, desc_line} < expect_q) ||
+      (desc_width != width_q) || (desc_height != height_q) || (desc_bits != bits_q);
+  assign expect_base = new_frame ? {(LINE_W + 1) {1'b0}} : expect_q;
+  assign old_rest = (have_frame_q && new_frame && ({1'b0, height_q} > expect_q)) ?
+      {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
+  assign skipped = {1'b0, {1'b0, desc_line} - expect_base};
+  assign step_ok = desc_band || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
+  assign check_owed = skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
+  assign lost_add = old_rest + check_owed;
+
+  // a run of lines to conceal waits for room only when it cannot lengthen the newest run
+  assign check_go = check && ((check_owed == {LOST_W{1'b0}}) || owe_room_i || new_frame ||
+                              last_lost_q);
+
+  // decoder disabled with the link quiet: the rest of the frame is concealed
+  assign stop = (state_q == Q_IDLE) && !rxp_pkt_valid_i && !dec_en_i && rx_quiet_i && have_frame_q;
+  assign stop_owed = ({1'b0, height_q} > expect_q) ? {1'b0, {1'b0, height_q} - expect_q} :
+      {LOST_W{1'b0}};
+  assign stop_go = stop && ((stop_owed == {LOST_W{1'b0}}) || owe_room_i || last_lost_q);
+
+  // line hand-over; a payload that cannot be decoded ends the line as lost
+  assign load_o = check_go;
+  assign line_go_o = check_go && step_ok;
+  assign line_close_o = (state_q == Q_LINE) && line_end_i &&
+      (!line_malformed_i || owe_room_i || last_lost_q);
+  assign malformed_go = line_close_o && line_malformed_i;
+  assign lb_line_done_o = line_close_o && !line_malformed_i;
+  assign lb_line_abort_o = malformed_go;
+  assign lb_done_desc_o = {1'b0, width_q, line_num_q, frame_q};
+  assign dln_pkt_release_o = state_q == Q_RELEASE;
+
+  // lines to conceal
+  assign owe_o = (check_go && (check_owed != {LOST_W{1'b0}})) || malformed_go ||
+      (stop_go && (stop_owed != {LOST_W{1'b0}}));
+  assign owe_extend_o = check ? (!new_frame && last_lost_q) : last_lost_q;
+  assign owe_zero_o = check ? (new_frame || !decoded_q) : !decoded_q;
+  assign owe_first_o = check ? expect_base[LINE_W-1:0] :
+      ((state_q == Q_LINE) ? line_num_q : expect_q[LINE_W-1:0]);
+  assign owe_count_o = check ? check_owed :
+      ((state_q == Q_LINE) ? {{(LOST_W - 1) {1'b0}}, 1'b1} : stop_owed);
+  assign owe_frame_o = check ? desc_frame : frame_q;
+  assign owe_width_o = check ? desc_width : width_q;
+  assign owe_height_o = check ? desc_height : height_q;
+  assign owe_cancel_o = check_go && new_frame && have_frame_q;
+  assign leave_o = check_go && (old_rest != {LOST_W{1'b0}});
+  assign leave_frame_o = frame_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= Q_IDLE;
+      have_frame_q <= 1'b0;
+      frame_q <= {FRAME_W{1'b0}};
+      expect_q <= {(LINE_W + 1) {1'b0}};
+      height_q <= {HEIGHT_W{1'b0}};
+      width_q <= {WIDTH_W{1'b0}};
+      bits_q <= {BITS_W{1'b0}};
+      in_step_q <= 1'b0;
+      decoded_q <= 1'b0;
+      last_lost_q <= 1'b0;
+      lost_q <= {LOST_W{1'b0}};
+      lost_pulse_q <= 1'b0;
+    end else begin
+      // lost line events, one pulse a cycle
+      lost_pulse_q <= lost_q != {LOST_W{1'b0}};
+      lost_q <= lost_q - {{(LOST_W - 1) {1'b0}}, (lost_q != {LOST_W{1'b0}})} +
+          (check_go ? lost_add : {LOST_W{1'b0}}) +
+          (malformed_go ? {{(LOST_W - 1) {1'b0}}, 1'b1} : {LOST_W{1'b0}}) +
+          (stop_go ? stop_owed : {LOST_W{1'b0}});
+
+      case (state_q)
+        Q_IDLE: begin
+          if (accept) begin
+            state_q <= Q_CHECK;
+          end else if (stop_go) begin
+            have_frame_q <= 1'b0;
+            last_lost_q  <= 1'b0;
+          end
+        end
+
+        Q_CHECK: begin
+          if (check_go) begin
+            have_frame_q <= 1'b1;
+            frame_q <= desc_frame;
+            expect_q <= {1'b0, desc_line} + 1'b1;
+            height_q <= desc_height;
+            width_q <= desc_width;
+            bits_q <= desc_bits;
+            in_step_q <= step_ok;
+            if (new_frame) begin
+              decoded_q <= 1'b0;
+            end
+            if (check_owed != {LOST_W{1'b0}}) begin
+              last_lost_q <= 1'b1;
+            end else if (new_frame) begin
+              last_lost_q <= 1'b0;
+            end
+            state_q <= step_ok ? Q_LINE : Q_RELEASE;
+          end
+        end
+
+        Q_LINE: begin
+          if (line_close_o) begin
+            if (line_malformed_i) begin
+              in_step_q <= 1'b0;
+              last_lost_q <= 1'b1;
+            end else begin
+              decoded_q <= 1'b1;
+              last_lost_q <= 1'b0;
+            end
+            state_q <= Q_RELEASE;
+          end
+        end
+
+        Q_RELEASE: begin
+          state_q <= Q_GAP;
+        end
+
+        default: begin
+          state_q <= Q_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (accept) begin
+      desc_o <= rxp_pkt_desc_i;
+    end
+    if (check_go) begin
+      line_num_q <= desc_line;
+    end
+  end
+
+  assign evt_lost_o = lost_pulse_q;
+  assign seq_busy_o = (state_q != Q_IDLE) || (lost_q != {LOST_W{1'b0}}) || lost_pulse_q || stop;
+
+endmodule
