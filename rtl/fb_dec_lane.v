@@ -23,6 +23,8 @@ module fb_dec_lane #(
     wdma_wb_done_i,
     dec_en_i,
     rx_quiet_i,
+    lane_leave_o,
+    lane_leave_frame_o,
     evt_lost_o,
     lane_busy_o
 );
@@ -55,6 +57,8 @@ module fb_dec_lane #(
   input wire wdma_wb_done_i;
   input wire dec_en_i;
   input wire rx_quiet_i;
+  output wire lane_leave_o;
+  output wire [FRAME_W-1:0] lane_leave_frame_o;
   output wire evt_lost_o;
   output wire lane_busy_o;
 
@@ -84,6 +88,8 @@ module fb_dec_lane #(
   wire owe_cancel;
   wire owe_room;
   wire owe_busy;
+  wire tail_leave;
+  wire cancel_last;
   wire [DEC_SLOT_W-1:0] above_slot;
   wire [DEC_SLOTS-1:0] pin_mask;
   wire cw_valid;
@@ -132,6 +138,8 @@ module fb_dec_lane #(
       .owe_height_o(owe_height),
       .owe_cancel_o(owe_cancel),
       .owe_room_i(owe_room),
+      .leave_o(tail_leave),
+      .leave_frame_o(lane_leave_frame_o),
       .evt_lost_o(evt_lost_o),
       .dlane_busy_o(dlane_busy)
   );
@@ -149,6 +157,7 @@ module fb_dec_lane #(
       .owe_height_i(owe_height),
       .owe_cancel_i(owe_cancel),
       .owe_room_o(owe_room),
+      .cancel_last_o(cancel_last),
       .above_slot_i(above_slot),
       .pin_mask_o(pin_mask),
       .cw_valid_o(cw_valid),
@@ -221,5 +230,6 @@ module fb_dec_lane #(
   );
 
   assign lane_busy_o = dlane_busy || owe_busy;
+  assign lane_leave_o = tail_leave || cancel_last;
 
 endmodule

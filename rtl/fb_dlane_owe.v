@@ -11,6 +11,7 @@ module fb_dlane_owe (
     owe_height_i,
     owe_cancel_i,
     owe_room_o,
+    cancel_last_o,
     above_slot_i,
     pin_mask_o,
     cw_valid_o,
@@ -42,6 +43,7 @@ module fb_dlane_owe (
   input wire [HEIGHT_W-1:0] owe_height_i;
   input wire owe_cancel_i;
   output wire owe_room_o;
+  output wire cancel_last_o;
 
   // copies held in the line buffer
   input wire [DEC_SLOT_W-1:0] above_slot_i;
@@ -154,6 +156,17 @@ module fb_dlane_owe (
       end
     end
   end
+
+  // a cancel drops the frame's last line when the newest run still holds it untaken
+  wire newest;
+  wire [OWE_COUNT_W-1:0] newest_end;
+  wire last_taken_now;
+
+  assign newest = valid_q[1];
+  assign newest_end = {{(OWE_COUNT_W - LINE_W) {1'b0}}, next_q[newest]} + left_q[newest];
+  assign last_taken_now = !newest && cw_take_i && (left_q[0] == {{(OWE_COUNT_W - 1) {1'b0}}, 1'b1});
+  assign cancel_last_o = owe_cancel_i && valid_q[newest] && !last_taken_now &&
+      (newest_end == {{(OWE_COUNT_W - HEIGHT_W) {1'b0}}, height_q});
 
   assign owe_room_o  = !valid_q[1];
   assign cw_valid_o  = valid_q[0];

@@ -167,6 +167,8 @@ module fb_top #(
   wire [LANES-1:0] wdma_wb_done;
   wire [LANES-1:0] wdma_wb_take;
   wire rx_quiet;
+  wire [LANES-1:0] lane_leave;
+  wire [LANES*FRAME_W-1:0] lane_leave_frame;
   wire evt_dec_line;
   wire evt_dec_frame;
   wire evt_wr_err;
@@ -414,6 +416,8 @@ module fb_top #(
           .wdma_wb_done_i(wdma_wb_done[lane]),
           .dec_en_i(dec_en),
           .rx_quiet_i(rx_quiet),
+          .lane_leave_o(lane_leave[lane]),
+          .lane_leave_frame_o(lane_leave_frame[lane*FRAME_W+:FRAME_W]),
           .evt_lost_o(evt_lost[lane]),
           .lane_busy_o(dec_lane_busy[lane])
       );
@@ -438,6 +442,8 @@ module fb_top #(
       .lb_rd_valid_i(lb_rd_valid),
       .lb_rd_data_i(lb_rd_data),
       .wdma_wb_done_o(wdma_wb_done),
+      .lane_leave_i(lane_leave),
+      .lane_leave_frame_i(lane_leave_frame),
       .axi_awid_o(axi_awid_o),
       .axi_awaddr_o(axi_awaddr_o),
       .axi_awlen_o(axi_awlen_o),

@@ -16,6 +16,8 @@ module fb_wdma #(
     lb_rd_valid_i,
     lb_rd_data_i,
     wdma_wb_done_o,
+    lane_leave_i,
+    lane_leave_frame_i,
     axi_awid_o,
     axi_awaddr_o,
     axi_awlen_o,
@@ -63,6 +65,8 @@ module fb_wdma #(
   localparam integer WQ_W = BURST_BEAT_W + LANE_IDX_W + 1;
   localparam integer BQ_W = LANE_IDX_W + FRAME_W + 3;
   localparam [3:0] AXI_CACHE_NORMAL = 4'b0011;
+  localparam integer LANE_LAST = LANES - 1;
+  localparam [LANE_IDX_W-1:0] LANE_MASK = LANE_LAST[LANE_IDX_W-1:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -79,6 +83,8 @@ module fb_wdma #(
   input wire [LANES-1:0] lb_rd_valid_i;
   input wire [LANES*WB_WORD_W-1:0] lb_rd_data_i;
   output reg [LANES-1:0] wdma_wb_done_o;
+  input wire [LANES-1:0] lane_leave_i;
+  input wire [LANES*FRAME_W-1:0] lane_leave_frame_i;
 
   // axi4 write master
   output wire [AXI_ID_W-1:0] axi_awid_o;
@@ -163,7 +169,8 @@ module fb_wdma #(
   wire bq_frame_end;
   wire b_beat;
   wire [LANES-1:0] lane_bit;
-  wire bq_parity;
+  wire [LANES-1:0] lane_take_bit;
+  wire end_parity;
   wire [LANES-1:0] mask_base;
   wire [LANES-1:0] mask_next;
 
@@ -350,12 +357,62 @@ module fb_wdma #(
   assign bq_frame_end = bq_head[LANE_IDX_W+FRAME_W];
   assign bq_concealed = bq_head[LANE_IDX_W+FRAME_W+1];
   assign bq_line_end = bq_head[BQ_W-1];
-  assign lane_bit = {{(LANES - 1) {1'b0}}, 1'b1} << bq_lane;
+  // a lane has finished a frame when its last line's write has returned or when it has left the
+  // frame for a newer one without writing that line; leaves wait for a cycle without a line end
+  reg [LANES-1:0] leave_q;
+  reg [LANES*FRAME_W-1:0] leave_frame_q;
+  reg leave_valid;
+  reg [LANE_IDX_W-1:0] leave_lane;
+  wire [LANE_IDX_W-1:0] leave_sel;
+  wire b_frame_end;
+  wire leave_take;
+  wire end_valid;
+  wire [LANE_IDX_W-1:0] end_lane;
+  wire [FRAME_W-1:0] end_frame;
+  integer k;
+
+  always @* begin
+    leave_valid = 1'b0;
+    leave_lane  = {LANE_IDX_W{1'b0}};
+    for (k = LANES - 1; k >= 0; k = k - 1) begin
+      if (leave_q[k]) begin
+        leave_valid = 1'b1;
+        leave_lane  = k[LANE_IDX_W-1:0];
+      end
+    end
+  end
+
+  assign leave_sel = leave_lane & LANE_MASK;
+  assign b_frame_end = b_beat && bq_valid && bq_line_end && bq_frame_end;
+  assign leave_take = leave_valid && !b_frame_end;
+  assign end_valid = b_frame_end || leave_take;
+  assign end_lane = b_frame_end ? bq_lane : leave_sel;
+  assign end_frame = b_frame_end ? bq_frame : leave_frame_q[leave_sel*FRAME_W+:FRAME_W];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leave_q <= {LANES{1'b0}};
+    end else begin
+      leave_q <= (leave_q & ~(leave_take ? lane_take_bit : {LANES{1'b0}})) | lane_leave_i;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (lane_leave_i[k]) begin
+        leave_frame_q[k*FRAME_W+:FRAME_W] <= lane_leave_frame_i[k*FRAME_W+:FRAME_W];
+      end
+    end
+  end
+
+  assign lane_take_bit = {{(LANES - 1) {1'b0}}, 1'b1} << leave_sel;
+  assign lane_bit = {{(LANES - 1) {1'b0}}, 1'b1} << end_lane;
+
   // lanes can be a frame apart, so frames of each parity are gathered apart
-  assign bq_parity = bq_frame[0];
-  assign mask_base = ((frame_mask_q[bq_parity] != {LANES{1'b0}}) &&
-                      (bq_frame != frame_track_q[bq_parity])) ? {LANES{1'b0}} :
-                     frame_mask_q[bq_parity];
+  assign end_parity = end_frame[0];
+  assign mask_base = ((frame_mask_q[end_parity] != {LANES{1'b0}}) &&
+                      (end_frame != frame_track_q[end_parity])) ? {LANES{1'b0}} :
+                     frame_mask_q[end_parity];
   assign mask_next = mask_base | lane_bit;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -380,21 +437,21 @@ module fb_wdma #(
         if (bq_valid && bq_line_end) begin
           evt_dec_line_o <= 1'b1;
           evt_conceal_o  <= bq_concealed;
-          if (bq_frame_end) begin
-            frame_track_q[bq_parity] <= bq_frame;
-            if (&mask_next) begin
-              evt_dec_frame_o <= 1'b1;
-              frame_mask_q[bq_parity] <= {LANES{1'b0}};
-            end else begin
-              frame_mask_q[bq_parity] <= mask_next;
-            end
-          end
+        end
+      end
+      if (end_valid) begin
+        frame_track_q[end_parity] <= end_frame;
+        if (&mask_next) begin
+          evt_dec_frame_o <= 1'b1;
+          frame_mask_q[end_parity] <= {LANES{1'b0}};
+        end else begin
+          frame_mask_q[end_parity] <= mask_next;
         end
       end
     end
   end
 
-  assign wdma_busy_o = (|lb_wb_valid_i) || setup_busy || job_valid || !pack_idle ||
+  assign wdma_busy_o = (|lb_wb_valid_i) || (|leave_q) || setup_busy || job_valid || !pack_idle ||
                        beat_valid || axi_awvalid_o || (outstanding_q != {OUTSTANDING_W{1'b0}}) ||
                        (aw_left_q != {SLOT_ROW_W{1'b0}});
 

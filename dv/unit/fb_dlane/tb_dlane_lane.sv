@@ -88,6 +88,8 @@ module tb_dlane_lane #(
       .owe_height_o(),
       .owe_cancel_o(),
       .owe_room_i(1'b1),
+      .leave_o(),
+      .leave_frame_o(),
       .evt_lost_o(evt_lost),
       .dlane_busy_o(dlane_busy)
   );

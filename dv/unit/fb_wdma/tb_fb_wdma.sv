@@ -163,6 +163,8 @@ module tb_fb_wdma;
       .lb_rd_valid_i(rd_valid),
       .lb_rd_data_i(rd_data),
       .wdma_wb_done_o(wb_done),
+      .lane_leave_i('0),
+      .lane_leave_frame_i('0),
       .axi_awid_o(awid),
       .axi_awaddr_o(awaddr),
       .axi_awlen_o(awlen),
