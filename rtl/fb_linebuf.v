@@ -136,6 +136,7 @@ module fb_linebuf #(
   input wire wdma_wb_done_i;
 
   localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_URGENT = 2;
   localparam integer OUT_PTR_W = 2;
   localparam integer OUT_COUNT_W = 3;
   localparam integer OUT_W = 2 * WORD_W + 1;
@@ -223,6 +224,7 @@ module fb_linebuf #(
   wire landed_ok;
   wire [OUT_COUNT_W:0] in_flight;
   wire issue;
+  wire lane_urgent;
   wire [HALF_INDEX_W-1:0] half_first;
   wire [SLOT_ROW_W-1:0] even_row;
   wire [SLOT_ROW_W-1:0] odd_row;
@@ -424,10 +426,11 @@ module fb_linebuf #(
   assign landed_ok = (DECODER != 0) || (landed_q[head_q][row_first] && landed_q[head_q][row_last]);
   assign in_flight = {1'b0, out_count_q} + {3'b000, s1_valid_q} + {3'b000, s2_valid_q};
   // the write dma goes first on a decoded line, so a lane waits at most one stripe-line write;
-  // the lane goes first on a concealed line, which has no deadline
+  // on a concealed line, which has no deadline, it goes first only while the lane holds two words
+  assign lane_urgent = in_flight < OUT_URGENT[OUT_COUNT_W:0];
   assign issue = active_q && !finish && (issued_q != words_q) && landed_ok &&
                  (in_flight < OUT_DEPTH[OUT_COUNT_W:0]) &&
-                 (!wdma_rd_req_i || (DECODER == 0) || svc_conceal_q);
+                 (!wdma_rd_req_i || (DECODER == 0) || (svc_conceal_q && lane_urgent));
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
