@@ -16,7 +16,8 @@ fb_top         Reset synchronizer, fb_csr, fb_rdma, LANES x fb_enc_lane, fb_rate
                LANES x fb_dec_lane, fb_wdma
 fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_loop, fb_run and fb_ctxmem, fb_genc, fb_pack
                with fb_pack_read and fb_crc32
-fb_dec_lane    fb_dlane with its loop sub-modules and fb_ctxmem, fb_linebuf (decoder mode)
+fb_dec_lane    fb_dlane with its line sequencer fb_dlane_seq, its loop sub-modules and fb_ctxmem,
+               fb_dlane_owe, fb_linebuf (decoder mode)
 =============  =============================================================================================
 
 Shared leaves keep the encoder and the decoder bit-exact. Both lanes instantiate the same gradient quantizer
@@ -122,7 +123,9 @@ reads one word of the row above.
 Loss handling
 ~~~~~~~~~~~~~
 
-The line sequencer of fb_dlane reports every run of lines to conceal to fb_dlane_owe: lines skipped by a
+fb_dlane_seq, the line sequencer of fb_dlane, takes each committed packet, tracks the lane's frame and expected
+line, counts lost lines and hands a line to decode to the pixel datapath. It reports every run of lines to
+conceal to fb_dlane_owe: lines skipped by a
 packet, a packet dropped while the lane waits for a band start, a malformed line, and the rest of the frame
 when the decoder is stopped with the link quiet. A run that follows the newest one with no decoded line
 between them lengthens it. Otherwise a new run takes the row-above slot as its copy, which stays held until
@@ -134,8 +137,13 @@ drops every run at once.
 The line buffer offers fb_wdma its decoded lines first, then the next line of the oldest run, with the
 concealed bit set in the descriptor. fb_wdma takes decoded lines before concealed lines across lanes, one line
 at a time per lane, and tells the line buffer which one it took. On the read port of the two banks, fb_wdma
-goes before the lane's row-above reads on a decoded line, so decoding waits at most one own write-back, and
-after them on a concealed line, which has no deadline. A zero line reads nothing.
+goes before the lane's row-above reads on a decoded line, so decoding waits at most one own write-back. On a
+concealed line, which has no deadline, it goes first only while the lane's word buffer holds two words, so
+the lane never runs dry and the concealed line is rarely held up. A zero line reads nothing.
+
+A lane that starts a new frame before it has written the old frame's last line reports that it left the
+frame, and fb_wdma counts it as finished with the frame, as if that line's write had returned. fb_wdma keeps
+one lane mask a frame parity, because lanes can be up to a frame apart.
 
 fb_wdma collects finished stripe-lines from the lanes, packs them into the destination container and writes
 them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.

@@ -321,11 +321,12 @@ Decoded and concealed lines share the write master and each lane's line buffer. 
 * the write master starts a decoded line before any concealed line; among lanes of the same kind it takes them
   in round-robin order, one line at a time,
 * on a lane's line buffer read port, the write master goes before the lane's own row-above reads while it
-  writes a decoded line, and after them while it writes a concealed line. A line concealed as zeros needs no
-  read.
+  writes a decoded line. While it writes a concealed line it goes first only as long as the lane holds two or
+  more row-above words ahead of its decoding. A line concealed as zeros needs no read.
 
-A decoded line therefore waits for at most one concealed line that the write master has begun, and a lane's
-decoding waits for at most one decoded line of its own. The write master reads 16 pixels a cycle from a lane and
+A decoded line therefore waits for at most one concealed line that the write master has begun, a lane's
+decoding waits for at most one decoded line of its own, and concealed lines move whenever no decoded line
+waits. The write master reads 16 pixels a cycle from a lane and
 writes at most one beat a cycle. At 3840 x 2160 pixels, 60 frames per second and 80 MHz, decoded lines take 39%
 of its read cycles. An outage of half a frame on every lane owes 8,640 stripe-lines, 259,200 beats in the
 16-bit container, which take another 19% of a frame's cycles in reads and the same beats on the write channel,
@@ -355,7 +356,7 @@ Stopping
 Clearing CTRL.DEC_EN makes the receive port drop every following packet. Lines already received are decoded
 and written. Once the receive port holds no packet, the lines of each lane's current frame that have not been
 received are concealed, each lane forgets its frame, and STATUS.DEC_BUSY falls when the last write response has
-returned. The decoder therefore reaches idle even when the link has gone quiet in mid-frame. After DEC_EN is set
+returned. Each of these lines counts in LOST_LINES, CONCEALED_LINES and DEC_LINES, like any concealed line. The decoder therefore reaches idle even when the link has gone quiet in mid-frame. After DEC_EN is set
 again every lane starts a new frame with its next packet.
 
 Rate control and NEAR
@@ -393,8 +394,10 @@ Interrupt
 ---------
 
 ``irq_o`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is set. IRQ_STATUS bits are set by
-events and cleared by writing ones. ENC_FRAME is set when the last packet of an encoder frame has been sent,
-DEC_FRAME when a decoder lane has written the last line of a frame.
+events and cleared by writing ones. ENC_FRAME is set when the last packet of an encoder frame has been sent.
+A decoder frame ends when every lane has finished it, that is, has written its last line (decoded or concealed)
+or has left the frame for a newer one. DEC_FRAME is set and DEC_FRAMES counts one at that moment, once per
+frame.
 
 Registers
 ---------

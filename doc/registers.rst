@@ -35,7 +35,7 @@ Offset       Name               Access  Reset value      Contents
 0x080        ENC_LINES          CNT     0x00000000       Stripe-lines sent by the encoder
 0x084        DEC_LINES          CNT     0x00000000       Stripe-lines written by the decoder
 0x088        ENC_FRAMES         CNT     0x00000000       Frames sent by the encoder
-0x08C        DEC_FRAMES         CNT     0x00000000       Frames written by the decoder
+0x08C        DEC_FRAMES         CNT     0x00000000       Frames finished by every decoder lane
 0x090        RAW_LINES          CNT     0x00000000       Stripe-lines sent raw
 0x094        CRC_ERRORS         CNT     0x00000000       Received packets with a bad CRC
 0x098        HDR_ERRORS         CNT     0x00000000       Received packets with a bad header or length
@@ -90,7 +90,7 @@ IRQ_STATUS and IRQ_ENABLE have the same bits. ``irq_o`` is high while any bit is
 Bit    Name        Set by
 =====  ==========  ===================================================================================
 0      ENC_FRAME   The last packet of an encoder frame has been sent
-1      DEC_FRAME   A decoder lane has written the last line of a frame
+1      DEC_FRAME   Every decoder lane has finished a frame (see `Interrupt`_)
 2      CRC_ERR     A received packet was discarded for its CRC
 3      LOST        A stripe-line was lost on the link, found malformed, or concealed
 4      AXI_ERR     A read or write burst returned an error response
