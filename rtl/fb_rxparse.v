@@ -38,8 +38,6 @@ module fb_rxparse #(
   `include "fb_pkt.vh"
 
   localparam integer LANE_BITS = $clog2(LANES);
-  localparam integer LANE_LAST = LANES - 1;
-  localparam [LANE_IDX_W-1:0] LANE_MASK = LANE_LAST[LANE_IDX_W-1:0];
   localparam [3:0] LANES_FIELD = LANES[3:0];
   localparam [BITS_W-1:0] BITS_LOW = BITS_MIN[BITS_W-1:0];
   localparam [BITS_W-1:0] BITS_HIGH = MAX_BITS[BITS_W-1:0];
@@ -269,9 +267,24 @@ module fb_rxparse #(
   reg [NEAR_W-1:0] near_out_q;
 
   wire lane_line_seen = |(line_seen_q & lane_commit);
-  // the stripe index is masked, so it stays below LANES in every build
-  wire [LANE_IDX_W-1:0] stripe_lane = stripe_q[LANE_IDX_W-1:0] & LANE_MASK;
-  wire [LINE_W-1:0] lane_last_line = last_line_q[stripe_lane*LINE_W+:LINE_W];
+  // the stripe index has exactly as many values as there are lanes, and one lane needs none
+  wire [LINE_W-1:0] lane_last_line;
+  wire [LANES*LINE_W-1:0] last_line_next;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_last_line_next
+      assign last_line_next[lane*LINE_W+:LINE_W] = lane_commit[lane] ? line_q :
+          last_line_q[lane*LINE_W+:LINE_W];
+    end
+  endgenerate
+
+  generate
+    if (LANES > 1) begin : g_last_line
+      assign lane_last_line = last_line_q[stripe_q[LANE_BITS-1:0]*LINE_W+:LINE_W];
+    end else begin : g_last_line_one
+      assign lane_last_line = last_line_q;
+    end
+  endgenerate
   wire new_frame = !frame_seen_q || (frame_q != last_frame_q) ||
                    (lane_line_seen && (line_q <= lane_last_line));
 
@@ -302,7 +315,7 @@ module fb_rxparse #(
         frame_seen_q <= 1'b1;
         last_frame_q <= frame_q;
         line_seen_q <= new_frame ? lane_commit : (line_seen_q | lane_commit);
-        last_line_q[stripe_lane*LINE_W+:LINE_W] <= line_q;
+        last_line_q <= last_line_next;
       end
     end
   end

@@ -65,8 +65,7 @@ module fb_wdma #(
   localparam integer WQ_W = BURST_BEAT_W + LANE_IDX_W + 1;
   localparam integer BQ_W = LANE_IDX_W + FRAME_W + 3;
   localparam [3:0] AXI_CACHE_NORMAL = 4'b0011;
-  localparam integer LANE_LAST = LANES - 1;
-  localparam [LANE_IDX_W-1:0] LANE_MASK = LANE_LAST[LANE_IDX_W-1:0];
+
 
   input wire clk_i;
   input wire rst_ni;
@@ -363,7 +362,7 @@ module fb_wdma #(
   reg [LANES*FRAME_W-1:0] leave_frame_q;
   reg leave_valid;
   reg [LANE_IDX_W-1:0] leave_lane;
-  wire [LANE_IDX_W-1:0] leave_sel;
+  reg [FRAME_W-1:0] leave_frame;
   wire b_frame_end;
   wire leave_take;
   wire end_valid;
@@ -374,20 +373,21 @@ module fb_wdma #(
   always @* begin
     leave_valid = 1'b0;
     leave_lane  = {LANE_IDX_W{1'b0}};
+    leave_frame = {FRAME_W{1'b0}};
     for (k = LANES - 1; k >= 0; k = k - 1) begin
       if (leave_q[k]) begin
         leave_valid = 1'b1;
         leave_lane  = k[LANE_IDX_W-1:0];
+        leave_frame = leave_frame_q[k*FRAME_W+:FRAME_W];
       end
     end
   end
 
-  assign leave_sel = leave_lane & LANE_MASK;
   assign b_frame_end = b_beat && bq_valid && bq_line_end && bq_frame_end;
   assign leave_take = leave_valid && !b_frame_end;
   assign end_valid = b_frame_end || leave_take;
-  assign end_lane = b_frame_end ? bq_lane : leave_sel;
-  assign end_frame = b_frame_end ? bq_frame : leave_frame_q[leave_sel*FRAME_W+:FRAME_W];
+  assign end_lane = b_frame_end ? bq_lane : leave_lane;
+  assign end_frame = b_frame_end ? bq_frame : leave_frame;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -405,7 +405,7 @@ module fb_wdma #(
     end
   end
 
-  assign lane_take_bit = {{(LANES - 1) {1'b0}}, 1'b1} << leave_sel;
+  assign lane_take_bit = {{(LANES - 1) {1'b0}}, 1'b1} << leave_lane;
   assign lane_bit = {{(LANES - 1) {1'b0}}, 1'b1} << end_lane;
 
   // lanes can be a frame apart, so frames of each parity are gathered apart

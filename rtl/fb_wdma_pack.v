@@ -43,8 +43,6 @@ module fb_wdma_pack #(
   localparam integer CREDIT_LIMIT_INT = BEAT_DEPTH - 2;
   localparam [CREDIT_W-1:0] CREDIT_LIMIT = CREDIT_LIMIT_INT[CREDIT_W-1:0];
   localparam integer PX_FIELD_W = 16;
-  localparam integer LANE_LAST = LANES - 1;
-  localparam [LANE_IDX_W-1:0] LANE_MASK = LANE_LAST[LANE_IDX_W-1:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -84,9 +82,9 @@ module fb_wdma_pack #(
   wire beat_room;
   wire [CREDIT_W-1:0] credit_used;
   wire request;
+  wire lane_gnt;
   wire grant;
   wire word_valid;
-  wire [LANE_IDX_W-1:0] lane_sel;
   wire [WB_WORD_W-1:0] word;
   wire last_word;
   wire half_word;
@@ -114,11 +112,24 @@ module fb_wdma_pack #(
                    (credit_used <= CREDIT_LIMIT);
   assign wdma_rd_req_o = request ? ({{(LANES - 1) {1'b0}}, 1'b1} << lane_q) : {LANES{1'b0}};
   assign wdma_rd_word_o = requested_q[WB_WORD_ADDR_W-1:0];
-  // masked, so the index stays below LANES in every build
-  assign lane_sel = lane_q & LANE_MASK;
-  assign grant = request && lb_rd_gnt_i[lane_sel];
-  assign word_valid = running_q && lb_rd_valid_i[lane_sel];
-  assign word = lb_rd_data_i[lane_sel*WB_WORD_W+:WB_WORD_W];
+  assign grant = request && lane_gnt;
+
+  // the lane index has exactly as many values as there are lanes, and one lane needs none
+  generate
+    if (LANES > 1) begin : g_lane_select
+      assign lane_gnt = lb_rd_gnt_i[lane_q];
+      assign word_valid = running_q && lb_rd_valid_i[lane_q];
+      assign word = lb_rd_data_i[lane_q*WB_WORD_W+:WB_WORD_W];
+    end else begin : g_one_lane
+      assign lane_gnt = lb_rd_gnt_i[0];
+      assign word_valid = running_q && lb_rd_valid_i[0];
+      assign word = lb_rd_data_i;
+      // verilator lint_off UNUSEDSIGNAL
+      wire lane_unused;
+      assign lane_unused = lane_q[0];
+      // verilator lint_on UNUSEDSIGNAL
+    end
+  endgenerate
   assign last_word = (assembled_q + 1'b1) == pairs_q;
   assign start_rounded = start_words_i + 1'b1;
   assign start_pairs = start_rounded[WORDS_W-1:1];

@@ -97,7 +97,6 @@ module fb_wdma_setup #(
   wire [LANES-1:0] waiting_decoded;
   wire [LANES-1:0] candidates;
   wire take_line;
-  wire [LANE_IDX_W-1:0] pick_lane;
   wire [DLINE_W-1:0] pick_desc;
   wire [HEIGHT_W-1:0] pick_height;
   wire [LINE_W-1:0] pick_line;
@@ -143,10 +142,16 @@ module fb_wdma_setup #(
     end
   end
 
-  // masked, so the index stays below LANES in every build
-  assign pick_lane   = pick & LANE_MASK;
-  assign pick_desc   = lb_wb_desc_i[pick_lane*DLINE_W+:DLINE_W];
-  assign pick_height = lb_wb_height_i[pick_lane*HEIGHT_W+:HEIGHT_W];
+  // the lane index has exactly as many values as there are lanes, and one lane needs none
+  generate
+    if (LANES > 1) begin : g_pick
+      assign pick_desc   = lb_wb_desc_i[pick*DLINE_W+:DLINE_W];
+      assign pick_height = lb_wb_height_i[pick*HEIGHT_W+:HEIGHT_W];
+    end else begin : g_pick_one
+      assign pick_desc   = lb_wb_desc_i;
+      assign pick_height = lb_wb_height_i;
+    end
+  endgenerate
   assign pick_line   = pick_desc[DESC_LINE_LSB+:LINE_W];
   assign take_line   = pick_valid && (step_q == STEP_IDLE) && !job_valid_o;
   assign lane_take_o = take_line ? ({{(LANES - 1) {1'b0}}, 1'b1} << pick) : {LANES{1'b0}};
