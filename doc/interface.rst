@@ -326,11 +326,14 @@ Decoded and concealed lines share the write master and each lane's line buffer. 
 
 A decoded line therefore waits for at most one concealed line that the write master has begun, a lane's
 decoding waits for at most one decoded line of its own, and concealed lines move whenever no decoded line
-waits. The write master reads 16 pixels a cycle from a lane and
-writes at most one beat a cycle. At 3840 x 2160 pixels, 60 frames per second and 80 MHz, decoded lines take 39%
-of its read cycles. An outage of half a frame on every lane owes 8,640 stripe-lines, 259,200 beats in the
-16-bit container, which take another 19% of a frame's cycles in reads and the same beats on the write channel,
-so they are written within the following frame while decoding goes on at full rate.
+waits.
+
+The write master reads 16 pixels a cycle from a lane and writes at most one beat a cycle. At 3840 x 2160 pixels,
+60 frames per second and 80 MHz, decoded lines take 39% of its cycles in the 16-bit container, which leaves 61%.
+An outage of half a frame on every lane owes 8,640 stripe-lines, 259,200 beats or 19% of a frame's cycles, so
+with a memory that takes a beat every cycle they are written within a third of a frame after the loss is found,
+while decoding goes on at full rate. Lines still owed when the lane starts its next frame are dropped (see
+`Concealment`_).
 
 Destination memory
 ~~~~~~~~~~~~~~~~~~
