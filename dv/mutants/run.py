@@ -17,6 +17,13 @@ import run_units  # noqa: E402
 COMPILE_ERROR = re.compile(r"^\S+:\d+:\s*error:|^%Error", re.MULTILINE)
 
 
+def top_tests():
+    """Names of the top-level tests, which a row may name as its test in place of a unit test."""
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    import run_tests  # noqa: E402
+    return {entry["name"] for entry in run_tests.test_list()}
+
+
 def read_table(path):
     rows = []
     for line in path.read_text().splitlines():
@@ -69,6 +76,10 @@ def run(row, build, units, timeout):
     if problem:
         return row, problem
     command = units.get(row["test"])
+    if command is None and row["test"] in top_tests():
+        # a top-level test runs through the test runner, with its files inside the mutant's copy
+        command = "%s dv/tests/run_tests.py --only %s --jobs 1 --build %s" % (
+            shlex.quote(sys.executable), row["test"], shlex.quote(str(folder / "top")))
     if command is None:
         return row, "no such test"
     log = folder / "sim.log"

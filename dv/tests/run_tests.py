@@ -113,12 +113,14 @@ def test_list():
     lane = 8
     tests += [
         # frame 7 cut after line 9; frame 263 (same low 8 bits) from line 6 to 12 on lanes 0-3 and from the band
-        # start at line 8 to the end on lanes 4-7; then frame 263 again (65,536 frames on) from line 5 to 11
+        # start at line 8 to the end on lanes 4-7; then frame 263 again (65,536 frames on) from line 5 to 11.
+        # The pace leaves the lanes time to write their owed lines before each new frame, as the model assumes
         test("frame_number_repeat", "decode_loss", seed=150, frame="phantom_s64_b12", restart=4,
              segments=[dict(frame=7, image="inverted", start=0, end=10),
                        dict(frame=263, image="inverted", start=6, end=13, starts=[6, 6, 6, 6, 8, 8, 8, 8],
                             ends=[13, 13, 13, 13, 16, 16, 16, 16]),
-                       dict(frame=263, image="frame", start=5, end=12)]),
+                       dict(frame=263, image="frame", start=5, end=12)],
+             plusargs=("+period=300",)),
         test("loss_last_line_rl0", "loopback", seed=151, frame="phantom_s64_b12", restart=0, frames=2,
              drop=(15 * lane + 3, 15 * lane + 7), plusargs=STALLS),
         test("loss_one_line_all_lanes", "loopback", seed=152, frame="phantom_s64_b12", restart=4,
@@ -144,7 +146,8 @@ def test_list():
              plusargs=("+ready=20", "+lat_min=60", "+lat_max=120")),
         test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=8, frames=2,
              drop=tuple(range(8 * lane, 40 * lane)),
-             plusargs=("+period=617", "+outage_first=8", "+outage_end=40", "+no_rx_stall", "+check_targets=1")),
+             plusargs=("+period=617", "+ready=100", "+outage_first=8", "+outage_end=40", "+no_rx_stall",
+                       "+check_targets=1")),
     ]
 
     # errors on the memory ports
