@@ -187,7 +187,8 @@ Test or group                      Purpose
                                    263 (the same low 8 bits of the 16-bit FRAME), on four lanes at a band
                                    start. Those four finish the frame, the others are cut again, then
                                    all resume at a lower line of a frame with the same 16-bit number.
-                                   Each lower line starts a new frame and the old tails stay unwritten
+                                   Each lower line starts a new frame and the old tails stay unwritten.
+                                   A line of packets every 300 cycles leaves time to write owed lines
 ``stop_quiet_link``                DEC_EN cleared 50 cycles after the link went quiet in mid-frame, with
                                    two lanes still owing lines: the rest of every lane's frame is
                                    concealed, DEC_BUSY falls only with no write outstanding, then
@@ -236,7 +237,8 @@ An outage of half a frame on every lane must be written within the following fra
 full rate. Because a lane writes nothing more for a frame once its next frame has started, the owed lines must
 in fact be written before the first packet of the next frame. ``outage_half_frame`` runs this scaled by the
 frame height, 64 lines for 2,160, with the full width of 3840 pixels and the 4K60 pace of one line of 8
-packets every 617 cycles kept. Lines 8 to 39, half the frame, are lost on every lane. A band starts every 8
+packets every 617 cycles kept. As in the throughput targets, memory latency is drawn from 20 to 100 cycles and
+the memory takes every address and data beat at once. Lines 8 to 39, half the frame, are lost on every lane. A band starts every 8
 lines, so decoding resumes at line 40 and the lanes write the 32 owed lines each in the background during the
 24 line periods of lines 40 to 63. A clean frame follows. The test fails when an owed line has no write
 response before the first packet of the next frame has arrived, when a decoded line of either frame takes

@@ -440,11 +440,9 @@ task automatic check_outage(input int first, input int end_line);
       end
     end
   end
-  if (missing == 0) begin
-    $display("MEASURE outage_owed_lines %0d stripe-lines written %0d cycles after the outage ended, next frame after %0d, make %s",
-             (end_line - first) * LANES, owed_done - arrival[0][end_line], next_frame - arrival[0][end_line],
-             make_target);
-  end
+  $display("MEASURE outage_owed_lines %0d of %0d stripe-lines written before the next frame, the last %0d cycles after the outage ended, next frame after %0d, make %s",
+           (end_line - first) * LANES - missing, (end_line - first) * LANES, owed_done - arrival[0][end_line],
+           next_frame - arrival[0][end_line], make_target);
   $display("MEASURE outage_decoder_latency %0d cycles (worst decoded line, frame %0d line %0d), target %0d, make %s",
            worst, worst_frame, worst_line, LATENCY_TARGET, make_target);
   if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("outage", "decoder latency over target during the outage");
