@@ -193,6 +193,10 @@ Test or group                      Purpose
                                    two lanes still owing lines: the rest of every lane's frame is
                                    concealed, DEC_BUSY falls only with no write outstanding, then
                                    packets for the disabled decoder change nothing
+``stop_and_restart``               The decoder stopped in mid-frame with a lane still owing lines, then
+                                   enabled again for a whole frame, which every lane takes as new
+``loss_three_runs``                Three separate losses on one lane with everything queued at once and
+                                   write backpressure, so that three runs of owed lines meet
 ``conceal_meets_decode``           Losses on six lanes followed at once by raw lines queued back to
                                    back, under write backpressure, so that concealment writes and
                                    decoded lines meet on the decoder line buffer's read port

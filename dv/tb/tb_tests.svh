@@ -482,6 +482,14 @@ task automatic test_decode_loss();
       while (u_source.pending_beats() != 0 || rx_tvalid) @(posedge clk);
       check_quiet(2000, "for packets sent to the disabled decoder");
     end
+    if ($value$plusargs("restart_input=%s", after_path)) begin
+      // enabled again, every lane starts a new frame with its next packet
+      beats.delete();
+      lasts.delete();
+      if (fb_tb_pkg::load_beats(after_path, beats, lasts) == 0) fb_tb_pkg::fail("top", {"no beats in ", after_path});
+      set_enables(1'b0, 1'b1);
+      foreach (beats[i]) u_source.push_beat(beats[i], lasts[i]);
+    end
   end
   wait_writes_done(20000);
   final_destination = 1'b1;

@@ -23,20 +23,20 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
          drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), segments=None, stop_after=None,
-         write_errors=None):
+         write_errors=None, restart_after_stop=False):
     """One entry of the list.
 
     second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
     index in the stream: drop, flip (packet, beat, bit; beat -1 is the trailer), cut (packet, beats kept, the last
     of them with tlast) and extend (packet, copies of the trailer sent after it, the last with tlast). segments
     builds the stream of a decode_loss test from pieces of frames (see build_segments), stop_after ends its link
-    before that packet index and then disables the decoder, and write_errors names destination lines [first, end)
-    whose writes are answered with SLVERR.
+    before that packet index and then disables the decoder, restart_after_stop then enables it again for the whole
+    clean stream, and write_errors names destination lines [first, end) whose writes are answered with SLVERR.
     """
     return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
                 frames=frames, second=second, group=group, cut=list(cut), extend=list(extend), segments=segments,
-                stop_after=stop_after, write_errors=write_errors)
+                stop_after=stop_after, write_errors=write_errors, restart_after_stop=restart_after_stop)
 
 
 STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
@@ -141,9 +141,14 @@ def test_list():
              extend=((3 * lane + 2, 1), (7 * lane + 6, 3)), plusargs=("+rx_gap=20",)),
         test("stop_quiet_link", "decode_loss", seed=159, frame="phantom_s64_b12", restart=4,
              drop=(5 * lane + 2, 9 * lane + 6), stop_after=11 * lane + 3),
+        test("stop_and_restart", "decode_loss", seed=163, frame="overlay_black_s64_b8", restart=4,
+             drop=(3 * lane + 4,), stop_after=7 * lane + 6, restart_after_stop=True),
         test("conceal_meets_decode", "decode_loss", seed=160, frame="noise_full_s960_b12", restart=8,
              drop=tuple(2 * lane + s for s in range(6)) + tuple(10 * lane + s for s in range(2, 8)),
              plusargs=("+ready=20", "+lat_min=60", "+lat_max=120")),
+        # lane 2 loses lines 1, 5 and 9, so three runs of owed lines meet while everything is queued at once
+        test("loss_three_runs", "decode_loss", seed=162, frame="phantom_s128_b12", restart=4,
+             drop=(1 * lane + 2, 5 * lane + 2, 9 * lane + 2, 9 * lane + 5), plusargs=("+ready=15",)),
         test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=8, frames=2,
              drop=tuple(range(8 * lane, 40 * lane)),
              plusargs=("+period=617", "+ready=100", "+outage_first=8", "+outage_end=40", "+no_rx_stall",
@@ -314,23 +319,18 @@ def build_segments(model, work, entry, segments, pixels, width, height, bits):
     return stream
 
 
-def expected_destination(model, work, entry, faulty, width, height, bits, stop):
-    """Model decode of the faulty stream: the destination after the run, the state of every stripe-line in it
-    and the counters, with the plusargs that pass them on."""
-    counters = work / "counters.txt"
-    decoded = work / "decoded.raw"
-    lines = work / "lines.txt"
+def model_decode(model, work, entry, faulty, width, height, stop, tag):
+    """One decoder run of the model: its counters and, per decoded frame, its pixels and line states."""
+    counters = work / f"counters{tag}.txt"
+    decoded = work / f"decoded{tag}.raw"
+    lines = work / f"lines{tag}.txt"
     command = [str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes", str(entry["lanes"]),
                "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines)]
     if stop:
         command.append("--stop")
-    if run(command, log=work / "model_decode.log").returncode != 0:
+    if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
         raise RuntimeError("the model could not decode the faulty stream")
     values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
-
-    # later frames overwrite earlier ones line by line, and a line the model never writes keeps what was there
-    lanes = entry["lanes"]
-    stripe_width = width // lanes
     records = []
     for line in lines.read_text().splitlines():
         frame, y, stripe, _, status = (int(field) for field in line.split())
@@ -339,42 +339,61 @@ def expected_destination(model, work, entry, faulty, width, height, bits, stop):
         records[-1][(y, stripe)] = status
     data = decoded.read_bytes()
     size = width * height * 2
-    if len(data) != size * len(records):
+    if len(data) != size * len(records) or any(len(record) != height * entry["lanes"] for record in records):
         raise RuntimeError("the model's decoded frames do not all have the test frame's size")
+    frames = [(record, data[index * size:(index + 1) * size]) for index, record in enumerate(records)]
+    return values, frames
+
+
+def expected_destination(model, work, entry, runs, width, height, bits):
+    """Model decode of the faulty stream, run by run (a stream and whether the decoder is stopped after it; every
+    run starts with lanes that hold no frame): the destination after the test, the state of every stripe-line in
+    it and the counters, with the plusargs that pass them on."""
+    lanes = entry["lanes"]
+    stripe_width = width // lanes
+    totals = dict(crc_errors=0, header_errors=0, lost_lines=0, concealed_lines=0, lines_written=0,
+                  near_max_seen=0)
     values_out = [0] * (width * height)
     state = {(y, s): -1 for y in range(height) for s in range(lanes)}
     source = {}
-
-    # a decoder frame ends when every lane has written its last line or moved on to a newer frame
-    joined = [{s for (y, s), status in record.items() if status >= 0} for record in records]
     ended = 0
-    for index, record in enumerate(records):
-        later = set().union(*joined[index + 1:]) if index + 1 < len(records) else set()
-        if all(record[(height - 1, s)] >= 0 or s in later for s in range(lanes)):
-            ended += 1
-    for index, record in enumerate(records):
-        if len(record) != height * lanes:
-            raise RuntimeError("the model's decoded frames do not all have the test frame's size")
-        frame_bytes = data[index * size:(index + 1) * size]
-        for (y, stripe), status in record.items():
-            if status < 0:
-                continue
-            for x in range(stripe * stripe_width, (stripe + 1) * stripe_width):
-                offset = 2 * (y * width + x)
-                values_out[y * width + x] = frame_bytes[offset] | frame_bytes[offset + 1] << 8
-            state[(y, stripe)] = status
-            source[(y, stripe)] = index
-    last = len(records) - 1
+    count = 0
+    for tag, (faulty, stop) in enumerate(runs):
+        values, frames = model_decode(model, work, entry, faulty, width, height, stop, tag if tag else "")
+        for key in totals:
+            if key == "near_max_seen":
+                totals[key] = max(totals[key], int(values[key]))
+            else:
+                totals[key] += int(values[key])
+
+        # a decoder frame ends when every lane has written its last line or moved on to a newer frame
+        joined = [{s for (y, s), status in record.items() if status >= 0} for record, _ in frames]
+        for index, (record, _) in enumerate(frames):
+            later = set().union(*joined[index + 1:]) if index + 1 < len(frames) else set()
+            if all(record[(height - 1, s)] >= 0 or s in later for s in range(lanes)):
+                ended += 1
+
+        # later frames overwrite earlier ones line by line, and a line the model never writes keeps what was there
+        for record, frame_bytes in frames:
+            for (y, stripe), status in record.items():
+                if status < 0:
+                    continue
+                for x in range(stripe * stripe_width, (stripe + 1) * stripe_width):
+                    offset = 2 * (y * width + x)
+                    values_out[y * width + x] = frame_bytes[offset] | frame_bytes[offset + 1] << 8
+                state[(y, stripe)] = status
+                source[(y, stripe)] = count
+            count += 1
     for key, status in state.items():
-        if status == 0 and source[key] != last:
+        if status == 0 and source[key] != count - 1:
             state[key] = 2
     recon_raw = work / "recon_expected.raw"
     write_raw_frames(values_out, 1, recon_raw)
     line_state = work / "line_state.txt"
     line_state.write_text("".join(f"{y} {s} {state[(y, s)]}\n" for y in range(height) for s in range(lanes)))
-    plusargs = [f"+exp_crc={values['crc_errors']}", f"+exp_hdr={values['header_errors']}",
-                f"+exp_lost={values['lost_lines']}", f"+exp_concealed={values['concealed_lines']}",
-                f"+exp_dec_lines={values['lines_written']}", f"+exp_near_max={values['near_max_seen']}",
+    plusargs = [f"+exp_crc={totals['crc_errors']}", f"+exp_hdr={totals['header_errors']}",
+                f"+exp_lost={totals['lost_lines']}", f"+exp_concealed={totals['concealed_lines']}",
+                f"+exp_dec_lines={totals['lines_written']}", f"+exp_near_max={totals['near_max_seen']}",
                 f"+exp_dec_frames={ended}", f"+line_state={line_state}"]
     return recon_raw, plusargs
 
@@ -434,7 +453,12 @@ def prepare(entry, work, frames, model):
         faulty = work / "faulty.hex"
         indexed = apply_faults(packets, entry["drop"], flips, entry["cut"], entry["extend"])
         write_packets([packet for _, packet in indexed], faulty)
-        expected_raw, more = expected_destination(model, work, entry, faulty, width, height, bits, stop is not None)
+        runs = [(faulty, stop is not None)]
+        if entry["restart_after_stop"]:
+            # the decoder is enabled again and the clean stream follows, which lanes without a frame take
+            runs.append((expected, False))
+            plusargs.append(f"+restart_input={expected}")
+        expected_raw, more = expected_destination(model, work, entry, runs, width, height, bits)
         recon_last.write_bytes(expected_raw.read_bytes())
         plusargs += more
         plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
