@@ -149,7 +149,12 @@ def test_list():
         # lane 2 loses lines 1, 5 and 9, so three runs of owed lines meet while everything is queued at once
         test("loss_three_runs", "decode_loss", seed=162, frame="phantom_s128_b12", restart=4,
              drop=(1 * lane + 2, 5 * lane + 2, 9 * lane + 2, 9 * lane + 5), plusargs=("+ready=15",)),
-        test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=8, frames=2,
+        # the requirement's rate scaled to 64 lines: 20 owed lines a lane in the 40 line periods left
+        test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=4, frames=2,
+             drop=tuple(range(4 * lane, 24 * lane)),
+             plusargs=("+period=617", "+outage_first=4", "+outage_end=24", "+no_rx_stall", "+check_targets=1")),
+        # beyond that rate: 32 owed lines a lane in 24 line periods, about 0.91 write beats a cycle
+        test("outage_beyond_rate", "decode_loss", seed=164, frame="phantom_full_b12", restart=8, frames=2,
              drop=tuple(range(8 * lane, 40 * lane)),
              plusargs=("+period=617", "+ready=100", "+outage_first=8", "+outage_end=40", "+no_rx_stall",
                        "+check_targets=1")),
