@@ -189,8 +189,9 @@ Test or group                      Purpose
                                    all resume at a lower line of a frame with the same 16-bit number.
                                    Each lower line starts a new frame and the old tails stay unwritten.
                                    A line of packets every 300 cycles leaves time to write owed lines
-``stop_quiet_link``                DEC_EN cleared 50 cycles after the link went quiet in mid-frame, with
-                                   two lanes still owing lines: the rest of every lane's frame is
+``stop_quiet_link``                DEC_EN cleared 50 cycles after the link went quiet in mid-frame, the
+                                   lanes at two different lines and one of them waiting for a band
+                                   start after a loss: the rest of every lane's frame is
                                    concealed, DEC_BUSY falls only with no write outstanding, then
                                    packets for the disabled decoder change nothing
 ``stop_and_restart``               The decoder stopped in mid-frame with a lane still owing lines, then
