@@ -205,6 +205,8 @@ Test or group                      Purpose
                                    frame, packets paced at one line every 617 cycles (see below)
 ``outage_beyond_rate``             Lines 8 to 39 lost in the same way, which asks more than the
                                    requirement's rate (see below)
+``loss_l2``                        Losses, a corrupted packet and a packet cut short at LANES 2
+``stop_quiet_link_l2``             The decoder's stop with the link quiet at LANES 2
 ``axi_errors``                     SLVERR on source reads and DECERR on destination writes, RD_ERRORS,
                                    WR_ERRORS, AXI_ERR and its clearing by a write of one
 ``config_error``                   An invalid width stops the encoder before any read
@@ -267,7 +269,7 @@ hierarchical references into the lanes and is not yet part of the testbench. The
 against a JPEG-LS encoder is not run by the testbench. ``frame_number_repeat`` builds the frame numbers of an
 outage of 256 and of 65,536 frames into the stream rather than running that many frames.
 
-The loss tests run on the default build (LANES 8, MAX_BITS 16) only. The reference model has no timing, so
+The loss tests run on the default build (LANES 8, MAX_BITS 16), and two of them at LANES 2. The reference model has no timing, so
 the loss tests leave a lane time to write its owed lines before its next frame starts. A new frame that
 arrives while a lane still owes lines, whose count then depends on timing, is not tested. A frame whose
 header changes WIDTH, HEIGHT, BITS or LANES without a new frame number and without a lower line is not

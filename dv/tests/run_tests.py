@@ -160,6 +160,13 @@ def test_list():
                        "+check_targets=1")),
     ]
 
+    # a loss, a corrupted packet and a packet cut short at LANES 2, then a stop with the link quiet
+    tests.append(test("loss_l2", "loopback", lanes=2, seed=165, frame="phantom_s32_b10", restart=4,
+                      drop=(2 * 2 + 1, 9 * 2, 9 * 2 + 1), flip=((5 * 2, 2, 3),), cut=((12 * 2 + 1, 2),),
+                      plusargs=STALLS))
+    tests.append(test("stop_quiet_link_l2", "decode_loss", lanes=2, seed=166, frame="phantom_s32_b10", restart=4,
+                      drop=(6 * 2 + 1,), stop_after=9 * 2 + 1))
+
     # errors on the memory ports
     tests.append(test("axi_errors", "axi_errors", seed=110, frame="phantom_s64_b12"))
 
