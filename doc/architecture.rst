@@ -16,7 +16,8 @@ fb_top         Reset synchronizer, fb_csr, fb_rdma, LANES x fb_enc_lane, fb_rate
                LANES x fb_dec_lane, fb_wdma
 fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_loop, fb_run and fb_ctxmem, fb_genc, fb_pack
                with fb_pack_read and fb_crc32
-fb_dec_lane    fb_dlane with its loop sub-modules and fb_ctxmem, fb_linebuf (decoder mode)
+fb_dec_lane    fb_dlane with its line sequencer fb_dlane_seq, its loop sub-modules and fb_ctxmem,
+               fb_dlane_owe, fb_linebuf (decoder mode)
 =============  =============================================================================================
 
 Shared leaves keep the encoder and the decoder bit-exact. Both lanes instantiate the same gradient quantizer
@@ -98,12 +99,57 @@ otherwise. ``rx_tready_o`` falls only after header beat 0 of a packet whose lane
 fb_dlane tracks the frame and line of its stripe and decodes each committed packet. Its loop has two
 registers, the reconstruction Ra and the bit position. The code window and its leading-zero count are
 registered, every candidate code value is formed per k ahead of the loop, and the forwarded context's k, bias
-and map inversion come from bounds found a cycle earlier. A raw packet is copied at 8 pixels a cycle. The
-reconstructed words go to the decoder line buffer, which hands each finished line to fb_wdma and keeps it as
-the row above of the next line.
+and map inversion come from bounds found a cycle earlier. Everything that does not depend on Ra is formed
+for each of the 9 candidates or banks: the reconstruction, the next bit position and the context update
+(k, bias flags and sum). Ra then only selects q3 and picks among them. The prediction adds Ra to terms known
+early, so the median is chosen after the adds. The bit fetch cuts the next window at the part of the position
+known early, then by the late step of k. Hits of the forwarded update and of the store's pending write on
+the row in view are found a cycle ahead.
+
+The line constants (NEAR, MAXVAL, the range and scaled range, qbpp, LIMIT and T1 to T3) are registered by
+fb_dlane when the packet is checked. Every group of their readers in the loop sub-modules keeps its own copy,
+loaded each cycle from those registers and held apart through synthesis, so no constant drives the loop from
+afar. The copies lag by one cycle, which the line start covers, because the loop starts a cycle after it.
+
+A raw packet is copied at 8 pixels a cycle. The reconstructed words go to the decoder line buffer, which
+hands each finished line to fb_wdma and keeps it as the row above of the next line.
+
+The decoder line buffer has four reconstructed slots. At any time one slot is the row above, one is being
+written, and the others are free, queued for write-back or held as a concealment copy. A line starts when a
+slot is free. A line found malformed at its end is dropped with its slot, so the row above stays the last good
+line. The even and odd words of a slot sit in two RAM banks, so fb_wdma reads 16 pixels a cycle while the lane
+reads one word of the row above.
+
+Loss handling
+~~~~~~~~~~~~~
+
+fb_dlane_seq, the line sequencer of fb_dlane, takes each committed packet, tracks the lane's frame and expected
+line, counts lost lines and hands a line to decode to the pixel datapath. It reports every run of lines to
+conceal to fb_dlane_owe: lines skipped by a
+packet, a packet dropped while the lane waits for a band start, a malformed line, and the rest of the frame
+when the decoder is stopped with the link quiet. A run that follows the newest one with no decoded line
+between them lengthens it. Otherwise a new run takes the row-above slot as its copy, which stays held until
+the run's last line has been read, or no slot when no line of the frame was decoded, so the run is written as
+zeros. fb_dlane_owe keeps two runs. The sequencer holds a packet that would start a third until the oldest run
+has been written, which is the only case in which concealment can stall reception. A packet of a new frame
+drops every run at once.
+
+The line buffer offers fb_wdma its decoded lines first, then the next line of the oldest run, with the
+concealed bit set in the descriptor. fb_wdma takes decoded lines before concealed lines across lanes, one line
+at a time per lane, and tells the line buffer which one it took. On the read port of the two banks, fb_wdma
+goes before the lane's row-above reads on a decoded line, so decoding waits at most one own write-back. On a
+concealed line, which has no deadline, it goes first only while the lane's word buffer holds two words, so
+the lane never runs dry and the concealed line is rarely held up. A zero line reads nothing.
+
+A lane that starts a new frame before it has written the old frame's last line reports that it left the
+frame, and fb_wdma counts it as finished with the frame, as if that line's write had returned. fb_wdma keeps
+one lane mask a frame parity, because lanes can be up to a frame apart.
 
 fb_wdma collects finished stripe-lines from the lanes, packs them into the destination container and writes
 them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.
+Its packer takes 16 pixels a cycle, one 32-byte beat in the 16-bit container, so decoded lines take 39% of its
+cycles at 4K60 and an outage of half a frame on every lane is written within the next frame. *Frogbit-LS
+interface specification*, section "Write-back order", gives the figures.
 
 Internal interfaces
 -------------------
@@ -131,8 +177,8 @@ Token                fb_genc, fb_pack            Up to 64 right-aligned bits and
 Packet               fb_pack, fb_txmux           One beat stream per lane with ``tlast``
 Receive              fb_rxparse, fb_dlane        The head packet's parsed header, a one-cycle payload read port
                                                  and release
-Write-back           fb_linebuf, fb_wdma         A finished line's descriptor, an 8-pixel read port and slot
-                                                 release
+Write-back           fb_linebuf, fb_wdma         A finished or concealed line's descriptor, its take, a
+                                                 16-pixel read port and slot release
 ===================  ==========================  =============================================================
 
 Memories
@@ -142,7 +188,7 @@ Memories
 Store                  Size a lane                            Built from
 =====================  =====================================  ==========================================
 Source slots           2 slots of up to 31 x 256 bits         SRAM macros, two half-beat banks
-Reconstructed slots    2 x 60 x 128 bits                      SRAM macros
+Reconstructed slots    2 x 60 x 128 bits, decoder 4           SRAM macros, decoder in two word banks
 Context store          9 banks x 41 rows x 44 bits            Flops, one bank a q3 value
 Packet store           2 halves x 128 x 128 bits              SRAM macros
 Receive store          2 halves x 64 x 128 bits               SRAM macros

@@ -26,7 +26,22 @@ module fb_dlane #(
     lb_wr_mask_o,
     lb_wr_data_o,
     lb_line_done_o,
+    lb_line_abort_o,
     lb_done_desc_o,
+    dec_en_i,
+    rx_quiet_i,
+    owe_o,
+    owe_extend_o,
+    owe_zero_o,
+    owe_first_o,
+    owe_count_o,
+    owe_frame_o,
+    owe_width_o,
+    owe_height_o,
+    owe_cancel_o,
+    owe_room_i,
+    leave_o,
+    leave_frame_o,
     evt_lost_o,
     dlane_busy_o
 );
@@ -34,6 +49,7 @@ module fb_dlane #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_pkt.vh"
+  `include "fb_dec.vh"
 
   localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
   localparam integer LANES_LOG2 = (LANES > 1) ? $clog2(LANES) : 0;
@@ -46,7 +62,6 @@ module fb_dlane #(
   localparam integer POS_SUM_W = 8;
   localparam integer X_W = PX_X_W + 1;
   localparam integer TARGET_W = 17;
-  localparam integer LOST_W = HEIGHT_W + 2;
   localparam integer POS_W = 7;
   localparam integer BIAS_W = MAX_BITS + 4;
 
@@ -57,10 +72,7 @@ module fb_dlane #(
   localparam [3:0] S_RI_CODE = 4'd5;
   localparam [3:0] S_RAW = 4'd6;
   localparam [3:0] S_DONE = 4'd7;
-  localparam [3:0] S_RELEASE = 4'd8;
-  localparam [3:0] S_GAP = 4'd9;
   localparam [3:0] S_RI_REC = 4'd10;
-  localparam [3:0] S_CHECK = 4'd11;
 
   input wire clk_i;
   input wire rst_ni;
@@ -84,41 +96,93 @@ module fb_dlane #(
   output reg [PX_PER_WORD-1:0] lb_wr_mask_o;
   output wire [WORD_W-1:0] lb_wr_data_o;
   output wire lb_line_done_o;
+  output wire lb_line_abort_o;
   output wire [DLINE_W-1:0] lb_done_desc_o;
+
+  // stop and concealment
+  input wire dec_en_i;
+  input wire rx_quiet_i;
+  output wire owe_o;
+  output wire owe_extend_o;
+  output wire owe_zero_o;
+  output wire [LINE_W-1:0] owe_first_o;
+  output wire [OWE_COUNT_W-1:0] owe_count_o;
+  output wire [FRAME_W-1:0] owe_frame_o;
+  output wire [WIDTH_W-1:0] owe_width_o;
+  output wire [HEIGHT_W-1:0] owe_height_o;
+  output wire owe_cancel_o;
+  input wire owe_room_i;
+  output wire leave_o;
+  output wire [FRAME_W-1:0] leave_frame_o;
 
   output wire evt_lost_o;
   output wire dlane_busy_o;
 
   reg [3:0] state_q;
 
-  // packet descriptor fields, registered when the packet is taken
-  reg [PKT_DESC_W-1:0] desc_q;
-  wire [FRAME_W-1:0] desc_frame;
-  wire [LINE_W-1:0] desc_line;
+  // line sequencer: packets, frames, lost lines and their concealment
+  wire [PKT_DESC_W-1:0] desc;
+  wire load;
+  wire line_go;
+  wire line_end;
+  wire line_close;
+  wire malformed;
+  wire seq_busy;
+
+  fb_dlane_seq #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS)
+  ) u_seq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rxp_pkt_valid_i(rxp_pkt_valid_i),
+      .rxp_pkt_desc_i(rxp_pkt_desc_i),
+      .dln_pkt_release_o(dln_pkt_release_o),
+      .dec_en_i(dec_en_i),
+      .rx_quiet_i(rx_quiet_i),
+      .desc_o(desc),
+      .load_o(load),
+      .line_go_o(line_go),
+      .line_end_i(line_end),
+      .line_malformed_i(malformed),
+      .line_close_o(line_close),
+      .lb_line_done_o(lb_line_done_o),
+      .lb_line_abort_o(lb_line_abort_o),
+      .lb_done_desc_o(lb_done_desc_o),
+      .owe_o(owe_o),
+      .owe_extend_o(owe_extend_o),
+      .owe_zero_o(owe_zero_o),
+      .owe_first_o(owe_first_o),
+      .owe_count_o(owe_count_o),
+      .owe_frame_o(owe_frame_o),
+      .owe_width_o(owe_width_o),
+      .owe_height_o(owe_height_o),
+      .owe_cancel_o(owe_cancel_o),
+      .owe_room_i(owe_room_i),
+      .leave_o(leave_o),
+      .leave_frame_o(leave_frame_o),
+      .evt_lost_o(evt_lost_o),
+      .seq_busy_o(seq_busy)
+  );
+
+  // packet fields of the line
   wire [NEAR_W-1:0] desc_near;
   wire desc_raw;
   wire desc_band;
   wire desc_ctx_reset;
   wire [PKT_LEN_W-1:0] desc_length;
   wire [WIDTH_W-1:0] desc_width;
-  wire [HEIGHT_W-1:0] desc_height;
   wire [BITS_W-1:0] desc_bits;
 
-  assign desc_frame = desc_q[PD_FRAME_LSB+:FRAME_W];
-  assign desc_line = desc_q[PD_LINE_LSB+:LINE_W];
-  assign desc_near = desc_q[PD_NEAR_LSB+:NEAR_W];
-  assign desc_raw = desc_q[PD_RAW_BIT];
-  assign desc_band = desc_q[PD_BAND_BIT];
-  assign desc_ctx_reset = desc_q[PD_CTXRST_BIT];
-  assign desc_length = desc_q[PD_LEN_LSB+:PKT_LEN_W];
-  assign desc_width = desc_q[PD_WIDTH_LSB+:WIDTH_W];
-  assign desc_height = desc_q[PD_HEIGHT_LSB+:HEIGHT_W];
-  assign desc_bits = desc_q[PD_BITS_LSB+:BITS_W];
+  assign desc_near = desc[PD_NEAR_LSB+:NEAR_W];
+  assign desc_raw = desc[PD_RAW_BIT];
+  assign desc_band = desc[PD_BAND_BIT];
+  assign desc_ctx_reset = desc[PD_CTXRST_BIT];
+  assign desc_length = desc[PD_LEN_LSB+:PKT_LEN_W];
+  assign desc_width = desc[PD_WIDTH_LSB+:WIDTH_W];
+  assign desc_bits = desc[PD_BITS_LSB+:BITS_W];
 
   // line constants
-  reg [FRAME_W-1:0] line_frame_q;
-  reg [LINE_W-1:0] line_num_q;
-  reg [WIDTH_W-1:0] line_width_q;
   reg line_raw_q;
   reg line_band_q;
   reg line_reset_q;
@@ -137,36 +201,7 @@ module fb_dlane #(
   reg [X_W-1:0] sw_q;
   reg [WORD_ADDR_W:0] words_q;
   reg error_q;
-
-  // frame and line tracking
-  reg have_frame_q;
-  reg [FRAME_W-1:0] frame_q;
-  reg [LINE_W:0] expect_q;
-  reg [HEIGHT_W-1:0] height_q;
-  reg in_step_q;
   reg raw_pending_q;
-  reg [LOST_W-1:0] lost_q;
-  reg lost_pulse_q;
-
-  wire accept;
-  wire check;
-  wire new_frame;
-  wire [LINE_W:0] expect_base;
-  wire [LOST_W-1:0] old_rest;
-  wire [LOST_W-1:0] skipped;
-  wire step_ok;
-  wire [LOST_W-1:0] lost_add;
-
-  assign accept = (state_q == S_IDLE) && rxp_pkt_valid_i;
-  assign check = state_q == S_CHECK;
-  assign new_frame = !have_frame_q || (desc_frame != frame_q) || ({1'b0, desc_line} < expect_q) ||
-      (desc_width != line_width_q) || (desc_height != height_q) || (desc_bits != bits_q);
-  assign expect_base = new_frame ? {(LINE_W + 1) {1'b0}} : expect_q;
-  assign old_rest = (have_frame_q && new_frame && ({1'b0, height_q} > expect_q)) ?
-      {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
-  assign skipped = {1'b0, {1'b0, desc_line} - expect_base};
-  assign step_ok = desc_band || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
-  assign lost_add = old_rest + skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
 
   wire [PX_W-1:0] table_maxval;
   wire [MOD_W-1:0] table_mod;
@@ -232,6 +267,8 @@ module fb_dlane #(
   wire [POS_W-1:0] fetch_pos;
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
+  wire [POS_SUM_W-1:0] loop_next_base;
+  wire [4:0] loop_next_step;
 
   assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
       (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
@@ -258,7 +295,9 @@ module fb_dlane #(
       .consume_i(consume),
       .consume_bits_i(consume_bits),
       .jump_i(regular_done),
-      .jump_pos_i(loop_next_pos)
+      .jump_pos_i(loop_next_pos),
+      .jump_base_i(loop_next_base),
+      .jump_step_i(loop_next_step)
   );
 
   // row above and the neighbourhood stage at next_x_q
@@ -320,6 +359,7 @@ module fb_dlane #(
   fb_dlane_nbr #(
       .MAX_BITS(MAX_BITS)
   ) u_nbr (
+      .clk_i(clk_i),
       .rb_i(n_rb),
       .rc_i(n_rc),
       .rd_i(n_rd),
@@ -443,6 +483,7 @@ module fb_dlane #(
   fb_dlane_loop #(
       .MAX_BITS(MAX_BITS)
   ) u_loop (
+      .clk_i(clk_i),
       .ra_i(ra_q),
       .rb_i(d_rb_q),
       .rc_i(d_rc_q),
@@ -462,7 +503,6 @@ module fb_dlane #(
       .zeros_i(zeros),
       .tail_i(tail),
       .pos_i(fetch_pos),
-      .near_zero_i(near_q == {NEAR_W{1'b0}}),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .range_scaled_i(range_scaled_q),
@@ -473,6 +513,8 @@ module fb_dlane #(
       .run_o(loop_run),
       .rx_o(loop_rx),
       .next_pos_o(loop_next_pos),
+      .next_base_o(loop_next_base),
+      .next_step_o(loop_next_step),
       .error_o(loop_error),
       .bank_o(loop_bank),
       .ctx_o(loop_ctx),
@@ -720,22 +762,15 @@ module fb_dlane #(
   // line state machine
   wire done_ready;
 
+  // a payload that cannot be decoded ends the line as lost
   assign done_ready = words_taken && !run_index_busy_q;
-  assign lb_line_done_o = (state_q == S_DONE) && done_ready;
-  assign lb_done_desc_o = {1'b0, line_width_q, line_num_q, line_frame_q};
-  assign dln_pkt_release_o = state_q == S_RELEASE;
+  assign malformed = error_q || !exhausted;
+  assign line_end = (state_q == S_DONE) && done_ready;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= S_IDLE;
-      have_frame_q <= 1'b0;
-      frame_q <= {FRAME_W{1'b0}};
-      expect_q <= {(LINE_W + 1) {1'b0}};
-      height_q <= {HEIGHT_W{1'b0}};
-      in_step_q <= 1'b0;
       raw_pending_q <= 1'b0;
-      lost_q <= {LOST_W{1'b0}};
-      lost_pulse_q <= 1'b0;
       error_q <= 1'b0;
       x_q <= {X_W{1'b0}};
       next_x_q <= {X_W{1'b0}};
@@ -743,25 +778,11 @@ module fb_dlane #(
     end else begin
       lb_wr_en_o <= 1'b0;
 
-      // lost line events, one pulse a cycle
-      lost_pulse_q <= lost_q != {LOST_W{1'b0}};
-      lost_q <= lost_q - {{(LOST_W - 1) {1'b0}}, (lost_q != {LOST_W{1'b0}})} +
-          (check ? lost_add : {LOST_W{1'b0}});
-
       case (state_q)
         S_IDLE: begin
-          if (accept) begin
-            state_q <= S_CHECK;
+          if (line_go) begin
+            state_q <= S_SLOT;
           end
-        end
-
-        S_CHECK: begin
-          have_frame_q <= 1'b1;
-          frame_q <= desc_frame;
-          expect_q <= {1'b0, desc_line} + 1'b1;
-          height_q <= desc_height;
-          in_step_q <= step_ok;
-          state_q <= step_ok ? S_SLOT : S_RELEASE;
         end
 
         S_SLOT: begin
@@ -852,19 +873,12 @@ module fb_dlane #(
         end
 
         S_DONE: begin
-          if (done_ready) begin
-            if (error_q || !exhausted) begin
-              in_step_q <= 1'b0;
-            end
-            if (line_raw_q) begin
+          if (line_close) begin
+            if (line_raw_q && !malformed) begin
               raw_pending_q <= 1'b1;
             end
-            state_q <= S_RELEASE;
+            state_q <= S_IDLE;
           end
-        end
-
-        S_RELEASE: begin
-          state_q <= S_GAP;
         end
 
         default: begin
@@ -920,23 +934,17 @@ module fb_dlane #(
 
   // per-line constants, taken with the packet
   always @(posedge clk_i) begin
-    if (accept) begin
-      desc_q <= rxp_pkt_desc_i;
-    end
-    if (check) begin
-      line_frame_q <= desc_frame;
-      line_num_q <= desc_line;
-      line_width_q <= desc_width;
+    if (load) begin
       line_raw_q <= desc_raw;
       line_band_q <= desc_band;
       line_reset_q <= desc_band || desc_ctx_reset || raw_pending_q;
       line_length_q <= desc_length;
       bits_q <= desc_bits;
       near_q <= desc_near;
-      t1_q <= desc_q[PD_T1_LSB+:THRESH_W];
-      t2_q <= desc_q[PD_T2_LSB+:THRESH_W];
-      t3_q <= desc_q[PD_T3_LSB+:THRESH_W];
-      p0_q <= desc_q[PD_P0_LSB+:PX_W];
+      t1_q <= desc[PD_T1_LSB+:THRESH_W];
+      t2_q <= desc[PD_T2_LSB+:THRESH_W];
+      t3_q <= desc[PD_T3_LSB+:THRESH_W];
+      p0_q <= desc[PD_P0_LSB+:PX_W];
       maxval_q <= table_maxval;
       range_scaled_q <= table_range_scaled;
       qbpp_q <= table_qbpp;
@@ -949,13 +957,12 @@ module fb_dlane #(
     end
   end
 
-  assign evt_lost_o = lost_pulse_q;
 
   // table values and fields this lane has no use for
   wire unused_fields;
   assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
                            table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
                            target[TARGET_W-1:X_W]};
-  assign dlane_busy_o = (state_q != S_IDLE) || (lost_q != {LOST_W{1'b0}}) || lost_pulse_q;
+  assign dlane_busy_o = (state_q != S_IDLE) || seq_busy;
 
 endmodule

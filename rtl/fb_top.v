@@ -78,8 +78,10 @@ module fb_top #(
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
   `include "fb_pkt.vh"
+  `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
+  localparam integer WB_WORD_W = 2 * WORD_W;
 
   wire rst_n;
 
@@ -158,11 +160,15 @@ module fb_top #(
   wire [LANES*DLINE_W-1:0] lb_wb_desc;
   wire [LANES*HEIGHT_W-1:0] lb_wb_height;
   wire [LANES-1:0] wdma_rd_req;
-  wire [WORD_ADDR_W-1:0] wdma_rd_word;
+  wire [WB_WORD_ADDR_W-1:0] wdma_rd_word;
   wire [LANES-1:0] lb_rd_gnt;
   wire [LANES-1:0] lb_rd_valid;
-  wire [LANES*WORD_W-1:0] lb_rd_data;
+  wire [LANES*WB_WORD_W-1:0] lb_rd_data;
   wire [LANES-1:0] wdma_wb_done;
+  wire [LANES-1:0] wdma_wb_take;
+  wire rx_quiet;
+  wire [LANES-1:0] lane_leave;
+  wire [LANES*FRAME_W-1:0] lane_leave_frame;
   wire evt_dec_line;
   wire evt_dec_frame;
   wire evt_wr_err;
@@ -401,12 +407,17 @@ module fb_top #(
           .lb_wb_valid_o(lb_wb_valid[lane]),
           .lb_wb_desc_o(lb_wb_desc[lane*DLINE_W+:DLINE_W]),
           .lb_wb_height_o(lb_wb_height[lane*HEIGHT_W+:HEIGHT_W]),
+          .wdma_wb_take_i(wdma_wb_take[lane]),
           .wdma_rd_req_i(wdma_rd_req[lane]),
           .wdma_rd_word_i(wdma_rd_word),
           .lb_rd_gnt_o(lb_rd_gnt[lane]),
           .lb_rd_valid_o(lb_rd_valid[lane]),
-          .lb_rd_data_o(lb_rd_data[lane*WORD_W+:WORD_W]),
+          .lb_rd_data_o(lb_rd_data[lane*WB_WORD_W+:WB_WORD_W]),
           .wdma_wb_done_i(wdma_wb_done[lane]),
+          .dec_en_i(dec_en),
+          .rx_quiet_i(rx_quiet),
+          .lane_leave_o(lane_leave[lane]),
+          .lane_leave_frame_o(lane_leave_frame[lane*FRAME_W+:FRAME_W]),
           .evt_lost_o(evt_lost[lane]),
           .lane_busy_o(dec_lane_busy[lane])
       );
@@ -424,12 +435,15 @@ module fb_top #(
       .lb_wb_valid_i(lb_wb_valid),
       .lb_wb_desc_i(lb_wb_desc),
       .lb_wb_height_i(lb_wb_height),
+      .wdma_wb_take_o(wdma_wb_take),
       .wdma_rd_req_o(wdma_rd_req),
       .wdma_rd_word_o(wdma_rd_word),
       .lb_rd_gnt_i(lb_rd_gnt),
       .lb_rd_valid_i(lb_rd_valid),
       .lb_rd_data_i(lb_rd_data),
       .wdma_wb_done_o(wdma_wb_done),
+      .lane_leave_i(lane_leave),
+      .lane_leave_frame_i(lane_leave_frame),
       .axi_awid_o(axi_awid_o),
       .axi_awaddr_o(axi_awaddr_o),
       .axi_awlen_o(axi_awlen_o),
@@ -455,6 +469,7 @@ module fb_top #(
       .wdma_busy_o(wdma_busy)
   );
 
+  assign rx_quiet = !rxp_busy;
   assign dec_busy = rxp_busy | (|dec_lane_busy) | wdma_busy;
 
 endmodule

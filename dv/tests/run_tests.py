@@ -22,11 +22,21 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
-         drop=(), flip=(), frames=1, second=None, group="quick"):
-    """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart."""
+         drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), segments=None, stop_after=None,
+         write_errors=None, restart_after_stop=False):
+    """One entry of the list.
+
+    second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
+    index in the stream: drop, flip (packet, beat, bit; beat -1 is the trailer), cut (packet, beats kept, the last
+    of them with tlast) and extend (packet, copies of the trailer sent after it, the last with tlast). segments
+    builds the stream of a decode_loss test from pieces of frames (see build_segments), stop_after ends its link
+    before that packet index and then disables the decoder, restart_after_stop then enables it again for the whole
+    clean stream, and write_errors names destination lines [first, end) whose writes are answered with SLVERR.
+    """
     return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
-                frames=frames, second=second, group=group)
+                frames=frames, second=second, group=group, cut=list(cut), extend=list(extend), segments=segments,
+                stop_after=stop_after, write_errors=write_errors, restart_after_stop=restart_after_stop)
 
 
 STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
@@ -99,6 +109,64 @@ def test_list():
     tests.append(test("loopback_drop_flip", "loopback", seed=102, frame="noise_low_s64_b10", restart=8,
                       drop=(3, 64), flip=((40, 0, 100), (90, 3, 5))))
 
+    # losses, concealment and the decoder's stop, against the model's decode of the same stream
+    lane = 8
+    tests += [
+        # frame 7 cut after line 9; frame 263 (same low 8 bits) from line 6 to 12 on lanes 0-3 and from the band
+        # start at line 8 to the end on lanes 4-7; then frame 263 again (65,536 frames on) from line 5 to 11.
+        # The pace leaves the lanes time to write their owed lines before each new frame, as the model assumes
+        test("frame_number_repeat", "decode_loss", seed=150, frame="phantom_s64_b12", restart=4,
+             segments=[dict(frame=7, image="inverted", start=0, end=10),
+                       dict(frame=263, image="inverted", start=6, end=13, starts=[6, 6, 6, 6, 8, 8, 8, 8],
+                            ends=[13, 13, 13, 13, 16, 16, 16, 16]),
+                       dict(frame=263, image="frame", start=5, end=12)],
+             plusargs=("+period=300",)),
+        test("loss_last_line_rl0", "loopback", seed=151, frame="phantom_s64_b12", restart=0, frames=2,
+             drop=(15 * lane + 3, 15 * lane + 7), plusargs=STALLS),
+        test("loss_one_line_all_lanes", "loopback", seed=152, frame="phantom_s64_b12", restart=4,
+             drop=tuple(range(5 * lane, 6 * lane))),
+        test("loss_write_backpressure", "loopback", seed=153, frame="phantom_s128_b12", restart=4,
+             drop=(3 * lane + 1, 4 * lane + 6, 5 * lane + 2, 9 * lane + 5),
+             plusargs=("+ready=15", "+lat_min=40", "+lat_max=160", "+rx_gap=20")),
+        test("loss_write_errors", "loopback", seed=154, frame="phantom_s128_b12", restart=4,
+             drop=(3 * lane + 1, 4 * lane + 6, 5 * lane + 2, 9 * lane + 5), write_errors=(4, 6),
+             plusargs=("+ready=30",)),
+        test("flip_each_beat", "loopback", seed=155, frame="overlay_black_s64_b8", restart=4,
+             flip=((2 * lane + 1, 0, 20), (5 * lane + 2, 1, 100), (9 * lane + 3, 2, 127), (13 * lane + 4, -1, 7))),
+        test("flip_header_checks", "loopback", seed=156, frame="overlay_black_s64_b8", restart=4,
+             flip=((3 * lane + 0, 0, 3), (6 * lane + 5, 0, 71), (10 * lane + 6, 1, 40))),
+        test("packet_cut_short", "loopback", seed=157, frame="phantom_s64_b12", restart=4,
+             cut=((2 * lane + 1, 1), (6 * lane + 3, 2), (10 * lane + 5, 3)), plusargs=("+rx_gap=20",)),
+        test("packet_overrun", "loopback", seed=158, frame="phantom_s64_b12", restart=4,
+             extend=((3 * lane + 2, 1), (7 * lane + 6, 3)), plusargs=("+rx_gap=20",)),
+        test("stop_quiet_link", "decode_loss", seed=159, frame="phantom_s64_b12", restart=4,
+             drop=(5 * lane + 2, 9 * lane + 6), stop_after=11 * lane + 3),
+        test("stop_and_restart", "decode_loss", seed=163, frame="overlay_black_s64_b8", restart=4,
+             drop=(3 * lane + 4,), stop_after=7 * lane + 6, restart_after_stop=True),
+        test("conceal_meets_decode", "decode_loss", seed=160, frame="noise_full_s960_b12", restart=8,
+             drop=tuple(2 * lane + s for s in range(6)) + tuple(10 * lane + s for s in range(2, 8)),
+             plusargs=("+ready=20", "+lat_min=60", "+lat_max=120")),
+        # lane 2 loses lines 1, 5 and 9, so three runs of owed lines meet while everything is queued at once
+        test("loss_three_runs", "decode_loss", seed=162, frame="phantom_s128_b12", restart=4,
+             drop=(1 * lane + 2, 5 * lane + 2, 9 * lane + 2, 9 * lane + 5), plusargs=("+ready=15",)),
+        # the requirement's rate scaled to 64 lines: 20 owed lines a lane in the 40 line periods left
+        test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=4, frames=2,
+             drop=tuple(range(4 * lane, 24 * lane)),
+             plusargs=("+period=617", "+outage_first=4", "+outage_end=24", "+no_rx_stall", "+check_targets=1")),
+        # beyond that rate: 32 owed lines a lane in 24 line periods, about 0.91 write beats a cycle
+        test("outage_beyond_rate", "decode_loss", seed=164, frame="phantom_full_b12", restart=8, frames=2,
+             drop=tuple(range(8 * lane, 40 * lane)),
+             plusargs=("+period=617", "+ready=100", "+outage_first=8", "+outage_end=40", "+no_rx_stall",
+                       "+check_targets=1")),
+    ]
+
+    # a loss, a corrupted packet and a packet cut short at LANES 2, then a stop with the link quiet
+    tests.append(test("loss_l2", "loopback", lanes=2, seed=165, frame="phantom_s32_b10", restart=4,
+                      drop=(2 * 2 + 1, 9 * 2, 9 * 2 + 1), flip=((5 * 2, 2, 3),), cut=((12 * 2 + 1, 2),),
+                      plusargs=STALLS))
+    tests.append(test("stop_quiet_link_l2", "decode_loss", lanes=2, seed=166, frame="phantom_s32_b10", restart=4,
+                      drop=(6 * 2 + 1,), stop_after=9 * 2 + 1))
+
     # errors on the memory ports
     tests.append(test("axi_errors", "axi_errors", seed=110, frame="phantom_s64_b12"))
 
@@ -160,21 +228,49 @@ def raw_to_hex(raw_path, hex_path, width, height, bits):
     hex_path.write_text("\n".join(lines) + "\n")
 
 
-def apply_faults(packets_path, out_path, drop, flip):
-    """Copy a model packet file with whole packets left out and single bits inverted."""
-    lines = packets_path.read_text().split()
+def read_packets(path):
+    """A packet file as a list of packets, each a list of its beat lines."""
     packets = []
     current = []
-    for line in lines:
+    for line in path.read_text().split():
         current.append(line)
         if line[0] == "1":
             packets.append(current)
             current = []
+    if current:
+        raise RuntimeError(f"{path} ends inside a packet")
+    return packets
+
+
+def write_packets(packets, path):
+    path.write_text("".join(line + "\n" for packet in packets for line in packet))
+
+
+def resolve_flips(packets, flip):
+    """Flips with beat -1 name the trailer, which is the packet's last beat. A flip of beat 2 must hit payload."""
+    resolved = []
+    for packet, beat, bit in flip:
+        if beat == 2 and len(packets[packet]) < 4:
+            raise RuntimeError(f"packet {packet} has no payload beat to flip")
+        resolved.append((packet, len(packets[packet]) - 1 if beat < 0 else beat, bit))
+    return resolved
+
+
+def apply_faults(packets, drop, flip, cut, extend):
+    """The model packets as the stream source sends them with the test's link faults, each with its index."""
+    packets = [list(packet) for packet in packets]
     for packet, beat, bit in flip:
         word = int(packets[packet][beat][1:], 16) ^ (1 << bit)
         packets[packet][beat] = packets[packet][beat][0] + format(word, "032x")
-    kept = [packet for index, packet in enumerate(packets) if index not in set(drop)]
-    out_path.write_text("\n".join(line for packet in kept for line in packet) + "\n")
+    for packet, beats in cut:
+        if not 1 <= beats < len(packets[packet]):
+            raise RuntimeError(f"packet {packet} of {len(packets[packet])} beats cannot be cut to {beats}")
+        packets[packet] = packets[packet][:beats - 1] + ["1" + packets[packet][beats - 1][1:]]
+    for packet, beats in extend:
+        trailer = packets[packet][-1][1:]
+        packets[packet] = packets[packet][:-1] + ["0" + trailer] * (beats + 1)
+        packets[packet][-1] = "1" + trailer
+    return [(index, packet) for index, packet in enumerate(packets) if index not in set(drop)]
 
 
 def read_pgm(path):
@@ -207,6 +303,111 @@ def model_encode(model, work, tag, entry, settings, width, height, bits, frames_
     if run(command, log=work / f"model_encode_{tag}.log").returncode != 0:
         raise RuntimeError("the model could not encode the frame")
     return packets, recon
+
+
+def build_segments(model, work, entry, segments, pixels, width, height, bits):
+    """A packet stream made of pieces of frames, each coded by the model with its own frame number.
+
+    Each segment gives frame (the frame number), image ("frame" for the test's frame, "inverted" for it with
+    every pixel inverted), start and end (its lines [start, end)) and optionally starts and ends, the same per
+    lane.
+    """
+    maxval = (1 << bits) - 1
+    stream = []
+    for index, segment in enumerate(segments):
+        image = pixels if segment["image"] == "frame" else [maxval - value for value in pixels]
+        raw = work / f"segment{index}.raw"
+        write_raw_frames(image, 1, raw)
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+        packets_path, _ = model_encode(model, work, f"segment{index}", entry, settings, width, height, bits, raw,
+                                       segment["frame"])
+        packets = read_packets(packets_path)
+        starts = segment.get("starts", [segment["start"]] * entry["lanes"])
+        ends = segment.get("ends", [segment["end"]] * entry["lanes"])
+        for packet_index, packet in enumerate(packets):
+            line, stripe = packet_index // entry["lanes"], packet_index % entry["lanes"]
+            if starts[stripe] <= line < ends[stripe]:
+                stream.append(packet)
+    return stream
+
+
+def model_decode(model, work, entry, faulty, width, height, stop, tag):
+    """One decoder run of the model: its counters and, per decoded frame, its pixels and line states."""
+    counters = work / f"counters{tag}.txt"
+    decoded = work / f"decoded{tag}.raw"
+    lines = work / f"lines{tag}.txt"
+    command = [str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes", str(entry["lanes"]),
+               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines)]
+    if stop:
+        command.append("--stop")
+    if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
+        raise RuntimeError("the model could not decode the faulty stream")
+    values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
+    records = []
+    for line in lines.read_text().splitlines():
+        frame, y, stripe, _, status = (int(field) for field in line.split())
+        if y == 0 and stripe == 0:
+            records.append({})
+        records[-1][(y, stripe)] = status
+    data = decoded.read_bytes()
+    size = width * height * 2
+    if len(data) != size * len(records) or any(len(record) != height * entry["lanes"] for record in records):
+        raise RuntimeError("the model's decoded frames do not all have the test frame's size")
+    frames = [(record, data[index * size:(index + 1) * size]) for index, record in enumerate(records)]
+    return values, frames
+
+
+def expected_destination(model, work, entry, runs, width, height, bits):
+    """Model decode of the faulty stream, run by run (a stream and whether the decoder is stopped after it; every
+    run starts with lanes that hold no frame): the destination after the test, the state of every stripe-line in
+    it and the counters, with the plusargs that pass them on."""
+    lanes = entry["lanes"]
+    stripe_width = width // lanes
+    totals = dict(crc_errors=0, header_errors=0, lost_lines=0, concealed_lines=0, lines_written=0,
+                  near_max_seen=0)
+    values_out = [0] * (width * height)
+    state = {(y, s): -1 for y in range(height) for s in range(lanes)}
+    source = {}
+    ended = 0
+    count = 0
+    for tag, (faulty, stop) in enumerate(runs):
+        values, frames = model_decode(model, work, entry, faulty, width, height, stop, tag if tag else "")
+        for key in totals:
+            if key == "near_max_seen":
+                totals[key] = max(totals[key], int(values[key]))
+            else:
+                totals[key] += int(values[key])
+
+        # a decoder frame ends when every lane has written its last line or moved on to a newer frame
+        joined = [{s for (y, s), status in record.items() if status >= 0} for record, _ in frames]
+        for index, (record, _) in enumerate(frames):
+            later = set().union(*joined[index + 1:]) if index + 1 < len(frames) else set()
+            if all(record[(height - 1, s)] >= 0 or s in later for s in range(lanes)):
+                ended += 1
+
+        # later frames overwrite earlier ones line by line, and a line the model never writes keeps what was there
+        for record, frame_bytes in frames:
+            for (y, stripe), status in record.items():
+                if status < 0:
+                    continue
+                for x in range(stripe * stripe_width, (stripe + 1) * stripe_width):
+                    offset = 2 * (y * width + x)
+                    values_out[y * width + x] = frame_bytes[offset] | frame_bytes[offset + 1] << 8
+                state[(y, stripe)] = status
+                source[(y, stripe)] = count
+            count += 1
+    for key, status in state.items():
+        if status == 0 and source[key] != count - 1:
+            state[key] = 2
+    recon_raw = work / "recon_expected.raw"
+    write_raw_frames(values_out, 1, recon_raw)
+    line_state = work / "line_state.txt"
+    line_state.write_text("".join(f"{y} {s} {state[(y, s)]}\n" for y in range(height) for s in range(lanes)))
+    plusargs = [f"+exp_crc={totals['crc_errors']}", f"+exp_hdr={totals['header_errors']}",
+                f"+exp_lost={totals['lost_lines']}", f"+exp_concealed={totals['concealed_lines']}",
+                f"+exp_dec_lines={totals['lines_written']}", f"+exp_near_max={totals['near_max_seen']}",
+                f"+exp_dec_frames={ended}", f"+line_state={line_state}"]
+    return recon_raw, plusargs
 
 
 def last_frame(raw_path, width, height):
@@ -243,22 +444,41 @@ def prepare(entry, work, frames, model):
                      f"+restart_b={entry['second']['restart']}"]
     recon_last = work / "recon_last.raw"
     recon_last.write_bytes(last_frame(recon_raw, width, height))
-    if entry["drop"] or entry["flip"]:
+    faults = entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"]
+    if faults or entry["write_errors"] or entry["kind"] == "decode_loss":
+        # the stream source applies the faults by packet index, the model decodes the same faulty stream
+        packets = read_packets(expected)
+        stop = None
+        if entry["kind"] == "decode_loss":
+            if entry["segments"]:
+                packets = build_segments(model, work, entry, entry["segments"], pixels, width, height, bits)
+            stop = entry["stop_after"]
+            if stop is not None:
+                plusargs.append("+stop_delay=50")
+                write_packets(packets[stop:], work / "after.hex")
+                plusargs.append(f"+after={work / 'after.hex'}")
+                packets = packets[:stop]
+            clean = work / "stream.hex"
+            write_packets(packets, clean)
+            plusargs.append(f"+input={clean}")
+        flips = resolve_flips(packets, entry["flip"])
         faulty = work / "faulty.hex"
-        apply_faults(expected, faulty, entry["drop"], entry["flip"])
-        counters = work / "counters.txt"
-        decoded = work / "decoded.raw"
-        result = run([str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes",
-                      str(entry["lanes"]), "--max-bits", str(entry["max_bits"]), "--counters", str(counters)],
-                     log=work / "model_decode.log")
-        if result.returncode != 0:
-            raise RuntimeError("the model could not decode the faulty stream")
-        recon_last.write_bytes(last_frame(decoded, width, height))
-        values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
-        plusargs += [f"+exp_crc={values['crc_errors']}", f"+exp_lost={values['lost_lines']}",
-                     f"+exp_concealed={values['concealed_lines']}"]
+        indexed = apply_faults(packets, entry["drop"], flips, entry["cut"], entry["extend"])
+        write_packets([packet for _, packet in indexed], faulty)
+        runs = [(faulty, stop is not None)]
+        if entry["restart_after_stop"]:
+            # the decoder is enabled again and the clean stream follows, which lanes without a frame take
+            runs.append((expected, False))
+            plusargs.append(f"+restart_input={expected}")
+        expected_raw, more = expected_destination(model, work, entry, runs, width, height, bits)
+        recon_last.write_bytes(expected_raw.read_bytes())
+        plusargs += more
         plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
-        plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in entry["flip"])] if entry["flip"] else []
+        plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in flips)] if flips else []
+        plusargs += ["+cut=" + ",".join(f"{p},{b}" for p, b in entry["cut"])] if entry["cut"] else []
+        plusargs += ["+extend=" + ",".join(f"{p},{b}" for p, b in entry["extend"])] if entry["extend"] else []
+    if entry["write_errors"]:
+        plusargs += [f"+wr_error_first={entry['write_errors'][0]}", f"+wr_error_end={entry['write_errors'][1]}"]
     recon_hex = work / "recon.hex"
     raw_to_hex(recon_last, recon_hex, width, height, bits)
     plusargs += [f"+frame={frame_hex}", f"+recon={recon_hex}", f"+near={entry['near']}",

@@ -29,7 +29,10 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_dlane_loop.v
 ../../../rtl/fb_dlane_run.v
 ../../../rtl/fb_dlane_ri.v
+../../../rtl/fb_dlane_seq.v
 ../../../rtl/fb_dlane.v
 ../../checkers/fb_dlane_chk.sv
+../../checkers/fb_dlane_fwd_chk.sv
+../../checkers/fb_dlane_kmem_chk.sv
 tb_dlane_lane.sv
 tb_fb_dlane.sv
