@@ -207,6 +207,34 @@ def raw_then_coded(width, height, bits, rng):
     return image
 
 
+# every class as a builder of (rng, width, height, bits, lanes)
+CLASSES = {
+    "overlay_black": lambda rng, w, h, b, n: overlay(w, h, b, rng, "black"),
+    "overlay_ramp": lambda rng, w, h, b, n: overlay(w, h, b, rng, "ramp"),
+    "flat_zero": lambda rng, w, h, b, n: flat(w, h, b, 0),
+    "flat_mid": lambda rng, w, h, b, n: flat(w, h, b, 1 << (b - 1)),
+    "flat_max": lambda rng, w, h, b, n: flat(w, h, b, (1 << b) - 1),
+    "ramp_h": lambda rng, w, h, b, n: ramp(w, h, b, False),
+    "ramp_v": lambda rng, w, h, b, n: ramp(w, h, b, True),
+    "noise_full": lambda rng, w, h, b, n: noise(w, h, b, rng, None),
+    "noise_low": lambda rng, w, h, b, n: noise(w, h, b, rng, 4.0 * (1 << (b - 8))),
+    "phantom": lambda rng, w, h, b, n: phantom(w, h, b, rng),
+    # 0 and half scale: modulo reduction would turn 0 and MAXVAL into errors of one, and only half scale keeps
+    # every line above its raw size
+    "checker": lambda rng, w, h, b, n: checkerboard(w, h, b, 1, 1 << (b - 1)),
+    "checker_full_scale": lambda rng, w, h, b, n: checkerboard(w, h, b, 1, (1 << b) - 1),
+    "rawmix": lambda rng, w, h, b, n: raw_then_coded(w, h, b, rng),
+    "checker8": lambda rng, w, h, b, n: checkerboard(w, h, b, 8, (1 << b) - 1),
+    "runedge": lambda rng, w, h, b, n: run_to_edge(w, h, b, n, rng),
+    "escape": lambda rng, w, h, b, n: escape_limit(w, h, b, rng),
+}
+DEPTH_CLASSES = [name for name in CLASSES if name not in ("runedge", "escape")]
+
+
+def builder(kind, width, height, bits, lanes=8):
+    return lambda rng: CLASSES[kind](rng, width, height, bits, lanes)
+
+
 def catalogue():
     """Every frame as (name, width, height, bits, builder taking a generator)."""
     frames = []
@@ -214,48 +242,30 @@ def catalogue():
              (960, 16, "s960")]
     for width, height, tag in sizes:
         for bits in DEPTHS:
-            maxval = (1 << bits) - 1
-            suffix = f"{tag}_b{bits}"
-            frames += [
-                (f"overlay_black_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: overlay(w, h, b, rng, "black")),
-                (f"overlay_ramp_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: overlay(w, h, b, rng, "ramp")),
-                (f"flat_zero_{suffix}", width, height, bits, lambda rng, w=width, h=height, b=bits: flat(w, h, b, 0)),
-                (f"flat_mid_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits, v=maxval // 2 + 1: flat(w, h, b, v)),
-                (f"flat_max_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits, v=maxval: flat(w, h, b, v)),
-                (f"ramp_h_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: ramp(w, h, b, False)),
-                (f"ramp_v_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: ramp(w, h, b, True)),
-                (f"noise_full_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: noise(w, h, b, rng, None)),
-                (f"noise_low_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: noise(w, h, b, rng, 4.0 * (1 << (b - 8)))),
-                (f"phantom_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: phantom(w, h, b, rng)),
-                # 0 and half scale: modulo reduction would turn 0 and MAXVAL into errors of one, and only
-                # half scale keeps every line above its raw size
-                (f"checker_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: checkerboard(w, h, b, 1, 1 << (b - 1))),
-                (f"checker_full_scale_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits, v=maxval: checkerboard(w, h, b, 1, v)),
-                (f"rawmix_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits: raw_then_coded(w, h, b, rng)),
-                (f"checker8_{suffix}", width, height, bits,
-                 lambda rng, w=width, h=height, b=bits, v=maxval: checkerboard(w, h, b, 8, v)),
-            ]
+            frames += [(f"{kind}_{tag}_b{bits}", width, height, bits, builder(kind, width, height, bits))
+                       for kind in DEPTH_CLASSES]
         for lanes in (1, 2, 4, 8):
             if width % (8 * lanes) or width // lanes > 480:
                 continue
             for bits in (8, 16):
                 frames.append((f"runedge_{tag}_b{bits}_l{lanes}", width, height, bits,
-                               lambda rng, w=width, h=height, b=bits, n=lanes: run_to_edge(w, h, b, n, rng)))
-        frames.append((f"escape_{tag}_b16", width, height, 16,
-                       lambda rng, w=width, h=height: escape_limit(w, h, 16, rng)))
+                               builder("runedge", width, height, bits, lanes)))
+        frames.append((f"escape_{tag}_b16", width, height, 16, builder("escape", width, height, 16)))
     return frames
+
+
+def drawn_name(kind, width, height, bits, lanes):
+    """Name of a frame of any size, whose seed follows from the name as in the catalogue."""
+    return f"{kind}_{width}x{height}_b{bits}_l{lanes}"
+
+
+def write_drawn(directory, kind, width, height, bits, lanes):
+    name = drawn_name(kind, width, height, bits, lanes)
+    directory = pathlib.Path(directory)
+    directory.mkdir(parents=True, exist_ok=True)
+    image = CLASSES[kind](np.random.default_rng(seed_of(name)), width, height, bits, lanes)
+    write_frame(directory, name, image, bits)
+    return name
 
 
 def seed_of(name):
