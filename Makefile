@@ -6,10 +6,10 @@ RTL_F := rtl/fb_rtl.f
 SIM_F := rtl/fb_sim.f
 INC := rtl/include
 
-# shipped builds: every LANES at MAX_BITS 16, and MAX_BITS 8 and 12 at LANES 8 and 1
-LINT_BUILDS := 1:16 2:16 4:16 8:16 8:8 8:12 1:8 1:12 2:8 4:12
+# shipped builds: every LANES at MAX_BITS 16, every MAX_BITS at LANES 8, and MAX_BITS 8 and 12 at the others
+LINT_BUILDS := 1:16 2:16 4:16 8:16 8:8 8:9 8:10 8:11 8:12 8:13 8:14 8:15 1:8 1:12 2:8 4:12
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf mutants coverage model compression syn-unit synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf test-random mutants coverage model compression syn-unit synth clean
 
 all: lint elab test
 
@@ -59,6 +59,10 @@ test-verilator: model
 
 test-perf: model
 	python3 dv/tests/run_tests.py --group perf --build $(BUILD)/perf
+
+# every seed of the random set, the first of which also run in the quick group
+test-random: model
+	python3 dv/tests/run_tests.py --group all --only 'random_[0-9]+' --build $(BUILD)/random
 
 # line and branch coverage of the RTL by the same testbench in Verilator
 coverage: model

@@ -56,7 +56,9 @@ horizontal and vertical ramps, full-range and low-amplitude noise, phantoms, che
 frames: runs that end exactly at the stripe edge or one pixel before it, quiet texture with spikes whose codes
 need the length-limited escape at 16 bits, a checkerboard of 0 and half scale that sends every line raw, and
 smooth lines with raw lines between them. Each class exists at 8, 10, 12 and 16 bits in full-width frames
-(3840 x 64) and in small frames (32, 64, 128 and 960 pixels wide, 16 lines).
+(3840 x 64) and in small frames (32, 64, 128 and 960 pixels wide, 16 lines). A test can also ask for a frame of
+any class at any width, height and depth, which is written under a name that gives all four and the lane
+count, and seeded from that name in the same way.
 
 ``dv/tests/run_tests.py`` holds the test list. For each test it writes the model configuration, runs the
 reference model on the frame, applies the link faults of the test to the model's packets and decodes them
@@ -64,8 +66,45 @@ with the model where the test has faults, then runs the simulator with the files
 prints one line per test and closes with ``N passed, N failed``. A failure listed in
 ``dv/known_failures.txt`` with a reason is reported but does not fail the run. Any other failure, or a test
 that could not run, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
-``--sim verilator`` runs the same tests in Verilator, and ``--only`` takes test names as regular expressions.
-``make sim-selftest`` runs the models against each other without the design.
+``--group random`` holds the random tests that are not in the quick group, ``--sim verilator`` runs the same
+tests in Verilator, and ``--only`` takes test names as regular expressions. ``make test-random`` runs every
+random test (``--group all --only 'random_[0-9]+'``). ``make sim-selftest`` runs the models against each other
+without the design.
+
+Random tests
+~~~~~~~~~~~~
+
+Each test ``random_N`` draws its whole setting from the seed N, which is also the simulator's seed, and the
+runner prints the setting as a ``NOTE random_N seed N:`` line before the tests start. Seeds 1 to 100 make up
+the set, and seeds 1 to 8 also run in the quick group. Every draw stays within the limits of *Frogbit-LS
+interface specification*, so no draw is refused or skipped.
+
+==========================  ===================================================================================
+Setting                     Drawn from
+==========================  ===================================================================================
+Build                       LANES 1, 2, 4 or 8, MAX_BITS 8 to 16
+Frame                       Any class of the generator, BITS 8 to MAX_BITS. SW a multiple of 8 from 8 to 480,
+                            W = SW x LANES, H 8 to 40 lines, cut to 40,000 pixels but never below 8 lines. One
+                            draw in ten is at most 64 pixels wide and 256 to 600 lines high, so line numbers pass
+                            255 and bands run long.
+Containers                  Source and destination each from the containers that hold BITS bits
+NEAR                        Ceiling 0 (three draws in ten) or 1 to 15, any lock mask of LANES bits
+RESTART_LINES               0, 1 to 8, 9 to 64 or 65 to 255
+T1 to T3                    All zero (three draws in ten), else three values in order with each register left
+                            at zero now and then, redrawn until the effective values keep T1 <= T2 <= T3 <= MAXVAL.
+                            The model is given the same registers.
+Memory                      Least latency 1 to 100 cycles, greatest from that to 250 cycles, AXI ready 10 to
+                            100%, read data gaps 0 to 50%
+Streams                     Transmit stalls 0 to 80%, receive gaps 0 to 80%
+Line pace                   Every line at once, or one line every 20 to 600 cycles
+Rate control                On in three draws in ten, with BUDGET from an eighth of SW x BITS to SW x BITS, UPPER
+                            up to four times SW x BITS, LOWER up to UPPER and any watermark, over one frame.
+                            Off, one frame or two back to back.
+==========================  ===================================================================================
+
+With rate control off, the packets must equal the model's and the decoded frames its reconstruction. With rate
+control on, the checks of ``near_change`` apply, except that NEAR need not move, since a drawn frame and budget
+may never move it.
 
 Checks
 ------
@@ -160,7 +199,9 @@ Test or group                      Purpose
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
-``*_m8``, ``*_m10``, ``*_m12``     Builds with MAX_BITS 8, 10 and 12
+``*_m8`` to ``*_m15``              Builds with MAX_BITS 8 to 15 at LANES 8. From MAX_BITS 9 on, BITS is
+                                   MAX_BITS and the source container packed where BITS allows
+``random_*``                       Random settings on fixed seeds, see `Random tests`_
 ``latency_*``, ``perf_*``          Full-width frames of every class, the targets above
 =================================  ========================================================================
 

@@ -9,8 +9,10 @@ dv/known_failures.txt with a reason, and 1 on any other failure or on a test tha
 
 import argparse
 import concurrent.futures
+import importlib.util
 import os
 import pathlib
+import random
 import re
 import subprocess
 import sys
@@ -22,14 +24,38 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
-         drop=(), flip=(), frames=1, second=None, group="quick"):
-    """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart."""
+         drop=(), flip=(), frames=1, second=None, group="quick", drawn=None, thresholds=(0, 0, 0),
+         near_must_move=True, note=""):
+    """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart.
+
+    drawn gives a frame of any size as (class, width, height, bits); thresholds are the T1 to T3 registers,
+    given to the device and the model alike.
+    """
+    if drawn:
+        kind_of_frame, width, height, bits = drawn
+        frame = GENERATOR_MODULE.drawn_name(kind_of_frame, width, height, bits, lanes)
     return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
-                frames=frames, second=second, group=group)
+                frames=frames, second=second, group=group, drawn=drawn, thresholds=tuple(thresholds),
+                near_must_move=near_must_move, note=note)
+
+
+def load_generator():
+    spec = importlib.util.spec_from_file_location("gen_frames", GENERATOR)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+GENERATOR_MODULE = load_generator()
 
 
 STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
+# the random set, its first seeds also in the quick group
+RANDOM_SEEDS = range(1, 101)
+RANDOM_QUICK_SEEDS = range(1, 9)
+RANDOM_PIXELS = 40000
+CONTAINER_BITS = (8, 10, 12, 16)
 PACED = ("+period=617", "+check_targets=1")
 UP_FRONT = ("+period=0", "+check_targets=1")
 SLOW_MEMORY = ("+lat_min=100", "+lat_max=100")
@@ -114,6 +140,17 @@ def test_list():
                           frame=frame, plusargs=STALLS))
         tests.append(test(f"reg_reset_m{max_bits}", "reg_reset", max_bits=max_bits, seed=140 + max_bits))
 
+    # every MAX_BITS not covered above, BITS at the build's maximum, in containers other than the default
+    for max_bits, kind, src_fmt, dst_fmt in [(9, "phantom", 1, 3), (11, "overlay_ramp", 2, 3),
+                                             (13, "noise_low", 3, 3), (14, "runedge", 3, 3), (15, "ramp_h", 3, 3)]:
+        tests.append(test(f"loopback_m{max_bits}_{kind}_b{max_bits}", "loopback", max_bits=max_bits,
+                          seed=130 + max_bits, drawn=(kind, 64, 16, max_bits), restart=8, near=1, lock=0x81,
+                          plusargs=STALLS + (f"+src_fmt={src_fmt}", f"+dst_fmt={dst_fmt}")))
+
+    # random configurations on fixed seeds
+    for seed in RANDOM_SEEDS:
+        tests.append(draw_random(seed, "quick" if seed in RANDOM_QUICK_SEEDS else "random"))
+
     # targets on full-width frames of each class
     tests.append(test("latency_noise16", "loopback", seed=190, frame="noise_full_full_b16", group="perf",
                       plusargs=PACED + SLOW_MEMORY))
@@ -131,6 +168,78 @@ def test_list():
     return tests
 
 
+def default_thresholds(bits):
+    factor = (min((1 << bits) - 1, 4095) + 128) >> 8
+    return factor + 2, 4 * factor + 3, 17 * factor + 4
+
+
+def draw_thresholds(rng, bits):
+    """T1 to T3 registers, some left at 0 for the default, with T1 <= T2 <= T3 <= MAXVAL in effect."""
+    maxval = (1 << bits) - 1
+    if rng.random() < 0.3:
+        return (0, 0, 0)
+    while True:
+        values = sorted(rng.randint(1, min(maxval, 300) if rng.random() < 0.7 else maxval) for _ in range(3))
+        registers = [0 if rng.random() < 0.3 else value for value in values]
+        effective = [register or default for register, default in zip(registers, default_thresholds(bits))]
+        if effective[0] <= effective[1] <= effective[2] <= maxval:
+            return tuple(registers)
+
+
+def draw_random(seed, group):
+    """One loopback test with every setting drawn from the seed, within the specification's limits."""
+    rng = random.Random(seed)
+    lanes = rng.choice((1, 2, 4, 8))
+    max_bits = rng.randint(8, 16)
+    bits = rng.randint(8, max_bits)
+    if rng.random() < 0.1:
+        # tall and narrow, so line numbers pass 255 and bands run long
+        stripe = 8 * rng.randint(1, max(1, 8 // lanes))
+        height = rng.randint(256, 600)
+    else:
+        stripe = 8 * rng.randint(1, 60)
+        height = rng.randint(8, 40)
+    width = stripe * lanes
+    height = max(8, min(height, RANDOM_PIXELS // width))
+    kind = rng.choice(sorted(GENERATOR_MODULE.CLASSES))
+    holding = [code for code, size in enumerate(CONTAINER_BITS) if size >= bits]
+    src_fmt = rng.choice(holding)
+    dst_fmt = rng.choice(holding)
+    near = 0 if rng.random() < 0.3 else rng.randint(1, 15)
+    lock = rng.randint(0, (1 << lanes) - 1)
+    band = rng.random()
+    if band < 0.15:
+        restart = 0
+    elif band < 0.6:
+        restart = rng.randint(1, 8)
+    elif band < 0.85:
+        restart = rng.randint(9, 64)
+    else:
+        restart = rng.randint(65, 255)
+    thresholds = draw_thresholds(rng, bits)
+    latency_min = rng.randint(1, 100)
+    latency_max = rng.randint(latency_min, 250)
+    plusargs = [f"+src_fmt={src_fmt}", f"+dst_fmt={dst_fmt}", f"+lat_min={latency_min}", f"+lat_max={latency_max}",
+                f"+ready={rng.randint(10, 100)}", f"+r_gap={rng.randint(0, 50)}", f"+tx_stall={rng.randint(0, 80)}",
+                f"+rx_gap={rng.randint(0, 80)}", f"+period={0 if rng.random() < 0.5 else rng.randint(20, 600)}"]
+    rate = rng.random() < 0.3
+    frames = 1
+    if rate:
+        raw_bits = stripe * bits
+        upper = rng.randint(0, 4 * raw_bits)
+        plusargs += [f"+budget={rng.randint(raw_bits // 8, raw_bits)}", f"+upper={upper}",
+                     f"+lower={rng.randint(0, upper)}", f"+watermark={rng.randint(0, 255)}"]
+    else:
+        frames = rng.choice((1, 1, 2))
+    note = (f"LANES {lanes} MAX_BITS {max_bits} frame {kind} {width} x {height} BITS {bits} frames {frames} "
+            f"containers {CONTAINER_BITS[src_fmt]}/{CONTAINER_BITS[dst_fmt]} NEAR {near} lock {lock:#x} "
+            f"RESTART_LINES {restart} rate {'on' if rate else 'off'} T {thresholds[0]} {thresholds[1]} "
+            f"{thresholds[2]} " + " ".join(plusargs))
+    return test(f"random_{seed}", "rate" if rate else "loopback", lanes=lanes, max_bits=max_bits, seed=seed,
+                drawn=(kind, width, height, bits), near=near, lock=lock, restart=restart, plusargs=plusargs,
+                frames=frames, group=group, thresholds=thresholds, near_must_move=False, note=note)
+
+
 def run(command, log=None, cwd=ROOT, timeout=None):
     result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             timeout=timeout)
@@ -139,7 +248,10 @@ def run(command, log=None, cwd=ROOT, timeout=None):
     return result
 
 
-def frame_geometry(name):
+def frame_geometry(entry):
+    if entry.get("drawn"):
+        return entry["drawn"][1:]
+    name = entry["frame"]
     listing = run([sys.executable, str(GENERATOR), "--list"]).stdout.split("\n")
     for line in listing:
         fields = line.split()
@@ -197,7 +309,8 @@ def model_encode(model, work, tag, entry, settings, width, height, bits, frames_
     config = work / f"model_{tag}.cfg"
     config.write_text(f"width {width}\nheight {height}\nbits {bits}\nlanes {entry['lanes']}\n"
                       f"restart_lines {settings['restart']}\nnear_ceiling {settings['near']}\n"
-                      f"lock_mask {settings['lock']}\nframe_number {frame_number}\n")
+                      f"lock_mask {settings['lock']}\nframe_number {frame_number}\n"
+                      f"t1 {entry['thresholds'][0]}\nt2 {entry['thresholds'][1]}\nt3 {entry['thresholds'][2]}\n")
     packets = work / f"expected_{tag}.hex"
     recon = work / f"recon_{tag}.raw"
     command = [str(model), "encode", "--cfg", str(config), "--in", str(frames_raw), "--out", str(packets),
@@ -221,7 +334,7 @@ def prepare(entry, work, frames, model):
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
     if entry["frame"] is None:
         return plusargs
-    width, height, bits = frame_geometry(entry["frame"])
+    width, height, bits = frame_geometry(entry)
     frame_hex = frames / f"{entry['frame']}.hex"
     pixels = read_pgm(frames / f"{entry['frame']}.pgm")
     copies = entry["frames"]
@@ -263,6 +376,7 @@ def prepare(entry, work, frames, model):
     raw_to_hex(recon_last, recon_hex, width, height, bits)
     plusargs += [f"+frame={frame_hex}", f"+recon={recon_hex}", f"+near={entry['near']}",
                  f"+lock={entry['lock']}", f"+restart={entry['restart']}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
     if entry["kind"] == "rate":
         # NEAR comes from the device, so the model is run after the simulation
         plusargs += [f"+capture={work / 'captured.hex'}", f"+destination={work / 'destination.hex'}"]
@@ -274,7 +388,7 @@ def prepare(entry, work, frames, model):
 
 def check_rate(entry, work, frames, model):
     """Packets and decode of a rate-controlled run against the model fed with the device's NEAR choices."""
-    width, height, bits = frame_geometry(entry["frame"])
+    width, height, bits = frame_geometry(entry)
     captured = work / "captured.hex"
     if not captured.exists():
         return "no captured packets"
@@ -303,7 +417,7 @@ def check_rate(entry, work, frames, model):
             if previous is not None and near != previous:
                 changes += 1
             previous = near
-    if changes == 0:
+    if changes == 0 and entry["near_must_move"]:
         problems.append("NEAR never changed, so the case was not reached")
     pixels = read_pgm(frames / f"{entry['frame']}.pgm")
     single = work / "frame.raw"
@@ -377,7 +491,7 @@ def known_failures():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--group", default="quick", choices=("quick", "perf", "all"))
+    parser.add_argument("--group", default="quick", choices=("quick", "perf", "random", "all"))
     parser.add_argument("--only", nargs="*", help="test names (regular expressions)")
     parser.add_argument("--sim", help="simulator for tools/sim.mk's SIM (its default when absent)")
     parser.add_argument("--design-files", help="file list of the design, in place of the default")
@@ -405,8 +519,14 @@ def main():
     (build / "measurements.txt").write_text("")
     model_build = build / "model"
     frames = build / "frames"
-    wanted = sorted({entry["frame"] for entry in tests if entry["frame"]})
+    wanted = sorted({entry["frame"] for entry in tests if entry["frame"] and not entry["drawn"]})
     setup = [run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build.resolve()}"])]
+    for drawn in sorted({(entry["drawn"], entry["lanes"]) for entry in tests if entry["drawn"]}):
+        (kind, width, height, bits), lanes = drawn
+        GENERATOR_MODULE.write_drawn(frames, kind, width, height, bits, lanes)
+    for entry in tests:
+        if entry["note"]:
+            print(f"NOTE {entry['name']} seed {entry['seed']}: {entry['note']}", flush=True)
     if wanted:
         setup.append(run([sys.executable, str(GENERATOR), "--out", str(frames), "--only"] + wanted))
     configurations = sorted({(entry["lanes"], entry["max_bits"]) for entry in tests})
