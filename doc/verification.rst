@@ -161,7 +161,9 @@ The measurements are printed as ``MEASURE`` lines with the make target that ran 
      - Last receive beat of line n to its last write response, worst line
      - 1,234
 
-Memory latency is drawn from 20 to 100 cycles, or fixed at 100 in ``latency_noise16`` and
+Every measurement runs at three simulator seeds, which draw different memory latencies and ready patterns, and
+each of them must meet the target. Memory latency is drawn from 20 to 100 cycles, or fixed at 100 in
+``latency_noise16`` and
 ``latency_checker12``, and the stream ports run without backpressure in these tests.
 
 Tests
@@ -202,7 +204,8 @@ Test or group                      Purpose
 ``*_m8`` to ``*_m15``              Builds with MAX_BITS 8 to 15 at LANES 8. From MAX_BITS 9 on, BITS is
                                    MAX_BITS and the source container packed where BITS allows
 ``random_*``                       Random settings on fixed seeds, see `Random tests`_
-``latency_*``, ``perf_*``          Full-width frames of every class, the targets above
+``latency_*``, ``perf_*``          Full-width frames of every class, the targets above, each at three memory
+                                   seeds (the names without a suffix and with ``_s2`` and ``_s3``)
 =================================  ========================================================================
 
 Cover points

@@ -55,6 +55,8 @@ STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
 RANDOM_SEEDS = range(1, 101)
 RANDOM_QUICK_SEEDS = range(1, 9)
 RANDOM_PIXELS = 40000
+# perf tests run at these memory seeds, as offsets to the test's own seed
+PERF_SEEDS = (("", 0), ("_s2", 1000), ("_s3", 2000))
 CONTAINER_BITS = (8, 10, 12, 16)
 PACED = ("+period=617", "+check_targets=1")
 UP_FRONT = ("+period=0", "+check_targets=1")
@@ -151,20 +153,21 @@ def test_list():
     for seed in RANDOM_SEEDS:
         tests.append(draw_random(seed, "quick" if seed in RANDOM_QUICK_SEEDS else "random"))
 
-    # targets on full-width frames of each class
-    tests.append(test("latency_noise16", "loopback", seed=190, frame="noise_full_full_b16", group="perf",
-                      plusargs=PACED + SLOW_MEMORY))
-    tests.append(test("latency_checker12", "loopback", seed=191, frame="checker_full_b12", group="perf",
-                      plusargs=PACED + SLOW_MEMORY))
-    for index, frame in enumerate(["overlay_black_full_b8", "overlay_ramp_full_b12", "flat_mid_full_b8",
-                                   "ramp_h_full_b10", "ramp_v_full_b16", "noise_low_full_b12", "phantom_full_b12",
-                                   "noise_full_full_b16", "checker_full_b12"]):
-        tests.append(test(f"perf_encode_{frame}", "encode", seed=200 + index, frame=frame, plusargs=UP_FRONT,
-                          group="perf"))
-        tests.append(test(f"perf_decode_{frame}", "decode", seed=220 + index, frame=frame, plusargs=UP_FRONT,
-                          group="perf"))
-        tests.append(test(f"perf_latency_{frame}", "loopback", seed=240 + index, frame=frame, plusargs=PACED,
-                          group="perf"))
+    # targets on full-width frames of each class, each at three memory seeds
+    for suffix, offset in PERF_SEEDS:
+        tests.append(test(f"latency_noise16{suffix}", "loopback", seed=190 + offset, frame="noise_full_full_b16",
+                          group="perf", plusargs=PACED + SLOW_MEMORY))
+        tests.append(test(f"latency_checker12{suffix}", "loopback", seed=191 + offset, frame="checker_full_b12",
+                          group="perf", plusargs=PACED + SLOW_MEMORY))
+        for index, frame in enumerate(["overlay_black_full_b8", "overlay_ramp_full_b12", "flat_mid_full_b8",
+                                       "ramp_h_full_b10", "ramp_v_full_b16", "noise_low_full_b12",
+                                       "phantom_full_b12", "noise_full_full_b16", "checker_full_b12"]):
+            tests.append(test(f"perf_encode_{frame}{suffix}", "encode", seed=200 + index + offset, frame=frame,
+                              plusargs=UP_FRONT, group="perf"))
+            tests.append(test(f"perf_decode_{frame}{suffix}", "decode", seed=220 + index + offset, frame=frame,
+                              plusargs=UP_FRONT, group="perf"))
+            tests.append(test(f"perf_latency_{frame}{suffix}", "loopback", seed=240 + index + offset, frame=frame,
+                              plusargs=PACED, group="perf"))
     return tests
 
 
