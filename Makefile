@@ -6,8 +6,9 @@ RTL_F := rtl/fb_rtl.f
 SIM_F := rtl/fb_sim.f
 INC := rtl/include
 
-# shipped builds: every LANES at MAX_BITS 16, every MAX_BITS at LANES 8, and MAX_BITS 8 and 12 at the others
-LINT_BUILDS := 1:16 2:16 4:16 8:16 8:8 8:9 8:10 8:11 8:12 8:13 8:14 8:15 1:8 1:12 2:8 4:12
+# shipped builds: every LANES at MAX_BITS 16, every MAX_BITS at LANES 8 or 2 as the top-level tests build them,
+# and MAX_BITS 8 and 12 at other lane counts
+LINT_BUILDS := 1:16 2:16 4:16 8:16 8:8 8:10 8:12 1:8 1:12 2:8 2:9 2:11 2:13 2:14 2:15 4:12
 
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf test-random mutants coverage model compression syn-unit synth clean
 

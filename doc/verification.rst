@@ -97,8 +97,8 @@ Memory                      Least latency 1 to 100 cycles, greatest from that to
                             100%, read data gaps 0 to 50%
 Streams                     Transmit stalls 0 to 80%, receive gaps 0 to 80%
 Line pace                   Every line at once, or one line every 20 to 600 cycles
-Rate control                On in three draws in ten, with BUDGET from an eighth of SW x BITS to SW x BITS, UPPER
-                            up to four times SW x BITS, LOWER up to UPPER and any watermark, over one frame.
+Rate control                On in three draws in ten, with BUDGET from a sixteenth to half of SW x BITS, UPPER
+                            up to twice SW x BITS, LOWER up to UPPER and any watermark, over one frame.
                             Off, one frame or two back to back.
 ==========================  ===================================================================================
 
@@ -201,8 +201,9 @@ Test or group                      Purpose
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
-``*_m8`` to ``*_m15``              Builds with MAX_BITS 8 to 15 at LANES 8. From MAX_BITS 9 on, BITS is
-                                   MAX_BITS and the source container packed where BITS allows
+``*_m8`` to ``*_m15``              Builds with MAX_BITS 8, 10 and 12 at LANES 8, and 9, 11, 13, 14 and 15
+                                   at LANES 2 with BITS at MAX_BITS and the source container packed
+                                   where BITS allows
 ``random_*``                       Random settings on fixed seeds, see `Random tests`_
 ``latency_*``, ``perf_*``          Full-width frames of every class, the targets above, each at three memory
                                    seeds (the names without a suffix and with ``_s2`` and ``_s3``)

@@ -76,10 +76,7 @@ def run_all(args, build, tests, units):
     model_build = runs / "model"
     frames = runs / "frames"
     setup = [run_tests.run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build}"])]
-    wanted = sorted({entry["frame"] for entry in tests if entry["frame"]})
-    if wanted:
-        setup.append(run_tests.run([sys.executable, str(run_tests.GENERATOR), "--out", str(frames), "--only"]
-                                   + wanted))
+    setup += run_tests.make_frames(tests, frames)
     configurations = sorted({(entry["lanes"], entry["max_bits"]) for entry in tests})
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configurations) or 1) as pool:
         setup += pool.map(lambda pair: make("coverage-build", build, f"LANES={pair[0]}", f"MAX_BITS={pair[1]}"),

@@ -142,12 +142,13 @@ def test_list():
                           frame=frame, plusargs=STALLS))
         tests.append(test(f"reg_reset_m{max_bits}", "reg_reset", max_bits=max_bits, seed=140 + max_bits))
 
-    # every MAX_BITS not covered above, BITS at the build's maximum, in containers other than the default
-    for max_bits, kind, src_fmt, dst_fmt in [(9, "phantom", 1, 3), (11, "overlay_ramp", 2, 3),
-                                             (13, "noise_low", 3, 3), (14, "runedge", 3, 3), (15, "ramp_h", 3, 3)]:
-        tests.append(test(f"loopback_m{max_bits}_{kind}_b{max_bits}", "loopback", max_bits=max_bits,
-                          seed=130 + max_bits, drawn=(kind, 64, 16, max_bits), restart=8, near=1, lock=0x81,
-                          plusargs=STALLS + (f"+src_fmt={src_fmt}", f"+dst_fmt={dst_fmt}")))
+    # every other MAX_BITS at two lanes, which lint in a fraction of the time of eight, BITS at the build's
+    # maximum and the source in a packed container where BITS allows
+    for max_bits, kind, src_fmt in [(9, "phantom", 1), (11, "overlay_ramp", 2), (13, "noise_low", 3),
+                                    (14, "runedge", 3), (15, "ramp_h", 3)]:
+        tests.append(test(f"loopback_m{max_bits}_l2_{kind}_b{max_bits}", "loopback", lanes=2, max_bits=max_bits,
+                          seed=130 + max_bits, drawn=(kind, 128, 16, max_bits), restart=8, near=1, lock=0x2,
+                          plusargs=STALLS + (f"+src_fmt={src_fmt}",)))
 
     # random configurations on fixed seeds
     for seed in RANDOM_SEEDS:
@@ -228,9 +229,10 @@ def draw_random(seed, group):
     rate = rng.random() < 0.3
     frames = 1
     if rate:
+        # a budget well under the raw size, so that NEAR moves within a few lines on most frames
         raw_bits = stripe * bits
-        upper = rng.randint(0, 4 * raw_bits)
-        plusargs += [f"+budget={rng.randint(raw_bits // 8, raw_bits)}", f"+upper={upper}",
+        upper = rng.randint(0, 2 * raw_bits)
+        plusargs += [f"+budget={rng.randint(raw_bits // 16, raw_bits // 2)}", f"+upper={upper}",
                      f"+lower={rng.randint(0, upper)}", f"+watermark={rng.randint(0, 255)}"]
     else:
         frames = rng.choice((1, 1, 2))
@@ -479,6 +481,17 @@ def run_one(entry, args, frames, model):
     return entry["name"], "FAIL", f"log {log}"
 
 
+def make_frames(tests, frames):
+    """Frames of the catalogue and drawn frames for the tests; returns the generator's results."""
+    for drawn in sorted({(entry["drawn"], entry["lanes"]) for entry in tests if entry["drawn"]}):
+        (kind, width, height, bits), lanes = drawn
+        GENERATOR_MODULE.write_drawn(frames, kind, width, height, bits, lanes)
+    wanted = sorted({entry["frame"] for entry in tests if entry["frame"] and not entry["drawn"]})
+    if not wanted:
+        return []
+    return [run([sys.executable, str(GENERATOR), "--out", str(frames), "--only"] + wanted)]
+
+
 def known_failures():
     known = {}
     if KNOWN_FAILURES.exists():
@@ -522,16 +535,11 @@ def main():
     (build / "measurements.txt").write_text("")
     model_build = build / "model"
     frames = build / "frames"
-    wanted = sorted({entry["frame"] for entry in tests if entry["frame"] and not entry["drawn"]})
     setup = [run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build.resolve()}"])]
-    for drawn in sorted({(entry["drawn"], entry["lanes"]) for entry in tests if entry["drawn"]}):
-        (kind, width, height, bits), lanes = drawn
-        GENERATOR_MODULE.write_drawn(frames, kind, width, height, bits, lanes)
+    setup += make_frames(tests, frames)
     for entry in tests:
         if entry["note"]:
             print(f"NOTE {entry['name']} seed {entry['seed']}: {entry['note']}", flush=True)
-    if wanted:
-        setup.append(run([sys.executable, str(GENERATOR), "--out", str(frames), "--only"] + wanted))
     configurations = sorted({(entry["lanes"], entry["max_bits"]) for entry in tests})
     for lanes, max_bits in configurations:
         command = ["make", "--no-print-directory", "-f", SIM_MAKEFILE, "sim-build", f"LANES={lanes}",
