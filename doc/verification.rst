@@ -203,7 +203,9 @@ Test or group                      Purpose
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
 ``*_m8`` to ``*_m15``              Builds with MAX_BITS 8, 10 and 12 at LANES 8, and 9, 11, 13, 14 and 15
                                    at LANES 2 with BITS at MAX_BITS and the source container packed
-                                   where BITS allows
+                                   where BITS allows. With ``reg_reset_l1_m8``, ``_l1_m12``,
+                                   ``_l2_m8`` and ``_l4_m12``, every build that ``make lint`` checks
+                                   is also simulated.
 ``random_*``                       Random settings on fixed seeds, see `Random tests`_
 ``latency_*``, ``perf_*``          Full-width frames of every class, the targets above, each at three memory
                                    seeds (the names without a suffix and with ``_s2`` and ``_s3``)

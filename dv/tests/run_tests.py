@@ -150,6 +150,11 @@ def test_list():
                           seed=130 + max_bits, drawn=(kind, 128, 16, max_bits), restart=8, near=1, lock=0x2,
                           plusargs=STALLS + (f"+src_fmt={src_fmt}",)))
 
+    # the other linted builds elaborate and read back their parameters
+    for lanes, max_bits in [(1, 8), (1, 12), (2, 8), (4, 12)]:
+        tests.append(test(f"reg_reset_l{lanes}_m{max_bits}", "reg_reset", lanes=lanes, max_bits=max_bits,
+                          seed=150 + 16 * lanes + max_bits))
+
     # random configurations on fixed seeds
     for seed in RANDOM_SEEDS:
         tests.append(draw_random(seed, "quick" if seed in RANDOM_QUICK_SEEDS else "random"))
