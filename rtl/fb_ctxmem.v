@@ -135,11 +135,22 @@ module fb_ctxmem #(
   localparam integer INDEX_W = 9;
   localparam [INDEX_W-1:0] BANKS_WIDE = CTX_BANKS[INDEX_W-1:0];
   wire [INDEX_W-1:0] write_index;
-  wire [INDEX_W-1:0] view_index;
 
   assign write_index = {{(INDEX_W - CTX_ROW_W) {1'b0}}, wr_row_i} * BANKS_WIDE +
       {{(INDEX_W - CTX_BANK_W) {1'b0}}, wr_bank_i};
-  assign view_index = {{(INDEX_W - CTX_ROW_W) {1'b0}}, view_row_q} * BANKS_WIDE;
+
+  // valid bits of the row in view, picked row by row so no index passes the last row
+  reg [CTX_BANKS-1:0] view_valid;
+  integer valid_row;
+
+  always @(*) begin
+    view_valid = {CTX_BANKS{1'b0}};
+    for (valid_row = 0; valid_row < CTX_ROWS; valid_row = valid_row + 1) begin
+      if (view_row_q == valid_row[CTX_ROW_W-1:0]) begin
+        view_valid = valid_q[valid_row*CTX_BANKS+:CTX_BANKS];
+      end
+    end
+  end
 
   // valid bits and initial A
   always @(posedge clk_i or negedge rst_ni) begin
@@ -196,7 +207,7 @@ module fb_ctxmem #(
         rd_ctx_o[bank*CTX_W+:CTX_W] = wr_ctx_i;
       end else if (override_valid_q[bank]) begin
         rd_ctx_o[bank*CTX_W+:CTX_W] = override_q[bank*CTX_W+:CTX_W];
-      end else if (valid_q[view_index+bank[INDEX_W-1:0]]) begin
+      end else if (view_valid[bank]) begin
         rd_ctx_o[bank*CTX_W+:CTX_W] = ram_row[bank*CTX_W+:CTX_W];
       end else begin
         rd_ctx_o[bank*CTX_W+:CTX_W] = initial_ctx;
