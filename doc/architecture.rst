@@ -14,8 +14,8 @@ Module         Contents
 =============  =============================================================================================
 fb_top         Reset synchronizer, fb_csr, fb_rdma, LANES x fb_enc_lane, fb_rate, fb_txmux, fb_rxparse,
                LANES x fb_dec_lane, fb_wdma
-fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_loop, fb_run and fb_ctxmem, fb_genc, fb_pack
-               with fb_pack_read and fb_crc32
+fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_seq, fb_ctx_walk, fb_ctx_loop, fb_run and
+               fb_ctxmem, fb_genc, fb_pack with fb_pack_read and fb_crc32
 fb_dec_lane    fb_dlane with its loop sub-modules and fb_ctxmem, fb_linebuf (decoder mode)
 =============  =============================================================================================
 
@@ -56,18 +56,34 @@ words, together with the matching words of the reconstructed row above.
 Loop unit
 ~~~~~~~~~
 
-fb_ctx sequences the lane. It starts a line when the line buffer has one, the packer has a free packet half and
-fb_rate has answered with the line's NEAR, and emits the line symbol. fb_ctx_loop codes one regular pixel a
-cycle. The gradients q1 and q2 depend only on the row above, so the row of 9 candidate contexts for the next
+fb_ctx joins the units of the lane and holds its symbol and pixel output registers, which stall the lane
+together. fb_ctx_seq sequences the lane. It starts a line when the line buffer has one, the packer has a free
+packet half and fb_rate has answered with the line's NEAR, and emits the line symbol. fb_ctx_walk holds the
+window of two 8-pixel words, forms the residues and gradients of the next pixel and decides which pixel is
+issued. fb_ctx_loop codes one regular pixel a cycle. The gradients q1 and q2 depend only on the row above, so the row of 9 candidate contexts for the next
 pixel is read from fb_ctxmem ahead of time. Ra, once known, selects q3 by comparing it against bounds that
 were computed from Rc ahead of the loop. The context update of pixel i reaches pixel i+1 through the store's
 forwarding, including the halving step. In near-lossless mode the reconstruction is formed from residues
 modulo 2 x NEAR + 1, so the loop has no divider.
 
+The line constants (NEAR, the modulus, MAXVAL and its residue, the range and its scaled forms, the inverse of
+2 x NEAR + 1 and T1 to T3) are registered by fb_ctx_seq at the line start or in the cycle after. Every group
+of readers then loads its own copy of them in the next cycle: the residue units and the gradient quantizers
+of fb_ctx_walk, the bounds and residues of fb_ctx_loop's first stage, its loop stage, its update stage, and
+the scan and the interruption pixel of fb_run. The copies are marked ``keep``, so synthesis does not merge
+them, and no single register drives the residue units of the whole lane. A copy follows its source one
+cycle later. The first pixel of a line is issued four cycles after the line start at the earliest, when every
+copy read at the issue has settled, and it reaches the loop stage two cycles after its issue, when the copies
+of MAXVAL and its residue have settled too. The lane's checker asserts that every copy equals its source
+where it is read.
+
 fb_run takes over when the gradients quantize to zero. It compares up to 8 source pixels a cycle against the
 run value, completes up to 8 run segments a cycle, and ends a run inside its first word without a rewind. A
 run that reaches the end of the stripe-line only advances RUNindex. The interruption pixel is coded with the
-two run-interruption contexts, which fb_ctxmem keeps beside the regular ones. At NEAR 0 a run that stops at its
+two run-interruption contexts, which fb_ctxmem keeps beside the regular ones. The interruption pixel is
+reconstructed in the cycle after the run stops, where its error is also reduced modulo the range and
+registered. Its symbol follows at the earliest one cycle later, and multiplies the registered error by the
+inverse of 2 x NEAR + 1. At NEAR 0 a run that stops at its
 first pixel is handled in the loop's own cycle, and its run end and interruption pixel travel as one merged
 symbol, so a band-start line of a pixel checkerboard still codes one pixel a cycle.
 

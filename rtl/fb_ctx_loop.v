@@ -117,9 +117,44 @@ module fb_ctx_loop #(
   input wire [PX_X_W-POS_BITS-1:0] word_i;
   output wire busy_o;
 
+  // copies of the line constants for each stage, loaded from the line registers during the
+  // line head and kept apart, so that no register drives the whole loop from afar
+  (* keep *) reg [NEAR_W-1:0] res_near_q;
+  (* keep *) reg [NEAR_W-1:0] bound_near_q;
+  (* keep *) reg [THRESH_W-1:0] bound_t1_q;
+  (* keep *) reg [THRESH_W-1:0] bound_t2_q;
+  (* keep *) reg [THRESH_W-1:0] bound_t3_q;
+  (* keep *) reg [NEAR_W-1:0] loop_near_q;
+  (* keep *) reg [PX_W-1:0] loop_maxval_q;
+  (* keep *) reg [MOD_W-1:0] loop_maxval_res_q;
+  (* keep *) reg [NEAR_W-1:0] update_near_q;
+  (* keep *) reg [SCALED_W-1:0] update_range_q;
+  (* keep *) reg [SCALED_W-1:0] update_half_q;
+  (* keep *) reg [SCALED_W-1:0] update_inverse_q;
+
+  always @(posedge clk_i) begin
+    res_near_q <= near_i;
+    bound_near_q <= near_i;
+    bound_t1_q <= t1_i;
+    bound_t2_q <= t2_i;
+    bound_t3_q <= t3_i;
+    loop_near_q <= near_i;
+    loop_maxval_q <= maxval_i;
+    loop_maxval_res_q <= maxval_res_i;
+    update_near_q <= near_i;
+    update_range_q <= range_scaled_i;
+    update_half_q <= half_scaled_i;
+    update_inverse_q <= inverse_i;
+  end
+
   // residue arithmetic modulo 2 * NEAR + 1
+  wire [MOD_W-1:0] bound_modulus;
   wire [MOD_W-1:0] modulus;
-  assign modulus = {near_i, 1'b1};
+  wire [MOD_W-1:0] update_modulus;
+
+  assign bound_modulus = {bound_near_q, 1'b1};
+  assign modulus = {loop_near_q, 1'b1};
+  assign update_modulus = {update_near_q, 1'b1};
 
   function [MOD_W-1:0] mod_add;
     input [MOD_W-1:0] left;
@@ -187,10 +222,10 @@ module fb_ctx_loop #(
       .MAX_BITS(MAX_BITS)
   ) u_bound (
       .ref_i(p1_rc_q),
-      .near_i(near_i),
-      .t1_i(t1_i),
-      .t2_i(t2_i),
-      .t3_i(t3_i),
+      .near_i(bound_near_q),
+      .t1_i(bound_t1_q),
+      .t2_i(bound_t2_q),
+      .t3_i(bound_t3_q),
       .bounds_o(p1_bounds)
   );
 
@@ -202,7 +237,7 @@ module fb_ctx_loop #(
           .SIGNED (1)
       ) u_c_res (
           .value_i(row_ctx_i[bank_index*CTX_W+CTX_C_LSB+:CTX_C_W]),
-          .near_i (near_i),
+          .near_i (res_near_q),
           .res_o  (p1_c_res[bank_index*MOD_W+:MOD_W])
       );
     end
@@ -247,7 +282,7 @@ module fb_ctx_loop #(
       l_row_q <= p1_row_q;
       l_ix_res_q <= p1_ix_res_q;
       l_rb_res_q <= p1_rb_res_q;
-      l_bc_res_q <= mod_add(p1_rb_res_q, mod_neg(p1_rc_res_q, modulus), modulus);
+      l_bc_res_q <= mod_add(p1_rb_res_q, mod_neg(p1_rc_res_q, bound_modulus), bound_modulus);
       l_bounds_q <= p1_bounds;
       l_ctx_q <= row_ctx_i;
       l_c_res_q <= p1_c_res;
@@ -321,8 +356,8 @@ module fb_ctx_loop #(
       .WIDTH(SCALED_W)
   ) u_modred (
       .err_i  (u_err_scaled_q),
-      .range_i(range_scaled_i[SCALED_W-2:0]),
-      .half_i (half_scaled_i[SCALED_W-2:0]),
+      .range_i(update_range_q[SCALED_W-2:0]),
+      .half_i (update_half_q[SCALED_W-2:0]),
       .err_o  (u_err_reduced)
   );
 
@@ -331,8 +366,8 @@ module fb_ctx_loop #(
       .MAX_BITS(MAX_BITS)
   ) u_bias (
       .err_scaled_i(u_err_scaled_q),
-      .range_scaled_i(range_scaled_i),
-      .half_scaled_i(half_scaled_i),
+      .range_scaled_i(update_range_q),
+      .half_scaled_i(update_half_q),
       .dec_thr_i(u_dec_thr_q),
       .inc_thr_i(u_inc_thr_q),
       .c_i(u_ctx_q[CTX_C_LSB+:CTX_C_W]),
@@ -346,9 +381,9 @@ module fb_ctx_loop #(
   wire [MOD_W-1:0] u_c_res_new;
   wire [MOD_W-1:0] one_res;
 
-  assign one_res = (near_i == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
-  assign u_c_res_down = mod_add(u_c_res_q, mod_neg(one_res, modulus), modulus);
-  assign u_c_res_up = mod_add(u_c_res_q, one_res, modulus);
+  assign one_res = (update_near_q == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
+  assign u_c_res_down = mod_add(u_c_res_q, mod_neg(one_res, update_modulus), update_modulus);
+  assign u_c_res_up = mod_add(u_c_res_q, one_res, update_modulus);
   assign u_c_res_new = u_step_down ? u_c_res_down : (u_step_up ? u_c_res_up : u_c_res_q);
 
   // candidate context: previous pixel, then the write in flight, then the row
@@ -434,9 +469,9 @@ module fb_ctx_loop #(
   assign c_wide = {{(SUM_W - CTX_C_W) {c_now[CTX_C_W-1]}}, c_now};
   assign corrected = negative ? ($signed({2'b00, med}) - c_wide) : ($signed({2'b00, med}) + c_wide);
   assign below = corrected < 0;
-  assign above = corrected > $signed({2'b00, maxval_i});
-  assign px = below ? {PX_W{1'b0}} : (above ? maxval_i : corrected[PX_W-1:0]);
-  assign px_res = below ? {MOD_W{1'b0}} : (above ? maxval_res_i : mod_add(
+  assign above = corrected > $signed({2'b00, loop_maxval_q});
+  assign px = below ? {PX_W{1'b0}} : (above ? loop_maxval_q : corrected[PX_W-1:0]);
+  assign px_res = below ? {MOD_W{1'b0}} : (above ? loop_maxval_res_q : mod_add(
       med_res, c_signed_res, modulus
   ));
 
@@ -453,9 +488,9 @@ module fb_ctx_loop #(
       .px_i(px),
       .px_res_i(px_res),
       .negative_i(negative),
-      .near_i(near_i),
-      .maxval_i(maxval_i),
-      .maxval_res_i(maxval_res_i),
+      .near_i(loop_near_q),
+      .maxval_i(loop_maxval_q),
+      .maxval_res_i(loop_maxval_res_q),
       .rx_o(rx),
       .rx_res_o(rx_res),
       .err_scaled_o(err_scaled)
@@ -527,7 +562,7 @@ module fb_ctx_loop #(
   wire [SCALED_W-1:0] quotient;
   wire [ERR_W-1:0] u_err;
 
-  assign quotient = u_err_reduced * inverse_i;
+  assign quotient = u_err_reduced * update_inverse_q;
 
   generate
     if (ERR_W > SCALED_W) begin : g_error_extend

@@ -31,6 +31,8 @@ rtl/fb_rdma.v
 rtl/fb_linebuf.v
 rtl/fb_run.v
 rtl/fb_ctx_loop.v
+rtl/fb_ctx_seq.v
+rtl/fb_ctx_walk.v
 rtl/fb_ctx.v
 rtl/fb_genc.v
 rtl/fb_crc32.v

@@ -126,6 +126,26 @@ module fb_run #(
   localparam [1:0] RI_CODE = 2'd2;
   localparam [1:0] RI_FAST = 2'd3;
 
+  // copies of the line constants beside their readers, loaded from the line registers during
+  // the line head and kept apart from the copies of the loop
+  (* keep *) reg [NEAR_W-1:0] scan_near_q;
+  (* keep *) reg [NEAR_W-1:0] ri_near_q;
+  (* keep *) reg [PX_W-1:0] ri_maxval_q;
+  (* keep *) reg [MOD_W-1:0] ri_maxval_res_q;
+  (* keep *) reg [SCALED_W-2:0] ri_range_q;
+  (* keep *) reg [SCALED_W-2:0] ri_half_q;
+  (* keep *) reg [SCALED_W-1:0] ri_inverse_q;
+
+  always @(posedge clk_i) begin
+    scan_near_q <= near_i;
+    ri_near_q <= near_i;
+    ri_maxval_q <= maxval_i;
+    ri_maxval_res_q <= maxval_res_i;
+    ri_range_q <= range_scaled_i;
+    ri_half_q <= half_scaled_i;
+    ri_inverse_q <= inverse_i;
+  end
+
   reg [1:0] state_q;
   reg [1:0] ri_phase_q;
   reg [PX_W-1:0] value_q;
@@ -181,7 +201,7 @@ module fb_run #(
 
   always @(*) begin
     for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
-      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_now, near_i);
+      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_now, scan_near_q);
     end
     matched = {STEP_W{1'b0}};
     stopped = 1'b0;
@@ -291,7 +311,7 @@ module fb_run #(
   assign stop_ix = word_src_i[stop_pos*PX_W+:PX_W];
   assign stop_rb = word_above_i[stop_pos*PX_W+:PX_W];
 
-  assign ri_type = within_near(value_now, stop_rb, near_i);
+  assign ri_type = within_near(value_now, stop_rb, scan_near_q);
   assign ri_negative = !ri_type && (value_now > stop_rb);
 
   // residues of the interruption pixel, formed from registers in its reconstruction cycle
@@ -304,7 +324,7 @@ module fb_run #(
       .VALUE_W(PX_W)
   ) u_ix_res (
       .value_i(ri_ix_q),
-      .near_i (near_i),
+      .near_i (ri_near_q),
       .res_o  (ri_ix_res)
   );
 
@@ -312,7 +332,7 @@ module fb_run #(
       .VALUE_W(PX_W)
   ) u_rb_res (
       .value_i(ri_rb_q),
-      .near_i (near_i),
+      .near_i (ri_near_q),
       .res_o  (ri_rb_res)
   );
 
@@ -323,7 +343,7 @@ module fb_run #(
   wire [MOD_W-1:0] ri_rx_res;
   wire [SCALED_W-1:0] ri_err_scaled;
   wire [SCALED_W-1:0] ri_err_reduced;
-  reg [SCALED_W-1:0] ri_err_scaled_q;
+  reg [SCALED_W-1:0] ri_err_reduced_q;
   reg ri_write_q;
   reg ri_write_type_q;
   reg [ERR_W-1:0] ri_write_err_q;
@@ -336,20 +356,22 @@ module fb_run #(
       .px_i(ri_px),
       .px_res_i(ri_px_res),
       .negative_i(ri_negative_q),
-      .near_i(near_i),
-      .maxval_i(maxval_i),
-      .maxval_res_i(maxval_res_i),
+      .near_i(ri_near_q),
+      .maxval_i(ri_maxval_q),
+      .maxval_res_i(ri_maxval_res_q),
       .rx_o(ri_rx),
       .rx_res_o(ri_rx_res),
       .err_scaled_o(ri_err_scaled)
   );
 
+  // the error is reduced in the reconstruction cycle and registered, so that the product of the
+  // next cycle starts from a register
   fb_modred #(
       .WIDTH(SCALED_W)
   ) u_modred (
-      .err_i  (ri_err_scaled_q),
-      .range_i(range_scaled_i),
-      .half_i (half_scaled_i),
+      .err_i  (ri_err_scaled),
+      .range_i(ri_range_q),
+      .half_i (ri_half_q),
       .err_o  (ri_err_reduced)
   );
 
@@ -365,7 +387,7 @@ module fb_run #(
   wire [CTX_N_W-1:0] ri_nn_old;
 
   // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
-  assign quotient = ri_err_reduced * inverse_i;
+  assign quotient = ri_err_reduced_q * ri_inverse_q;
 
   // a run that stopped at its first pixel at NEAR 0 codes it in the cycle after the start, where
   // the loop has already taken the pixel as Ra; at NEAR 0 the error needs no residues and no
@@ -378,8 +400,8 @@ module fb_run #(
       .WIDTH(SCALED_W)
   ) u_fast_modred (
       .err_i  (fast_scaled),
-      .range_i(range_scaled_i),
-      .half_i (half_scaled_i),
+      .range_i(ri_range_q),
+      .half_i (ri_half_q),
       .err_o  (fast_reduced)
   );
 
@@ -559,7 +581,7 @@ module fb_run #(
       ri_negative_q <= ri_negative;
     end
     if (advance_i && ri_recon_valid_o) begin
-      ri_err_scaled_q <= ri_err_scaled;
+      ri_err_reduced_q <= ri_err_reduced;
     end
     if (advance_i && emit_interrupt) begin
       ri_write_type_q <= ri_type_q;

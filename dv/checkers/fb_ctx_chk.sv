@@ -35,7 +35,26 @@ module fb_ctx_chk #(
     input logic run_keep,
     input logic run_second,
     input logic [1:0] window_count_q,
-    input logic advance
+    input logic advance,
+    input logic issue,
+    input logic [3:0] near,
+    input logic [15:0] t1,
+    input logic [MAX_BITS-1:0] maxval,
+    input logic [4:0] maxval_res,
+    input logic [3:0] walk_res_near,
+    input logic [3:0] walk_grad_near,
+    input logic [15:0] walk_t1_copy,
+    input logic p1_valid,
+    input logic [3:0] loop_res_near,
+    input logic [3:0] loop_bound_near,
+    input logic l_valid,
+    input logic [3:0] loop_near_copy,
+    input logic [MAX_BITS-1:0] loop_maxval_copy,
+    input logic [4:0] loop_maxval_res_copy,
+    input logic run_start,
+    input logic [3:0] run_scan_near,
+    input logic [3:0] run_ri_near,
+    input logic [MAX_BITS-1:0] run_maxval_copy
 );
 
   logic line_open;
@@ -129,6 +148,22 @@ module fb_ctx_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_second |-> window_count_q == 2'd2)
   else $error("ctx: run word ahead without a full window");
 
+  // the copies of the line constants have settled wherever they are read
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue |-> walk_res_near == near && walk_grad_near == near && walk_t1_copy == t1)
+  else $error("ctx: constant copy of the walker read before it settled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p1_valid |-> loop_res_near == near && loop_bound_near == near)
+  else $error("ctx: constant copy of the loop's first stage read before it settled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l_valid |-> loop_near_copy == near && loop_maxval_copy == maxval &&
+      loop_maxval_res_copy == maxval_res)
+  else $error("ctx: constant copy of the loop stage read before it settled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_start |-> run_scan_near == near && run_ri_near == near &&
+      run_maxval_copy == maxval)
+  else $error("ctx: constant copy of the run unit read before it settled");
+
 endmodule
 
 module fb_ctx_loop_chk #(
@@ -184,5 +219,25 @@ module fb_ctx_loop_chk #(
 
 endmodule
 
-bind fb_ctx fb_ctx_chk #(.MAX_BITS(MAX_BITS)) u_ctx_chk (.*);
+bind fb_ctx fb_ctx_chk #(
+    .MAX_BITS(MAX_BITS)
+) u_ctx_chk (
+    .run_second(u_walk.run_second),
+    .window_count_q(u_walk.window_count_q),
+    .walk_res_near(u_walk.res_near_q),
+    .walk_grad_near(u_walk.grad_near_q),
+    .walk_t1_copy(u_walk.grad_t1_q),
+    .p1_valid(u_loop.p1_valid_q),
+    .loop_res_near(u_loop.res_near_q),
+    .loop_bound_near(u_loop.bound_near_q),
+    .l_valid(u_loop.l_valid_q),
+    .loop_near_copy(u_loop.loop_near_q),
+    .loop_maxval_copy(u_loop.loop_maxval_q),
+    .loop_maxval_res_copy(u_loop.loop_maxval_res_q),
+    .run_start(run_taken),
+    .run_scan_near(u_run.scan_near_q),
+    .run_ri_near(u_run.ri_near_q),
+    .run_maxval_copy(u_run.ri_maxval_q),
+    .*
+);
 bind fb_ctx_loop fb_ctx_loop_chk #(.MAX_BITS(MAX_BITS)) u_loop_chk (.*);

@@ -18,10 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/fb_top.v" -match "*'dec_start'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx.v" -match "*'lb_word_last_i'*"
 
 // the encoder configuration word also carries the fields of the other units
-lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx.v" -match "*'cfg_now'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx_seq.v" -match "*'cfg_now'*"
 
 // the stripe width is a multiple of 8 pixels and at most 480, so only its word count is used
-lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx.v" -match "*'stripe_width'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx_seq.v" -match "*'stripe_width'*"
 
 // with MAX_BITS 16 the scaled product is one bit wider than the error it is cut to
 lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx_loop.v" -match "*'quotient'*"

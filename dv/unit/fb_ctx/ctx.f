@@ -22,6 +22,8 @@ fb_ctx_model.sv
 ../../../rtl/fb_ctxmem.v
 ../../../rtl/fb_ctx_loop.v
 ../../../rtl/fb_run.v
+../../../rtl/fb_ctx_seq.v
+../../../rtl/fb_ctx_walk.v
 ../../../rtl/fb_ctx.v
 ../../checkers/fb_ctxmem_chk.sv
 ../../checkers/fb_ctx_chk.sv

@@ -707,13 +707,13 @@ module tb_fb_ctx;
         seen_long_run++;
       if (u_dut.run_taken && u_dut.run_keep) seen_keep++;
       if (u_dut.run_taken && u_dut.run_stopped && !u_dut.run_keep) seen_short++;
-      if (u_dut.pop_count == 2'd2) seen_double_pop++;
+      if (u_dut.u_walk.pop_count == 2'd2) seen_double_pop++;
       if (u_dut.run_taken && u_dut.u_run.emit_interrupt) seen_back_to_back++;
       if (u_dut.run_taken && u_dut.run_eol) seen_first_step_end++;
     end
     if (rst_n && line_done && line_raw) seen_raw_reset++;
-    if (rst_n && line_done && u_dut.seq_q == 3'd1) seen_late_result++;
-    if (rst_n && line_done && line_raw && u_dut.seq_q == 3'd1) seen_late_raw++;
+    if (rst_n && line_done && u_dut.u_seq.seq_q == 3'd1) seen_late_result++;
+    if (rst_n && line_done && line_raw && u_dut.u_seq.seq_q == 3'd1) seen_late_raw++;
   end
 
   task automatic report_coverage();

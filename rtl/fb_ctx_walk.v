@@ -1,0 +1,484 @@
+module fb_ctx_walk #(
+    parameter integer MAX_BITS = 16
+) (
+    clk_i,
+    rst_ni,
+    advance_i,
+    line_start_i,
+    head_i,
+    code_i,
+    words_i,
+    near_i,
+    band_i,
+    p0_i,
+    t1_i,
+    t2_i,
+    t3_i,
+    lb_line_start_i,
+    lb_word_valid_i,
+    lb_word_ready_o,
+    lb_word_src_i,
+    lb_word_above_i,
+    window_ready_o,
+    first_pixel_o,
+    line_walked_o,
+    issue_o,
+    ix_o,
+    rb_o,
+    rc_o,
+    ix_res_o,
+    rb_res_o,
+    rc_res_o,
+    x_o,
+    zero_o,
+    negative_o,
+    row_o,
+    word_o,
+    recon_x_i,
+    verdict_i,
+    verdict_run_i,
+    verdict_differs_i,
+    zero_pending_i,
+    old_word_pending_i,
+    run_taken_o,
+    run_fast_o,
+    run_slow_o,
+    run_keep_o,
+    run_last_o,
+    run_word_valid_o,
+    run_src_o,
+    run_above_o,
+    word_last_o,
+    pos_o,
+    run_resume_i,
+    run_eol_i,
+    run_busy_i,
+    run_matched_i,
+    run_stopped_i,
+    run_step_i
+);
+
+  `include "fb_defs.vh"
+
+  localparam integer PX_W = MAX_BITS;
+  localparam integer WORD_W = PX_PER_WORD * MAX_BITS;
+  localparam integer MOD_W = NEAR_W + 1;
+  localparam integer WORDS_W = WORD_ADDR_W + 1;
+  localparam integer POS_W = 3;
+  localparam integer STEP_W = 4;
+  localparam integer Q_W = 4;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire advance_i;
+  input wire line_start_i;
+  input wire head_i;
+  input wire code_i;
+  input wire [WORDS_W-1:0] words_i;
+  input wire [NEAR_W-1:0] near_i;
+  input wire band_i;
+  input wire [PX_W-1:0] p0_i;
+  input wire [THRESH_W-1:0] t1_i;
+  input wire [THRESH_W-1:0] t2_i;
+  input wire [THRESH_W-1:0] t3_i;
+  input wire lb_line_start_i;
+  input wire lb_word_valid_i;
+  output wire lb_word_ready_o;
+  input wire [WORD_W-1:0] lb_word_src_i;
+  input wire [WORD_W-1:0] lb_word_above_i;
+  output wire window_ready_o;
+  output wire [PX_W-1:0] first_pixel_o;
+  output wire line_walked_o;
+  output wire issue_o;
+  output wire [PX_W-1:0] ix_o;
+  output wire [PX_W-1:0] rb_o;
+  output wire [PX_W-1:0] rc_o;
+  output wire [MOD_W-1:0] ix_res_o;
+  output wire [MOD_W-1:0] rb_res_o;
+  output wire [MOD_W-1:0] rc_res_o;
+  output wire [PX_X_W-1:0] x_o;
+  output wire zero_o;
+  output wire negative_o;
+  output wire [CTX_ROW_W-1:0] row_o;
+  output wire [WORD_ADDR_W-1:0] word_o;
+  input wire [PX_X_W-1:0] recon_x_i;
+  input wire verdict_i;
+  input wire verdict_run_i;
+  input wire verdict_differs_i;
+  input wire zero_pending_i;
+  input wire old_word_pending_i;
+  output wire run_taken_o;
+  output wire run_fast_o;
+  output wire run_slow_o;
+  output wire run_keep_o;
+  output wire run_last_o;
+  output wire run_word_valid_o;
+  output wire [WORD_W-1:0] run_src_o;
+  output wire [WORD_W-1:0] run_above_o;
+  output wire word_last_o;
+  output wire [POS_W-1:0] pos_o;
+  input wire run_resume_i;
+  input wire run_eol_i;
+  input wire run_busy_i;
+  input wire [STEP_W-1:0] run_matched_i;
+  input wire run_stopped_i;
+  input wire [STEP_W-1:0] run_step_i;
+
+  localparam WALK_REGULAR = 1'b0;
+  localparam WALK_RUN = 1'b1;
+
+  // copies of the line constants beside their readers, loaded from the line registers during
+  // the line head; kept apart so that no register drives every residue unit of the lane
+  (* keep *) reg [NEAR_W-1:0] res_near_q;
+  (* keep *) reg [NEAR_W-1:0] grad_near_q;
+  (* keep *) reg [THRESH_W-1:0] grad_t1_q;
+  (* keep *) reg [THRESH_W-1:0] grad_t2_q;
+  (* keep *) reg [THRESH_W-1:0] grad_t3_q;
+  (* keep *) reg lossless_q;
+
+  always @(posedge clk_i) begin
+    res_near_q  <= near_i;
+    grad_near_q <= near_i;
+    grad_t1_q   <= t1_i;
+    grad_t2_q   <= t2_i;
+    grad_t3_q   <= t3_i;
+    lossless_q  <= (near_i == {NEAR_W{1'b0}});
+  end
+
+  // walker state
+  reg walk_q;
+  reg ahead_q;
+  reg [WORDS_W-1:0] word_q;
+  reg [POS_W-1:0] pos_q;
+  reg [1:0] window_count_q;
+  reg [WORDS_W-1:0] words_in_q;
+  reg [WORD_W-1:0] window_src_q[0:1];
+  reg [WORD_W-1:0] window_above_q[0:1];
+  reg [PX_W-1:0] left_above_q;
+  wire line_walked;
+
+  assign line_walked = (word_q == words_i);
+
+  // pixel window of two words; the pointer is in the first, or in the second while a pixel of
+  // the first may still start a run (ahead)
+  wire [PX_X_W-1:0] x_now;
+  wire word_is_last;
+  wire pixel_ready;
+  wire [STEP_W-1:0] step;
+  wire [POS_W:0] pos_sum;
+  wire word_cross;
+  wire set_ahead;
+  wire release_word;
+  wire pop;
+  wire [1:0] pop_count;
+  wire push;
+  wire [WORD_W-1:0] current_src;
+  wire [WORD_W-1:0] current_above;
+
+  assign x_now = {word_q[WORD_ADDR_W-1:0], pos_q};
+  assign word_is_last = (word_q == words_i - 1'b1);
+  assign pixel_ready = !line_walked && (ahead_q ?
+      ((window_count_q == 2'd2) && (pos_q != {POS_W{1'b1}})) :
+      ((window_count_q != 2'd0) &&
+      ((pos_q != {POS_W{1'b1}}) || word_is_last || (window_count_q == 2'd2))));
+  assign lb_word_ready_o = (head_i || code_i) && !lb_line_start_i &&
+      (words_in_q != words_i) && (window_count_q != 2'd2);
+  assign push = lb_word_valid_i && lb_word_ready_o;
+  assign pos_sum = {1'b0, pos_q} + step;
+  assign word_cross = pos_sum[POS_W];
+  assign current_src = ahead_q ? window_src_q[1] : window_src_q[0];
+  assign current_above = ahead_q ? window_above_q[1] : window_above_q[0];
+
+  function [PX_W-1:0] pixel_of;
+    input [WORD_W-1:0] word;
+    input [POS_W-1:0] index;
+    begin
+      pixel_of = word[index*PX_W+:PX_W];
+    end
+  endfunction
+
+  // residues of the current word, for the loop and for a run's interruption pixel
+  wire [PX_PER_WORD*MOD_W-1:0] src_res;
+  wire [PX_PER_WORD*MOD_W-1:0] above_line_res;
+  wire [PX_PER_WORD*MOD_W-1:0] above_res;
+  wire [PX_W-1:0] left_above;
+  wire [MOD_W-1:0] left_res;
+  wire [MOD_W-1:0] p0_res;
+
+  genvar pixel_index;
+  generate
+    for (pixel_index = 0; pixel_index < PX_PER_WORD; pixel_index = pixel_index + 1) begin : g_res
+      fb_resid #(
+          .VALUE_W(PX_W)
+      ) u_src_res (
+          .value_i(current_src[pixel_index*PX_W+:PX_W]),
+          .near_i (res_near_q),
+          .res_o  (src_res[pixel_index*MOD_W+:MOD_W])
+      );
+
+      fb_resid #(
+          .VALUE_W(PX_W)
+      ) u_above_res (
+          .value_i(current_above[pixel_index*PX_W+:PX_W]),
+          .near_i (res_near_q),
+          .res_o  (above_line_res[pixel_index*MOD_W+:MOD_W])
+      );
+    end
+  endgenerate
+
+  assign left_above = ahead_q ? pixel_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
+
+  fb_resid #(
+      .VALUE_W(PX_W)
+  ) u_left_res (
+      .value_i(left_above),
+      .near_i (res_near_q),
+      .res_o  (left_res)
+  );
+
+  fb_resid #(
+      .VALUE_W(PX_W)
+  ) u_p0_res (
+      .value_i(p0_i),
+      .near_i (res_near_q),
+      .res_o  (p0_res)
+  );
+
+  assign above_res = band_i ? {PX_PER_WORD{p0_res}} : above_line_res;
+
+  // rows above a band's first line are the constant P0
+  wire [PX_W-1:0] ix;
+  wire [PX_W-1:0] rb;
+  wire [PX_W-1:0] rc;
+  wire [PX_W-1:0] rd;
+  wire [PX_W-1:0] rb_line;
+  wire [PX_W-1:0] rc_line;
+  wire [PX_W-1:0] rd_line;
+
+  assign ix = pixel_of(current_src, pos_q);
+  assign rb_line = pixel_of(current_above, pos_q);
+  assign rc_line = (x_now == {PX_X_W{1'b0}}) ? rb_line : ((pos_q != {POS_W{1'b0}}) ? pixel_of(
+      current_above, pos_q - 1'b1
+  ) : left_above);
+  assign rd_line = (word_is_last && (pos_q == {POS_W{1'b1}})) ? rb_line :
+      ((pos_q == {POS_W{1'b1}}) ? pixel_of(
+      window_above_q[1], {POS_W{1'b0}}
+  ) : pixel_of(
+      current_above, pos_q + 1'b1
+  ));
+  assign rb = band_i ? p0_i : rb_line;
+  assign rc = band_i ? p0_i : rc_line;
+  assign rd = band_i ? p0_i : rd_line;
+
+  wire [MOD_W-1:0] ix_res;
+  wire [MOD_W-1:0] rb_res;
+  wire [MOD_W-1:0] rc_res;
+  wire [POS_W-1:0] pos_left;
+
+  assign pos_left = pos_q - 1'b1;
+
+  assign ix_res = src_res[pos_q*MOD_W+:MOD_W];
+  assign rb_res = above_res[pos_q*MOD_W+:MOD_W];
+  assign rc_res = band_i ? p0_res : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
+      ((pos_q != {POS_W{1'b0}}) ? above_res[pos_left*MOD_W+:MOD_W] : left_res));
+
+  // gradients known ahead: q1, q2, sign and the context row
+  wire [PX_W:0] d1;
+  wire [PX_W:0] d2;
+  wire [Q_W-1:0] q1;
+  wire [Q_W-1:0] q2;
+  wire zero12;
+  wire negative12;
+  wire [Q_W-1:0] q1_merged;
+  wire [Q_W-1:0] q2_merged;
+  wire [CTX_ROW_W-1:0] row;
+
+  assign d1 = {1'b0, rd} - {1'b0, rb};
+  assign d2 = {1'b0, rb} - {1'b0, rc};
+
+  fb_gradq #(
+      .MAX_BITS(MAX_BITS)
+  ) u_q1 (
+      .diff_i(d1),
+      .near_i(grad_near_q),
+      .t1_i(grad_t1_q),
+      .t2_i(grad_t2_q),
+      .t3_i(grad_t3_q),
+      .q_o(q1)
+  );
+
+  fb_gradq #(
+      .MAX_BITS(MAX_BITS)
+  ) u_q2 (
+      .diff_i(d2),
+      .near_i(grad_near_q),
+      .t1_i(grad_t1_q),
+      .t2_i(grad_t2_q),
+      .t3_i(grad_t3_q),
+      .q_o(q2)
+  );
+
+  assign zero12 = (q1 == {Q_W{1'b0}}) && (q2 == {Q_W{1'b0}});
+  assign negative12 = q1[Q_W-1] || ((q1 == {Q_W{1'b0}}) && q2[Q_W-1]);
+  assign q1_merged = negative12 ? (~q1 + 1'b1) : q1;
+  assign q2_merged = negative12 ? (~q2 + 1'b1) : q2;
+  // row = 9 q1 + q2 after merging, which gives 0, 1..4 and 5..40
+  assign row = {q1_merged[2:0], 3'b000} + {{(CTX_ROW_W - Q_W) {q1_merged[Q_W-1]}}, q1_merged} +
+      {{(CTX_ROW_W - Q_W) {q2_merged[Q_W-1]}}, q2_merged};
+
+  // walker
+  wire issue;
+  wire walk_step;
+
+  // pixels after a possible run start are issued ahead and dropped if the run starts; the run
+  // takes its first word in the same cycle, from the word of its first pixel, which is the
+  // first of the window or, ahead, the second
+  wire run_taken;
+  wire run_fast;
+  wire run_slow;
+  wire run_keep;
+  wire [WORDS_W-1:0] run_word;
+  wire run_second;
+  wire [PX_X_W-1:0] start_next_x;
+  wire [WORDS_W-1:0] start_next_word;
+  wire start_cross;
+  wire [1:0] start_pops;
+
+  assign run_taken = verdict_i && verdict_run_i;
+  // a run that stops at its first pixel leaves the pixels issued after it valid: the next one
+  // waits in the loop for the interruption pixel's Ra, and the pointer stays
+  assign run_keep = run_stopped_i && (run_matched_i == {STEP_W{1'b0}});
+  // at NEAR 0 such a pixel is its own reconstruction, so the loop takes it as Ra at once and the
+  // walker goes on as after a regular pixel; the run unit then codes it with one merged symbol,
+  // unless it still finishes the previous run
+  assign run_fast = run_taken && verdict_differs_i && lossless_q && !run_busy_i;
+  assign run_slow = run_taken && !run_fast;
+  assign run_word = {{(WORDS_W - PX_X_W + POS_W) {1'b0}}, recon_x_i[PX_X_W-1:POS_W]};
+  assign run_second = ahead_q && (run_word == word_q);
+  assign start_next_x = recon_x_i + {{(PX_X_W - STEP_W) {1'b0}}, run_matched_i} +
+      {{(PX_X_W - 1) {1'b0}}, run_stopped_i};
+  assign start_next_word = {{(WORDS_W - PX_X_W + POS_W) {1'b0}}, start_next_x[PX_X_W-1:POS_W]};
+  assign start_cross = (start_next_x[PX_X_W-1:POS_W] != recon_x_i[PX_X_W-1:POS_W]);
+  assign start_pops = {1'b0, start_cross} + {1'b0, run_second};
+
+  assign issue = code_i && pixel_ready && !run_slow &&
+      ((walk_q == WALK_REGULAR) || ((walk_q == WALK_RUN) && run_resume_i));
+  assign walk_step = issue;
+  assign step = walk_step ? {{(STEP_W - 1) {1'b0}}, 1'b1} : run_step_i;
+
+  assign set_ahead = word_cross && issue && (zero_pending_i || zero12);
+  assign release_word = ahead_q && !old_word_pending_i && !run_slow;
+  assign pop = (word_cross && !set_ahead) || release_word;
+  assign pop_count = !advance_i ? 2'd0 : (run_slow ? (run_keep ? 2'd0 : start_pops) : {1'b0, pop});
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= WALK_REGULAR;
+    end else if (line_start_i) begin
+      walk_q <= WALK_REGULAR;
+    end else if (advance_i) begin
+      case (walk_q)
+        WALK_REGULAR: begin
+          if (run_slow) begin
+            walk_q <= WALK_RUN;
+          end
+        end
+        default: begin
+          if (issue || run_eol_i || !run_busy_i) begin
+            walk_q <= WALK_REGULAR;
+          end
+        end
+      endcase
+    end
+  end
+
+  // window fill and shift
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_count_q <= 2'd0;
+      words_in_q <= {WORDS_W{1'b0}};
+      word_q <= {WORDS_W{1'b0}};
+      pos_q <= {POS_W{1'b0}};
+      ahead_q <= 1'b0;
+    end else if (line_start_i) begin
+      window_count_q <= 2'd0;
+      words_in_q <= {WORDS_W{1'b0}};
+      word_q <= {WORDS_W{1'b0}};
+      pos_q <= {POS_W{1'b0}};
+      ahead_q <= 1'b0;
+    end else begin
+      if (push) begin
+        words_in_q <= words_in_q + 1'b1;
+      end
+      if (advance_i && run_slow) begin
+        if (!run_keep) begin
+          pos_q   <= start_next_x[POS_W-1:0];
+          word_q  <= start_next_word;
+          ahead_q <= 1'b0;
+        end
+      end else if (advance_i) begin
+        pos_q <= pos_sum[POS_W-1:0];
+        if (word_cross) begin
+          word_q <= word_q + 1'b1;
+        end
+        if (set_ahead) begin
+          ahead_q <= 1'b1;
+        end else if (release_word) begin
+          ahead_q <= 1'b0;
+        end
+      end
+      window_count_q <= window_count_q + {1'b0, push} - pop_count;
+    end
+  end
+
+  // two words leave at once only when the run's word was the second and the run left it
+  always @(posedge clk_i) begin
+    if (pop_count == 2'd2) begin
+      left_above_q <= pixel_of(window_above_q[1], {POS_W{1'b1}});
+    end else if (pop_count == 2'd1) begin
+      left_above_q <= pixel_of(window_above_q[0], {POS_W{1'b1}});
+      window_src_q[0] <= window_src_q[1];
+      window_above_q[0] <= window_above_q[1];
+      if (push && (window_count_q == 2'd1)) begin
+        window_src_q[0]   <= lb_word_src_i;
+        window_above_q[0] <= lb_word_above_i;
+      end
+    end else if (push) begin
+      if (window_count_q == 2'd0) begin
+        window_src_q[0]   <= lb_word_src_i;
+        window_above_q[0] <= lb_word_above_i;
+      end else begin
+        window_src_q[1]   <= lb_word_src_i;
+        window_above_q[1] <= lb_word_above_i;
+      end
+    end
+  end
+
+  assign window_ready_o = (window_count_q != 2'd0);
+  assign first_pixel_o = window_src_q[0][0+:PX_W];
+  assign line_walked_o = line_walked;
+  assign issue_o = issue;
+  assign ix_o = ix;
+  assign rb_o = rb;
+  assign rc_o = rc;
+  assign ix_res_o = ix_res;
+  assign rb_res_o = rb_res;
+  assign rc_res_o = rc_res;
+  assign x_o = x_now;
+  assign zero_o = zero12;
+  assign negative_o = negative12;
+  assign row_o = zero12 ? {CTX_ROW_W{1'b0}} : row;
+  assign word_o = word_q[WORD_ADDR_W-1:0];
+  assign run_taken_o = run_taken;
+  assign run_fast_o = run_fast;
+  assign run_slow_o = run_slow;
+  assign run_keep_o = run_keep;
+  assign run_last_o = (run_word == words_i - 1'b1);
+  assign run_word_valid_o = (window_count_q != 2'd0) && !line_walked;
+  assign run_src_o = run_second ? window_src_q[1] : window_src_q[0];
+  assign run_above_o = band_i ? {PX_PER_WORD{p0_i}} :
+      (run_second ? window_above_q[1] : window_above_q[0]);
+  assign word_last_o = word_is_last;
+  assign pos_o = pos_q;
+
+endmodule
