@@ -50,6 +50,7 @@ module fb_ctx #(
   localparam integer POS_W = 3;
   localparam integer STEP_W = 4;
   localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer RANGE_W = MAX_BITS + 1;
 
   input wire clk_i;
   input wire rst_ni;
@@ -116,6 +117,7 @@ module fb_ctx #(
   wire [MOD_W-1:0] maxval_res;
   wire [SCALED_W-1:0] range_scaled;
   wire [SCALED_W-1:0] half_scaled;
+  wire [RANGE_W-1:0] range;
   wire [SCALED_W-1:0] inverse;
   wire ctx_clear;
   wire [BITS_W-1:0] clear_bits;
@@ -172,6 +174,7 @@ module fb_ctx #(
       .maxval_res_o(maxval_res),
       .range_scaled_o(range_scaled),
       .half_scaled_o(half_scaled),
+      .range_o(range),
       .inverse_o(inverse),
       .clear_o(ctx_clear),
       .clear_bits_o(clear_bits),
@@ -419,6 +422,7 @@ module fb_ctx #(
       .maxval_res_i(maxval_res),
       .range_scaled_i(range_scaled[SCALED_W-2:0]),
       .half_scaled_i(half_scaled[SCALED_W-2:0]),
+      .range_i(range),
       .inverse_i(inverse),
       .word_valid_i(run_word_valid),
       .word_src_i(run_src),

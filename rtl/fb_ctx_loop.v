@@ -475,26 +475,128 @@ module fb_ctx_loop #(
       med_res, c_signed_res, modulus
   ));
 
-  // reconstruction within NEAR, congruent to the prediction
+  // reconstruction within NEAR, congruent to the prediction. Its offset from Ix is found from
+  // (Ix - Px) mod 2 NEAR + 1, which is formed for every candidate C and both signs beside q3,
+  // then for the three cases of the predictor, so only selects follow the clamp of Px
+  localparam integer RES_W = MOD_W + 1;
+  localparam integer CANDIDATES = CTX_BANKS + 2;
+
+  function signed [RES_W-1:0] offset_of;
+    input [MOD_W-1:0] difference;
+    input [NEAR_W-1:0] near;
+    input [MOD_W-1:0] base;
+    begin
+      offset_of = ({1'b0, difference} > {2'b00, near}) ? ({1'b0, difference} - {1'b0, base}) :
+          {1'b0, difference};
+    end
+  endfunction
+
+  wire [CANDIDATES*MOD_W-1:0] candidate_res;
+  wire [CANDIDATES*MOD_W-1:0] ix_less_c;
+  wire [CANDIDATES*MOD_W-1:0] ix_plus_c;
+  reg [MOD_W-1:0] row_less_c;
+  reg [MOD_W-1:0] row_plus_c;
+  wire [MOD_W-1:0] chosen_less_c;
+  wire [MOD_W-1:0] chosen_plus_c;
+  wire [MOD_W-1:0] ix_less_signed_c;
+  wire [MOD_W-1:0] med_sum_res;
+  wire signed [RES_W-1:0] offset_sum;
+  wire signed [RES_W-1:0] offset_ra;
+  wire signed [RES_W-1:0] offset_rb;
+  reg signed [RES_W-1:0] offset_med;
+  wire signed [RES_W-1:0] offset_below;
+  wire signed [RES_W-1:0] offset_above;
+  wire signed [RES_W-1:0] offset;
+
+  assign candidate_res = {w_c_res_q, u_c_res_new, l_c_res_q};
+
+  generate
+    for (bank_index = 0; bank_index < CANDIDATES; bank_index = bank_index + 1) begin : g_ix_c
+      assign ix_less_c[bank_index*MOD_W+:MOD_W] = mod_add(
+          l_ix_res_q, mod_neg(candidate_res[bank_index*MOD_W+:MOD_W], modulus), modulus
+      );
+      assign ix_plus_c[bank_index*MOD_W+:MOD_W] = mod_add(
+          l_ix_res_q, candidate_res[bank_index*MOD_W+:MOD_W], modulus
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    row_less_c = ix_less_c[0+:MOD_W];
+    row_plus_c = ix_plus_c[0+:MOD_W];
+    for (candidate = 1; candidate < CTX_BANKS; candidate = candidate + 1) begin
+      if (bank == candidate[CTX_BANK_W-1:0]) begin
+        row_less_c = ix_less_c[candidate*MOD_W+:MOD_W];
+        row_plus_c = ix_plus_c[candidate*MOD_W+:MOD_W];
+      end
+    end
+  end
+
+  assign chosen_less_c = hit_u ? ix_less_c[CTX_BANKS*MOD_W+:MOD_W] :
+      (hit_w ? ix_less_c[(CTX_BANKS+1)*MOD_W+:MOD_W] : row_less_c);
+  assign chosen_plus_c = hit_u ? ix_plus_c[CTX_BANKS*MOD_W+:MOD_W] :
+      (hit_w ? ix_plus_c[(CTX_BANKS+1)*MOD_W+:MOD_W] : row_plus_c);
+  assign ix_less_signed_c = negative ? chosen_plus_c : chosen_less_c;
+
+  assign med_sum_res = mod_add(ra_res_now, l_bc_res_q, modulus);
+  assign offset_sum = offset_of(
+      mod_add(ix_less_signed_c, mod_neg(med_sum_res, modulus), modulus), loop_near_q, modulus
+  );
+  assign offset_ra = offset_of(
+      mod_add(ix_less_signed_c, mod_neg(ra_res_now, modulus), modulus), loop_near_q, modulus
+  );
+  assign offset_rb = offset_of(
+      mod_add(ix_less_signed_c, mod_neg(l_rb_res_q, modulus), modulus), loop_near_q, modulus
+  );
+
+  // the cases of the predictor once more
+  always @(*) begin
+    if (l_rb_q >= l_rc_q) begin
+      if (ra_now <= l_rc_q) begin
+        offset_med = offset_sum;
+      end else begin
+        offset_med = (ra_now >= l_rb_q) ? offset_ra : offset_rb;
+      end
+    end else begin
+      if (ra_now >= l_rc_q) begin
+        offset_med = offset_sum;
+      end else begin
+        offset_med = (ra_now >= l_rb_q) ? offset_rb : offset_ra;
+      end
+    end
+  end
+
+  assign offset_below = offset_of(l_ix_res_q, loop_near_q, modulus);
+  assign offset_above = offset_of(
+      mod_add(l_ix_res_q, mod_neg(loop_maxval_res_q, modulus), modulus), loop_near_q, modulus
+  );
+  assign offset = below ? offset_below : (above ? offset_above : offset_med);
+
   wire [PX_W-1:0] rx;
   wire [MOD_W-1:0] rx_res;
   wire [SCALED_W-1:0] err_scaled;
+  wire signed [SCALED_W-1:0] offset_wide;
+  wire signed [SCALED_W-1:0] ix_wide;
+  wire signed [SCALED_W-1:0] px_wide;
+  wire signed [SCALED_W-1:0] rx_raw;
+  wire signed [SCALED_W-1:0] error_step;
+  wire signed [SCALED_W-1:0] error_step_negated;
+  wire rx_below;
+  wire rx_above;
 
-  fb_nearq #(
-      .MAX_BITS(MAX_BITS)
-  ) u_nearq (
-      .ix_i(l_ix_q),
-      .ix_res_i(l_ix_res_q),
-      .px_i(px),
-      .px_res_i(px_res),
-      .negative_i(negative),
-      .near_i(loop_near_q),
-      .maxval_i(loop_maxval_q),
-      .maxval_res_i(loop_maxval_res_q),
-      .rx_o(rx),
-      .rx_res_o(rx_res),
-      .err_scaled_o(err_scaled)
-  );
+  assign offset_wide = {{(SCALED_W - RES_W) {offset[RES_W-1]}}, offset};
+  assign ix_wide = {2'b00, l_ix_q};
+  assign px_wide = {2'b00, px};
+  assign rx_raw = ix_wide - offset_wide;
+  assign rx_below = rx_raw < 0;
+  assign rx_above = rx_raw > $signed({2'b00, loop_maxval_q});
+  assign rx = rx_below ? {PX_W{1'b0}} : (rx_above ? loop_maxval_q : rx_raw[PX_W-1:0]);
+  assign rx_res = rx_below ? {MOD_W{1'b0}} : (rx_above ? loop_maxval_res_q : px_res);
+
+  // quantized error times 2 * NEAR + 1, sign applied, before modulo reduction
+  assign error_step = ix_wide - px_wide - offset_wide;
+  assign error_step_negated = px_wide + offset_wide - ix_wide;
+  assign err_scaled = negative ? error_step_negated : error_step;
 
   wire l_regular;
   assign l_regular = l_valid_q && !run_start;

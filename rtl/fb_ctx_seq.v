@@ -43,6 +43,7 @@ module fb_ctx_seq #(
     maxval_res_o,
     range_scaled_o,
     half_scaled_o,
+    range_o,
     inverse_o,
     clear_o,
     clear_bits_o,
@@ -103,6 +104,7 @@ module fb_ctx_seq #(
   output wire [MOD_W-1:0] maxval_res_o;
   output wire [SCALED_W-1:0] range_scaled_o;
   output wire [SCALED_W-1:0] half_scaled_o;
+  output wire [RANGE_W-1:0] range_o;
   output wire [SCALED_W-1:0] inverse_o;
   output wire clear_o;
   output wire [BITS_W-1:0] clear_bits_o;
@@ -298,7 +300,7 @@ module fb_ctx_seq #(
   // reads its own copy of NEAR, away from the copies of the loop
   wire [PX_W-1:0] maxval_now;
   wire [MOD_W-1:0] unused_mod;
-  wire [RANGE_W-1:0] unused_range;
+  wire [RANGE_W-1:0] range_now;
   wire [RANGE_W-1:0] unused_range_half;
   wire [SCALED_W-1:0] range_scaled_now;
   wire [SCALED_W-1:0] half_scaled_now;
@@ -312,6 +314,7 @@ module fb_ctx_seq #(
   reg [MOD_W-1:0] maxval_res_q;
   reg [SCALED_W-1:0] range_scaled_q;
   reg [SCALED_W-1:0] half_scaled_q;
+  reg [RANGE_W-1:0] range_q;
   reg [SCALED_W-1:0] inverse_q;
 
   fb_range #(
@@ -321,7 +324,7 @@ module fb_ctx_seq #(
       .near_i(near_q),
       .maxval_o(maxval_now),
       .mod_o(unused_mod),
-      .range_o(unused_range),
+      .range_o(range_now),
       .range_half_o(unused_range_half),
       .range_scaled_o(range_scaled_now),
       .half_scaled_o(half_scaled_now),
@@ -345,6 +348,7 @@ module fb_ctx_seq #(
     maxval_res_q <= maxval_res_now;
     range_scaled_q <= range_scaled_now;
     half_scaled_q <= half_scaled_now;
+    range_q <= range_now;
     inverse_q <= inverse_now;
   end
 
@@ -407,6 +411,7 @@ module fb_ctx_seq #(
   assign maxval_res_o = maxval_res_q;
   assign range_scaled_o = range_scaled_q;
   assign half_scaled_o = half_scaled_q;
+  assign range_o = range_q;
   assign inverse_o = inverse_q;
   assign clear_o = clear_q;
   assign clear_bits_o = clear_bits_q;

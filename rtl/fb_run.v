@@ -15,6 +15,7 @@ module fb_run #(
     maxval_res_i,
     range_scaled_i,
     half_scaled_i,
+    range_i,
     inverse_i,
     word_valid_i,
     word_src_i,
@@ -57,6 +58,7 @@ module fb_run #(
   localparam integer PX_W = MAX_BITS;
   localparam integer MOD_W = NEAR_W + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer POS_W = 3;
   localparam integer STEP_W = 4;
   localparam integer SEGMENT_W = 16;
@@ -82,6 +84,7 @@ module fb_run #(
   input wire [MOD_W-1:0] maxval_res_i;
   input wire [SCALED_W-2:0] range_scaled_i;
   input wire [SCALED_W-2:0] half_scaled_i;
+  input wire [RANGE_W-1:0] range_i;
   input wire [SCALED_W-1:0] inverse_i;
   input wire word_valid_i;
   input wire [PX_PER_WORD*PX_W-1:0] word_src_i;
@@ -132,8 +135,9 @@ module fb_run #(
   (* keep *) reg [NEAR_W-1:0] ri_near_q;
   (* keep *) reg [PX_W-1:0] ri_maxval_q;
   (* keep *) reg [MOD_W-1:0] ri_maxval_res_q;
-  (* keep *) reg [SCALED_W-2:0] ri_range_q;
-  (* keep *) reg [SCALED_W-2:0] ri_half_q;
+  (* keep *) reg [SCALED_W-2:0] ri_range_scaled_q;
+  (* keep *) reg [SCALED_W-2:0] ri_half_scaled_q;
+  (* keep *) reg [RANGE_W-1:0] ri_range_q;
   (* keep *) reg [SCALED_W-1:0] ri_inverse_q;
 
   always @(posedge clk_i) begin
@@ -141,8 +145,9 @@ module fb_run #(
     ri_near_q <= near_i;
     ri_maxval_q <= maxval_i;
     ri_maxval_res_q <= maxval_res_i;
-    ri_range_q <= range_scaled_i;
-    ri_half_q <= half_scaled_i;
+    ri_range_scaled_q <= range_scaled_i;
+    ri_half_scaled_q <= half_scaled_i;
+    ri_range_q <= range_i;
     ri_inverse_q <= inverse_i;
   end
 
@@ -342,8 +347,7 @@ module fb_run #(
   wire [PX_W-1:0] ri_rx;
   wire [MOD_W-1:0] ri_rx_res;
   wire [SCALED_W-1:0] ri_err_scaled;
-  wire [SCALED_W-1:0] ri_err_reduced;
-  reg [SCALED_W-1:0] ri_err_reduced_q;
+  reg [SCALED_W-1:0] ri_err_scaled_q;
   reg ri_write_q;
   reg ri_write_type_q;
   reg [ERR_W-1:0] ri_write_err_q;
@@ -364,17 +368,6 @@ module fb_run #(
       .err_scaled_o(ri_err_scaled)
   );
 
-  // the error is reduced in the reconstruction cycle and registered, so that the product of the
-  // next cycle starts from a register
-  fb_modred #(
-      .WIDTH(SCALED_W)
-  ) u_modred (
-      .err_i  (ri_err_scaled),
-      .range_i(ri_range_q),
-      .half_i (ri_half_q),
-      .err_o  (ri_err_reduced)
-  );
-
   wire [ERR_W-1:0] ri_err;
   wire [SCALED_W-1:0] quotient;
   wire [SCALED_W-1:0] fast_step;
@@ -386,8 +379,27 @@ module fb_run #(
   wire [CTX_N_W-1:0] ri_n_old;
   wire [CTX_N_W-1:0] ri_nn_old;
 
-  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
-  assign quotient = ri_err_reduced_q * ri_inverse_q;
+  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it. The
+  // product is taken of the registered error before its reduction modulo the range, which only
+  // adds or takes away the scaled range; that turns into the range itself in the quotient, so the
+  // reduction is found beside the product and applied after it
+  wire signed [SCALED_W-1:0] ri_error;
+  wire signed [SCALED_W-1:0] ri_lifted;
+  wire ri_error_low;
+  wire ri_lifted_high;
+  wire [SCALED_W-1:0] ri_product;
+  wire [SCALED_W-1:0] ri_range_wide;
+  wire [SCALED_W-1:0] ri_correction;
+
+  assign ri_error = ri_err_scaled_q;
+  assign ri_error_low = ri_error < 0;
+  assign ri_lifted = ri_error_low ? (ri_error + $signed({1'b0, ri_range_scaled_q})) : ri_error;
+  assign ri_lifted_high = ri_lifted >= $signed({1'b0, ri_half_scaled_q});
+  assign ri_product = ri_err_scaled_q * ri_inverse_q;
+  assign ri_range_wide = {{(SCALED_W - RANGE_W) {1'b0}}, ri_range_q};
+  assign ri_correction = (ri_error_low && !ri_lifted_high) ? ri_range_wide :
+      ((!ri_error_low && ri_lifted_high) ? (~ri_range_wide + 1'b1) : {SCALED_W{1'b0}});
+  assign quotient = ri_product + ri_correction;
 
   // a run that stopped at its first pixel at NEAR 0 codes it in the cycle after the start, where
   // the loop has already taken the pixel as Ra; at NEAR 0 the error needs no residues and no
@@ -400,8 +412,8 @@ module fb_run #(
       .WIDTH(SCALED_W)
   ) u_fast_modred (
       .err_i  (fast_scaled),
-      .range_i(ri_range_q),
-      .half_i (ri_half_q),
+      .range_i(ri_range_scaled_q),
+      .half_i (ri_half_scaled_q),
       .err_o  (fast_reduced)
   );
 
@@ -581,7 +593,7 @@ module fb_run #(
       ri_negative_q <= ri_negative;
     end
     if (advance_i && ri_recon_valid_o) begin
-      ri_err_reduced_q <= ri_err_reduced;
+      ri_err_scaled_q <= ri_err_scaled;
     end
     if (advance_i && emit_interrupt) begin
       ri_write_type_q <= ri_type_q;

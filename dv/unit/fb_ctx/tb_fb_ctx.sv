@@ -682,6 +682,7 @@ module tb_fb_ctx;
   int seen_halving_forward;
   int seen_write_forward;
   int seen_reduction;
+  int seen_ri_reduction[2];
   int seen_line_end_run;
   int seen_interrupt[2];
   int seen_raw_reset;
@@ -701,6 +702,12 @@ module tb_fb_ctx;
       if (u_dut.u_loop.l_regular && u_dut.u_loop.hit_w && !u_dut.u_loop.hit_u) seen_write_forward++;
       if (u_dut.u_loop.u_valid_q && u_dut.u_loop.u_err_scaled_q != u_dut.u_loop.u_err_reduced)
         seen_reduction++;
+      if (u_dut.u_run.emit_interrupt && !u_dut.u_run.emit_merged && u_dut.u_run.ri_error_low &&
+          !u_dut.u_run.ri_lifted_high)
+        seen_ri_reduction[0]++;
+      if (u_dut.u_run.emit_interrupt && !u_dut.u_run.emit_merged && !u_dut.u_run.ri_error_low &&
+          u_dut.u_run.ri_lifted_high)
+        seen_ri_reduction[1]++;
       if (u_dut.run_eol) seen_line_end_run++;
       if (u_dut.run_sym_valid && u_dut.run_sym[59:57] == 3'd4) seen_interrupt[u_dut.run_sym[52]]++;
       if (u_dut.run_sym_valid && u_dut.run_sym[59:57] == 3'd2 && u_dut.run_sym[3:0] == 4'd8)
@@ -724,6 +731,10 @@ module tb_fb_ctx;
     if (seen_halving_forward == 0) fail("coverage", "no halving on a forwarded context");
     if (seen_write_forward == 0) fail("coverage", "no forward from the write register");
     if (seen_reduction == 0) fail("coverage", "no modulo reduction");
+    $display("NOTE interruption errors reduced up %0d, down %0d", seen_ri_reduction[0],
+             seen_ri_reduction[1]);
+    if (seen_ri_reduction[0] == 0 || seen_ri_reduction[1] == 0)
+      fail("coverage", "an interruption error reduction missing");
     if (seen_line_end_run == 0) fail("coverage", "no run to the stripe edge");
     if (seen_interrupt[0] == 0 || seen_interrupt[1] == 0)
       fail("coverage", "an interruption type missing");
