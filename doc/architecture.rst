@@ -64,7 +64,9 @@ issued. fb_ctx_loop codes one regular pixel a cycle. The gradients q1 and q2 dep
 pixel is read from fb_ctxmem ahead of time. Ra, once known, selects q3 by comparing it against bounds that
 were computed from Rc ahead of the loop. The context update of pixel i reaches pixel i+1 through the store's
 forwarding, including the halving step. In near-lossless mode the reconstruction is formed from residues
-modulo 2 x NEAR + 1, so the loop has no divider.
+modulo 2 x NEAR + 1, so the loop has no divider. The residue of Ix less the signed C is formed for all 9
+candidates, both forwarded contexts and both signs while q3 is found, and the offset of the reconstruction
+from Ix for each case of the predictor, so that only selects follow the clamp of the prediction.
 
 The line constants (NEAR, the modulus, MAXVAL and its residue, the range and its scaled forms, the inverse of
 2 x NEAR + 1 and T1 to T3) are registered by fb_ctx_seq at the line start or in the cycle after. Every group
@@ -81,9 +83,10 @@ fb_run takes over when the gradients quantize to zero. It compares up to 8 sourc
 run value, completes up to 8 run segments a cycle, and ends a run inside its first word without a rewind. A
 run that reaches the end of the stripe-line only advances RUNindex. The interruption pixel is coded with the
 two run-interruption contexts, which fb_ctxmem keeps beside the regular ones. The interruption pixel is
-reconstructed in the cycle after the run stops, where its error is also reduced modulo the range and
-registered. Its symbol follows at the earliest one cycle later, and multiplies the registered error by the
-inverse of 2 x NEAR + 1. At NEAR 0 a run that stops at its
+reconstructed in the cycle after the run stops, and its error times 2 x NEAR + 1 is registered there. Its
+symbol follows at the earliest one cycle later. The registered error is multiplied by the inverse of
+2 x NEAR + 1 at once, and its reduction modulo the range is applied to the product by adding or taking away
+the range. At NEAR 0 a run that stops at its
 first pixel is handled in the loop's own cycle, and its run end and interruption pixel travel as one merged
 symbol, so a band-start line of a pixel checkerboard still codes one pixel a cycle.
 
