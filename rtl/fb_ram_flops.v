@@ -15,50 +15,22 @@ module fb_ram_flops #(
     output reg [WIDTH-1:0] rd_data_o
 );
 
-  reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+  localparam integer ROWS = 1 << ADDR_BITS;
 
-  // an array of 2^n rows is indexed directly; a shorter one is reached row by row, so an
-  // address past its end writes nothing and reads zero
-  generate
-    if (DEPTH == (1 << ADDR_BITS)) begin : g_full
-      always @(posedge clk_i) begin
-        if (wr_en_i) begin
-          mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
-        end
-      end
+  // every address has a row; rows from DEPTH on are never written, so synthesis drops them
+  reg [WIDTH-1:0] mem_q[0:ROWS-1];
 
-      always @(posedge clk_i) begin
-        if (rd_en_i) begin
-          rd_data_o <= mem_q[rd_addr_i];
-        end
-      end
-    end else begin : g_short
-      reg [WIDTH-1:0] rd_word;
-      integer row;
-
-      always @(posedge clk_i) begin
-        for (row = 0; row < DEPTH; row = row + 1) begin
-          if (wr_en_i && (wr_addr_i == row[ADDR_BITS-1:0])) begin
-            mem_q[row] <= (mem_q[row] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
-          end
-        end
-      end
-
-      always @(*) begin
-        rd_word = {WIDTH{1'b0}};
-        for (row = 0; row < DEPTH; row = row + 1) begin
-          if (rd_addr_i == row[ADDR_BITS-1:0]) begin
-            rd_word = mem_q[row];
-          end
-        end
-      end
-
-      always @(posedge clk_i) begin
-        if (rd_en_i) begin
-          rd_data_o <= rd_word;
-        end
-      end
+  // data array, no reset
+  always @(posedge clk_i) begin
+    if (wr_en_i && (wr_addr_i < DEPTH)) begin
+      mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
     end
-  endgenerate
+  end
+
+  always @(posedge clk_i) begin
+    if (rd_en_i) begin
+      rd_data_o <= mem_q[rd_addr_i];
+    end
+  end
 
 endmodule
