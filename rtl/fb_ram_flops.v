@@ -16,13 +16,15 @@ module fb_ram_flops #(
 );
 
   localparam integer ROWS = 1 << ADDR_BITS;
+  localparam integer LAST = DEPTH - 1;
+  localparam [ADDR_BITS-1:0] LAST_ROW = LAST[ADDR_BITS-1:0];
 
   // every address has a row; rows from DEPTH on are never written, so synthesis drops them
   reg [WIDTH-1:0] mem_q[0:ROWS-1];
 
   // data array, no reset
   always @(posedge clk_i) begin
-    if (wr_en_i && (wr_addr_i < DEPTH)) begin
+    if (wr_en_i && (wr_addr_i <= LAST_ROW)) begin
       mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
     end
   end
