@@ -145,11 +145,16 @@ module fb_ctx_walk #(
     lossless_q  <= (near_i == {NEAR_W{1'b0}});
   end
 
-  // walker state
+  // walker state; the pointer and the ahead flag have kept copies that drive the pixel and
+  // residue selects of the source and the row above, to split their fan-out
   reg walk_q;
   reg ahead_q;
+  (* keep *) reg ahead_src_q;
+  (* keep *) reg ahead_above_q;
   reg [WORDS_W-1:0] word_q;
   reg [POS_W-1:0] pos_q;
+  (* keep *) reg [POS_W-1:0] pos_src_q;
+  (* keep *) reg [POS_W-1:0] pos_above_q;
   reg [1:0] window_count_q;
   reg [WORDS_W-1:0] words_in_q;
   reg [WORD_W-1:0] window_src_q[0:1];
@@ -186,8 +191,8 @@ module fb_ctx_walk #(
   assign push = lb_word_valid_i && lb_word_ready_o;
   assign pos_sum = {1'b0, pos_q} + step;
   assign word_cross = pos_sum[POS_W];
-  assign current_src = ahead_q ? window_src_q[1] : window_src_q[0];
-  assign current_above = ahead_q ? window_above_q[1] : window_above_q[0];
+  assign current_src = ahead_src_q ? window_src_q[1] : window_src_q[0];
+  assign current_above = ahead_above_q ? window_above_q[1] : window_above_q[0];
 
   function [PX_W-1:0] pixel_of;
     input [WORD_W-1:0] word;
@@ -226,7 +231,7 @@ module fb_ctx_walk #(
     end
   endgenerate
 
-  assign left_above = ahead_q ? pixel_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
+  assign left_above = ahead_above_q ? pixel_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
 
   fb_resid #(
       .VALUE_W(PX_W)
@@ -255,16 +260,16 @@ module fb_ctx_walk #(
   wire [PX_W-1:0] rc_line;
   wire [PX_W-1:0] rd_line;
 
-  assign ix = pixel_of(current_src, pos_q);
-  assign rb_line = pixel_of(current_above, pos_q);
-  assign rc_line = (x_now == {PX_X_W{1'b0}}) ? rb_line : ((pos_q != {POS_W{1'b0}}) ? pixel_of(
-      current_above, pos_q - 1'b1
+  assign ix = pixel_of(current_src, pos_src_q);
+  assign rb_line = pixel_of(current_above, pos_above_q);
+  assign rc_line = (x_now == {PX_X_W{1'b0}}) ? rb_line : ((pos_above_q != {POS_W{1'b0}}) ? pixel_of(
+      current_above, pos_above_q - 1'b1
   ) : left_above);
-  assign rd_line = (word_is_last && (pos_q == {POS_W{1'b1}})) ? rb_line :
-      ((pos_q == {POS_W{1'b1}}) ? pixel_of(
+  assign rd_line = (word_is_last && (pos_above_q == {POS_W{1'b1}})) ? rb_line :
+      ((pos_above_q == {POS_W{1'b1}}) ? pixel_of(
       window_above_q[1], {POS_W{1'b0}}
   ) : pixel_of(
-      current_above, pos_q + 1'b1
+      current_above, pos_above_q + 1'b1
   ));
   assign rb = band_i ? p0_i : rb_line;
   assign rc = band_i ? p0_i : rc_line;
@@ -275,12 +280,12 @@ module fb_ctx_walk #(
   wire [MOD_W-1:0] rc_res;
   wire [POS_W-1:0] pos_left;
 
-  assign pos_left = pos_q - 1'b1;
+  assign pos_left = pos_above_q - 1'b1;
 
-  assign ix_res = src_res[pos_q*MOD_W+:MOD_W];
-  assign rb_res = above_res[pos_q*MOD_W+:MOD_W];
+  assign ix_res = src_res[pos_src_q*MOD_W+:MOD_W];
+  assign rb_res = above_res[pos_above_q*MOD_W+:MOD_W];
   assign rc_res = band_i ? p0_res : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
-      ((pos_q != {POS_W{1'b0}}) ? above_res[pos_left*MOD_W+:MOD_W] : left_res));
+      ((pos_above_q != {POS_W{1'b0}}) ? above_res[pos_left*MOD_W+:MOD_W] : left_res));
 
   // gradients known ahead: q1, q2, sign and the context row
   wire [PX_W:0] d1;
@@ -399,32 +404,50 @@ module fb_ctx_walk #(
       words_in_q <= {WORDS_W{1'b0}};
       word_q <= {WORDS_W{1'b0}};
       pos_q <= {POS_W{1'b0}};
+      pos_src_q <= {POS_W{1'b0}};
+      pos_above_q <= {POS_W{1'b0}};
       ahead_q <= 1'b0;
+      ahead_src_q <= 1'b0;
+      ahead_above_q <= 1'b0;
     end else if (line_start_i) begin
       window_count_q <= 2'd0;
       words_in_q <= {WORDS_W{1'b0}};
       word_q <= {WORDS_W{1'b0}};
       pos_q <= {POS_W{1'b0}};
+      pos_src_q <= {POS_W{1'b0}};
+      pos_above_q <= {POS_W{1'b0}};
       ahead_q <= 1'b0;
+      ahead_src_q <= 1'b0;
+      ahead_above_q <= 1'b0;
     end else begin
       if (push) begin
         words_in_q <= words_in_q + 1'b1;
       end
       if (advance_i && run_slow) begin
         if (!run_keep) begin
-          pos_q   <= start_next_x[POS_W-1:0];
-          word_q  <= start_next_word;
+          pos_q <= start_next_x[POS_W-1:0];
+          pos_src_q <= start_next_x[POS_W-1:0];
+          pos_above_q <= start_next_x[POS_W-1:0];
+          word_q <= start_next_word;
           ahead_q <= 1'b0;
+          ahead_src_q <= 1'b0;
+          ahead_above_q <= 1'b0;
         end
       end else if (advance_i) begin
         pos_q <= pos_sum[POS_W-1:0];
+        pos_src_q <= pos_sum[POS_W-1:0];
+        pos_above_q <= pos_sum[POS_W-1:0];
         if (word_cross) begin
           word_q <= word_q + 1'b1;
         end
         if (set_ahead) begin
           ahead_q <= 1'b1;
+          ahead_src_q <= 1'b1;
+          ahead_above_q <= 1'b1;
         end else if (release_word) begin
           ahead_q <= 1'b0;
+          ahead_src_q <= 1'b0;
+          ahead_above_q <= 1'b0;
         end
       end
       window_count_q <= window_count_q + {1'b0, push} - pop_count;

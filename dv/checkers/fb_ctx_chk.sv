@@ -52,6 +52,12 @@ module fb_ctx_chk #(
     input logic [MAX_BITS-1:0] loop_maxval_copy,
     input logic [4:0] loop_maxval_res_copy,
     input logic run_start,
+    input logic [2:0] walk_pos,
+    input logic [2:0] walk_pos_src,
+    input logic [2:0] walk_pos_above,
+    input logic walk_ahead,
+    input logic walk_ahead_src,
+    input logic walk_ahead_above,
     input logic [3:0] run_scan_near,
     input logic [3:0] run_ri_near,
     input logic [MAX_BITS-1:0] run_maxval_copy
@@ -148,6 +154,12 @@ module fb_ctx_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_second |-> window_count_q == 2'd2)
   else $error("ctx: run word ahead without a full window");
 
+  // the walker's copies of its pointer move with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_pos_src == walk_pos && walk_pos_above == walk_pos && walk_ahead_src == walk_ahead &&
+      walk_ahead_above == walk_ahead)
+  else $error("ctx: copy of the walker's pointer differs from it");
+
   // the copies of the line constants have settled wherever they are read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> walk_res_near == near && walk_grad_near == near && walk_t1_copy == t1)
@@ -235,6 +247,12 @@ bind fb_ctx fb_ctx_chk #(
     .loop_maxval_copy(u_loop.loop_maxval_q),
     .loop_maxval_res_copy(u_loop.loop_maxval_res_q),
     .run_start(run_taken),
+    .walk_pos(u_walk.pos_q),
+    .walk_pos_src(u_walk.pos_src_q),
+    .walk_pos_above(u_walk.pos_above_q),
+    .walk_ahead(u_walk.ahead_q),
+    .walk_ahead_src(u_walk.ahead_src_q),
+    .walk_ahead_above(u_walk.ahead_above_q),
     .run_scan_near(u_run.scan_near_q),
     .run_ri_near(u_run.ri_near_q),
     .run_maxval_copy(u_run.ri_maxval_q),
