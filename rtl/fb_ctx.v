@@ -106,19 +106,19 @@ module fb_ctx #(
   wire head_symbol;
   wire eol_symbol;
   wire [SYM_W-1:0] line_sym;
-  wire [WORDS_W-1:0] words;
-  wire [NEAR_W-1:0] near;
-  wire band;
-  wire [PX_W-1:0] p0;
-  wire [THRESH_W-1:0] t1;
-  wire [THRESH_W-1:0] t2;
-  wire [THRESH_W-1:0] t3;
-  wire [PX_W-1:0] maxval;
-  wire [MOD_W-1:0] maxval_res;
-  wire [SCALED_W-1:0] range_scaled;
-  wire [SCALED_W-1:0] half_scaled;
-  wire [RANGE_W-1:0] range;
-  wire [SCALED_W-1:0] inverse;
+  wire [WORDS_W-1:0] line_words;
+  wire [NEAR_W-1:0] line_near;
+  wire line_band;
+  wire [PX_W-1:0] line_p0;
+  wire [THRESH_W-1:0] line_t1;
+  wire [THRESH_W-1:0] line_t2;
+  wire [THRESH_W-1:0] line_t3;
+  wire [PX_W-1:0] line_maxval;
+  wire [MOD_W-1:0] line_maxval_res;
+  wire [SCALED_W-1:0] line_range_scaled;
+  wire [SCALED_W-1:0] line_half_scaled;
+  wire [RANGE_W-1:0] line_range;
+  wire [SCALED_W-1:0] line_inverse;
   wire ctx_clear;
   wire [BITS_W-1:0] clear_bits;
   wire [NEAR_W-1:0] clear_near;
@@ -163,19 +163,19 @@ module fb_ctx #(
       .head_symbol_o(head_symbol),
       .eol_symbol_o(eol_symbol),
       .line_sym_o(line_sym),
-      .words_o(words),
-      .near_o(near),
-      .band_o(band),
-      .p0_o(p0),
-      .t1_o(t1),
-      .t2_o(t2),
-      .t3_o(t3),
-      .maxval_o(maxval),
-      .maxval_res_o(maxval_res),
-      .range_scaled_o(range_scaled),
-      .half_scaled_o(half_scaled),
-      .range_o(range),
-      .inverse_o(inverse),
+      .words_o(line_words),
+      .near_o(line_near),
+      .band_o(line_band),
+      .p0_o(line_p0),
+      .t1_o(line_t1),
+      .t2_o(line_t2),
+      .t3_o(line_t3),
+      .maxval_o(line_maxval),
+      .maxval_res_o(line_maxval_res),
+      .range_scaled_o(line_range_scaled),
+      .half_scaled_o(line_half_scaled),
+      .range_o(line_range),
+      .inverse_o(line_inverse),
       .clear_o(ctx_clear),
       .clear_bits_o(clear_bits),
       .clear_near_o(clear_near),
@@ -274,13 +274,13 @@ module fb_ctx #(
       .line_start_i(line_start),
       .head_i(seq_head),
       .code_i(seq_code),
-      .words_i(words),
-      .near_i(near),
-      .band_i(band),
-      .p0_i(p0),
-      .t1_i(t1),
-      .t2_i(t2),
-      .t3_i(t3),
+      .words_i(line_words),
+      .near_i(line_near),
+      .band_i(line_band),
+      .p0_i(line_p0),
+      .t1_i(line_t1),
+      .t2_i(line_t2),
+      .t3_i(line_t3),
       .lb_line_start_i(lb_line_start_o),
       .lb_word_valid_i(lb_word_valid_i),
       .lb_word_ready_o(lb_word_ready_o),
@@ -345,15 +345,15 @@ module fb_ctx #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .advance_i(advance),
-      .near_i(near),
-      .maxval_i(maxval),
-      .maxval_res_i(maxval_res),
-      .range_scaled_i(range_scaled),
-      .half_scaled_i(half_scaled),
-      .inverse_i(inverse),
-      .t1_i(t1),
-      .t2_i(t2),
-      .t3_i(t3),
+      .near_i(line_near),
+      .maxval_i(line_maxval),
+      .maxval_res_i(line_maxval_res),
+      .range_scaled_i(line_range_scaled),
+      .half_scaled_i(line_half_scaled),
+      .inverse_i(line_inverse),
+      .t1_i(line_t1),
+      .t2_i(line_t2),
+      .t3_i(line_t3),
       .issue_i(issue),
       .issue_ix_i(ix),
       .issue_rb_i(rb),
@@ -417,13 +417,13 @@ module fb_ctx #(
       .start_res_i(run_res),
       .start_pos_i(recon_x[POS_W-1:0]),
       .start_last_i(run_last),
-      .near_i(near),
-      .maxval_i(maxval),
-      .maxval_res_i(maxval_res),
-      .range_scaled_i(range_scaled[SCALED_W-2:0]),
-      .half_scaled_i(half_scaled[SCALED_W-2:0]),
-      .range_i(range),
-      .inverse_i(inverse),
+      .near_i(line_near),
+      .maxval_i(line_maxval),
+      .maxval_res_i(line_maxval_res),
+      .range_scaled_i(line_range_scaled[SCALED_W-2:0]),
+      .half_scaled_i(line_half_scaled[SCALED_W-2:0]),
+      .range_i(line_range),
+      .inverse_i(line_inverse),
       .word_valid_i(run_word_valid),
       .word_src_i(run_src),
       .word_above_i(run_above),

@@ -37,10 +37,10 @@ module fb_ctx_chk #(
     input logic [1:0] window_count_q,
     input logic advance,
     input logic issue,
-    input logic [3:0] near,
-    input logic [15:0] t1,
-    input logic [MAX_BITS-1:0] maxval,
-    input logic [4:0] maxval_res,
+    input logic [3:0] line_near,
+    input logic [15:0] line_t1,
+    input logic [MAX_BITS-1:0] line_maxval,
+    input logic [4:0] line_maxval_res,
     input logic [3:0] walk_res_near,
     input logic [3:0] walk_grad_near,
     input logic [15:0] walk_t1_copy,
@@ -162,18 +162,18 @@ module fb_ctx_chk #(
 
   // the copies of the line constants have settled wherever they are read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue |-> walk_res_near == near && walk_grad_near == near && walk_t1_copy == t1)
+      issue |-> walk_res_near == line_near && walk_grad_near == line_near && walk_t1_copy == line_t1)
   else $error("ctx: constant copy of the walker read before it settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p1_valid |-> loop_res_near == near && loop_bound_near == near)
+      p1_valid |-> loop_res_near == line_near && loop_bound_near == line_near)
   else $error("ctx: constant copy of the loop's first stage read before it settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      l_valid |-> loop_near_copy == near && loop_maxval_copy == maxval &&
-      loop_maxval_res_copy == maxval_res)
+      l_valid |-> loop_near_copy == line_near && loop_maxval_copy == line_maxval &&
+      loop_maxval_res_copy == line_maxval_res)
   else $error("ctx: constant copy of the loop stage read before it settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      run_start |-> run_scan_near == near && run_ri_near == near &&
-      run_maxval_copy == maxval)
+      run_start |-> run_scan_near == line_near && run_ri_near == line_near &&
+      run_maxval_copy == line_maxval)
   else $error("ctx: constant copy of the run unit read before it settled");
 
 endmodule

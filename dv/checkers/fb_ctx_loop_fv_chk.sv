@@ -120,7 +120,7 @@ bind fb_ctx fb_ctx_loop_fv_chk #(
     .clear_i(ctx_clear),
     .clear_bits_i(clear_bits),
     .clear_near_i(clear_near),
-    .near_i(near),
+    .near_i(line_near),
     .advance_i(advance),
     .loop_busy_i(loop_busy),
     .w_valid_i(u_loop.w_valid_q),
