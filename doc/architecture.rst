@@ -77,7 +77,8 @@ them, and no single register drives the residue units of the whole lane. A copy 
 cycle later. The first pixel of a line is issued four cycles after the line start at the earliest, when every
 copy read at the issue has settled, and it reaches the loop stage two cycles after its issue, when the copies
 of MAXVAL and its residue have settled too. The lane's checker asserts that every copy equals its source
-where it is read.
+where it is read. fb_ctx_walk keeps two further copies of its pixel pointer and of its ahead flag, one for the
+selects of the source word and one for those of the row above, for the same reason.
 
 fb_run takes over when the gradients quantize to zero. It compares up to 8 source pixels a cycle against the
 run value, completes up to 8 run segments a cycle, and ends a run inside its first word without a rewind. A
