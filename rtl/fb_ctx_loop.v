@@ -117,9 +117,44 @@ module fb_ctx_loop #(
   input wire [PX_X_W-POS_BITS-1:0] word_i;
   output wire busy_o;
 
+  // copies of the line constants for each stage, loaded from the line registers during the
+  // line head and kept apart, so that no register drives the whole loop from afar
+  (* keep *) reg [NEAR_W-1:0] res_near_q;
+  (* keep *) reg [NEAR_W-1:0] bound_near_q;
+  (* keep *) reg [THRESH_W-1:0] bound_t1_q;
+  (* keep *) reg [THRESH_W-1:0] bound_t2_q;
+  (* keep *) reg [THRESH_W-1:0] bound_t3_q;
+  (* keep *) reg [NEAR_W-1:0] loop_near_q;
+  (* keep *) reg [PX_W-1:0] loop_maxval_q;
+  (* keep *) reg [MOD_W-1:0] loop_maxval_res_q;
+  (* keep *) reg [NEAR_W-1:0] update_near_q;
+  (* keep *) reg [SCALED_W-1:0] update_range_q;
+  (* keep *) reg [SCALED_W-1:0] update_half_q;
+  (* keep *) reg [SCALED_W-1:0] update_inverse_q;
+
+  always @(posedge clk_i) begin
+    res_near_q <= near_i;
+    bound_near_q <= near_i;
+    bound_t1_q <= t1_i;
+    bound_t2_q <= t2_i;
+    bound_t3_q <= t3_i;
+    loop_near_q <= near_i;
+    loop_maxval_q <= maxval_i;
+    loop_maxval_res_q <= maxval_res_i;
+    update_near_q <= near_i;
+    update_range_q <= range_scaled_i;
+    update_half_q <= half_scaled_i;
+    update_inverse_q <= inverse_i;
+  end
+
   // residue arithmetic modulo 2 * NEAR + 1
+  wire [MOD_W-1:0] bound_modulus;
   wire [MOD_W-1:0] modulus;
-  assign modulus = {near_i, 1'b1};
+  wire [MOD_W-1:0] update_modulus;
+
+  assign bound_modulus = {bound_near_q, 1'b1};
+  assign modulus = {loop_near_q, 1'b1};
+  assign update_modulus = {update_near_q, 1'b1};
 
   function [MOD_W-1:0] mod_add;
     input [MOD_W-1:0] left;
@@ -187,10 +222,10 @@ module fb_ctx_loop #(
       .MAX_BITS(MAX_BITS)
   ) u_bound (
       .ref_i(p1_rc_q),
-      .near_i(near_i),
-      .t1_i(t1_i),
-      .t2_i(t2_i),
-      .t3_i(t3_i),
+      .near_i(bound_near_q),
+      .t1_i(bound_t1_q),
+      .t2_i(bound_t2_q),
+      .t3_i(bound_t3_q),
       .bounds_o(p1_bounds)
   );
 
@@ -202,7 +237,7 @@ module fb_ctx_loop #(
           .SIGNED (1)
       ) u_c_res (
           .value_i(row_ctx_i[bank_index*CTX_W+CTX_C_LSB+:CTX_C_W]),
-          .near_i (near_i),
+          .near_i (res_near_q),
           .res_o  (p1_c_res[bank_index*MOD_W+:MOD_W])
       );
     end
@@ -247,7 +282,7 @@ module fb_ctx_loop #(
       l_row_q <= p1_row_q;
       l_ix_res_q <= p1_ix_res_q;
       l_rb_res_q <= p1_rb_res_q;
-      l_bc_res_q <= mod_add(p1_rb_res_q, mod_neg(p1_rc_res_q, modulus), modulus);
+      l_bc_res_q <= mod_add(p1_rb_res_q, mod_neg(p1_rc_res_q, bound_modulus), bound_modulus);
       l_bounds_q <= p1_bounds;
       l_ctx_q <= row_ctx_i;
       l_c_res_q <= p1_c_res;
@@ -321,8 +356,8 @@ module fb_ctx_loop #(
       .WIDTH(SCALED_W)
   ) u_modred (
       .err_i  (u_err_scaled_q),
-      .range_i(range_scaled_i[SCALED_W-2:0]),
-      .half_i (half_scaled_i[SCALED_W-2:0]),
+      .range_i(update_range_q[SCALED_W-2:0]),
+      .half_i (update_half_q[SCALED_W-2:0]),
       .err_o  (u_err_reduced)
   );
 
@@ -331,8 +366,8 @@ module fb_ctx_loop #(
       .MAX_BITS(MAX_BITS)
   ) u_bias (
       .err_scaled_i(u_err_scaled_q),
-      .range_scaled_i(range_scaled_i),
-      .half_scaled_i(half_scaled_i),
+      .range_scaled_i(update_range_q),
+      .half_scaled_i(update_half_q),
       .dec_thr_i(u_dec_thr_q),
       .inc_thr_i(u_inc_thr_q),
       .c_i(u_ctx_q[CTX_C_LSB+:CTX_C_W]),
@@ -346,9 +381,9 @@ module fb_ctx_loop #(
   wire [MOD_W-1:0] u_c_res_new;
   wire [MOD_W-1:0] one_res;
 
-  assign one_res = (near_i == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
-  assign u_c_res_down = mod_add(u_c_res_q, mod_neg(one_res, modulus), modulus);
-  assign u_c_res_up = mod_add(u_c_res_q, one_res, modulus);
+  assign one_res = (update_near_q == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
+  assign u_c_res_down = mod_add(u_c_res_q, mod_neg(one_res, update_modulus), update_modulus);
+  assign u_c_res_up = mod_add(u_c_res_q, one_res, update_modulus);
   assign u_c_res_new = u_step_down ? u_c_res_down : (u_step_up ? u_c_res_up : u_c_res_q);
 
   // candidate context: previous pixel, then the write in flight, then the row
@@ -434,32 +469,134 @@ module fb_ctx_loop #(
   assign c_wide = {{(SUM_W - CTX_C_W) {c_now[CTX_C_W-1]}}, c_now};
   assign corrected = negative ? ($signed({2'b00, med}) - c_wide) : ($signed({2'b00, med}) + c_wide);
   assign below = corrected < 0;
-  assign above = corrected > $signed({2'b00, maxval_i});
-  assign px = below ? {PX_W{1'b0}} : (above ? maxval_i : corrected[PX_W-1:0]);
-  assign px_res = below ? {MOD_W{1'b0}} : (above ? maxval_res_i : mod_add(
+  assign above = corrected > $signed({2'b00, loop_maxval_q});
+  assign px = below ? {PX_W{1'b0}} : (above ? loop_maxval_q : corrected[PX_W-1:0]);
+  assign px_res = below ? {MOD_W{1'b0}} : (above ? loop_maxval_res_q : mod_add(
       med_res, c_signed_res, modulus
   ));
 
-  // reconstruction within NEAR, congruent to the prediction
+  // reconstruction within NEAR, congruent to the prediction. Its offset from Ix is found from
+  // (Ix - Px) mod 2 NEAR + 1, which is formed for every candidate C and both signs beside q3,
+  // then for the three cases of the predictor, so only selects follow the clamp of Px
+  localparam integer RES_W = MOD_W + 1;
+  localparam integer CANDIDATES = CTX_BANKS + 2;
+
+  function signed [RES_W-1:0] offset_of;
+    input [MOD_W-1:0] difference;
+    input [NEAR_W-1:0] near;
+    input [MOD_W-1:0] base;
+    begin
+      offset_of = ({1'b0, difference} > {2'b00, near}) ? ({1'b0, difference} - {1'b0, base}) :
+          {1'b0, difference};
+    end
+  endfunction
+
+  wire [CANDIDATES*MOD_W-1:0] candidate_res;
+  wire [CANDIDATES*MOD_W-1:0] ix_less_c;
+  wire [CANDIDATES*MOD_W-1:0] ix_plus_c;
+  reg [MOD_W-1:0] row_less_c;
+  reg [MOD_W-1:0] row_plus_c;
+  wire [MOD_W-1:0] chosen_less_c;
+  wire [MOD_W-1:0] chosen_plus_c;
+  wire [MOD_W-1:0] ix_less_signed_c;
+  wire [MOD_W-1:0] med_sum_res;
+  wire signed [RES_W-1:0] offset_sum;
+  wire signed [RES_W-1:0] offset_ra;
+  wire signed [RES_W-1:0] offset_rb;
+  reg signed [RES_W-1:0] offset_med;
+  wire signed [RES_W-1:0] offset_below;
+  wire signed [RES_W-1:0] offset_above;
+  wire signed [RES_W-1:0] offset;
+
+  assign candidate_res = {w_c_res_q, u_c_res_new, l_c_res_q};
+
+  generate
+    for (bank_index = 0; bank_index < CANDIDATES; bank_index = bank_index + 1) begin : g_ix_c
+      assign ix_less_c[bank_index*MOD_W+:MOD_W] = mod_add(
+          l_ix_res_q, mod_neg(candidate_res[bank_index*MOD_W+:MOD_W], modulus), modulus
+      );
+      assign ix_plus_c[bank_index*MOD_W+:MOD_W] = mod_add(
+          l_ix_res_q, candidate_res[bank_index*MOD_W+:MOD_W], modulus
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    row_less_c = ix_less_c[0+:MOD_W];
+    row_plus_c = ix_plus_c[0+:MOD_W];
+    for (candidate = 1; candidate < CTX_BANKS; candidate = candidate + 1) begin
+      if (bank == candidate[CTX_BANK_W-1:0]) begin
+        row_less_c = ix_less_c[candidate*MOD_W+:MOD_W];
+        row_plus_c = ix_plus_c[candidate*MOD_W+:MOD_W];
+      end
+    end
+  end
+
+  assign chosen_less_c = hit_u ? ix_less_c[CTX_BANKS*MOD_W+:MOD_W] :
+      (hit_w ? ix_less_c[(CTX_BANKS+1)*MOD_W+:MOD_W] : row_less_c);
+  assign chosen_plus_c = hit_u ? ix_plus_c[CTX_BANKS*MOD_W+:MOD_W] :
+      (hit_w ? ix_plus_c[(CTX_BANKS+1)*MOD_W+:MOD_W] : row_plus_c);
+  assign ix_less_signed_c = negative ? chosen_plus_c : chosen_less_c;
+
+  assign med_sum_res = mod_add(ra_res_now, l_bc_res_q, modulus);
+  assign offset_sum = offset_of(
+      mod_add(ix_less_signed_c, mod_neg(med_sum_res, modulus), modulus), loop_near_q, modulus
+  );
+  assign offset_ra = offset_of(
+      mod_add(ix_less_signed_c, mod_neg(ra_res_now, modulus), modulus), loop_near_q, modulus
+  );
+  assign offset_rb = offset_of(
+      mod_add(ix_less_signed_c, mod_neg(l_rb_res_q, modulus), modulus), loop_near_q, modulus
+  );
+
+  // the cases of the predictor once more
+  always @(*) begin
+    if (l_rb_q >= l_rc_q) begin
+      if (ra_now <= l_rc_q) begin
+        offset_med = offset_sum;
+      end else begin
+        offset_med = (ra_now >= l_rb_q) ? offset_ra : offset_rb;
+      end
+    end else begin
+      if (ra_now >= l_rc_q) begin
+        offset_med = offset_sum;
+      end else begin
+        offset_med = (ra_now >= l_rb_q) ? offset_rb : offset_ra;
+      end
+    end
+  end
+
+  assign offset_below = offset_of(l_ix_res_q, loop_near_q, modulus);
+  assign offset_above = offset_of(
+      mod_add(l_ix_res_q, mod_neg(loop_maxval_res_q, modulus), modulus), loop_near_q, modulus
+  );
+  assign offset = below ? offset_below : (above ? offset_above : offset_med);
+
   wire [PX_W-1:0] rx;
   wire [MOD_W-1:0] rx_res;
   wire [SCALED_W-1:0] err_scaled;
+  wire signed [SCALED_W-1:0] offset_wide;
+  wire signed [SCALED_W-1:0] ix_wide;
+  wire signed [SCALED_W-1:0] px_wide;
+  wire signed [SCALED_W-1:0] rx_raw;
+  wire signed [SCALED_W-1:0] error_step;
+  wire signed [SCALED_W-1:0] error_step_negated;
+  wire rx_below;
+  wire rx_above;
 
-  fb_nearq #(
-      .MAX_BITS(MAX_BITS)
-  ) u_nearq (
-      .ix_i(l_ix_q),
-      .ix_res_i(l_ix_res_q),
-      .px_i(px),
-      .px_res_i(px_res),
-      .negative_i(negative),
-      .near_i(near_i),
-      .maxval_i(maxval_i),
-      .maxval_res_i(maxval_res_i),
-      .rx_o(rx),
-      .rx_res_o(rx_res),
-      .err_scaled_o(err_scaled)
-  );
+  assign offset_wide = {{(SCALED_W - RES_W) {offset[RES_W-1]}}, offset};
+  assign ix_wide = {2'b00, l_ix_q};
+  assign px_wide = {2'b00, px};
+  assign rx_raw = ix_wide - offset_wide;
+  assign rx_below = rx_raw < 0;
+  assign rx_above = rx_raw > $signed({2'b00, loop_maxval_q});
+  assign rx = rx_below ? {PX_W{1'b0}} : (rx_above ? loop_maxval_q : rx_raw[PX_W-1:0]);
+  assign rx_res = rx_below ? {MOD_W{1'b0}} : (rx_above ? loop_maxval_res_q : px_res);
+
+  // quantized error times 2 * NEAR + 1, sign applied, before modulo reduction
+  assign error_step = ix_wide - px_wide - offset_wide;
+  assign error_step_negated = px_wide + offset_wide - ix_wide;
+  assign err_scaled = negative ? error_step_negated : error_step;
 
   wire l_regular;
   assign l_regular = l_valid_q && !run_start;
@@ -527,7 +664,7 @@ module fb_ctx_loop #(
   wire [SCALED_W-1:0] quotient;
   wire [ERR_W-1:0] u_err;
 
-  assign quotient = u_err_reduced * inverse_i;
+  assign quotient = u_err_reduced * update_inverse_q;
 
   generate
     if (ERR_W > SCALED_W) begin : g_error_extend

@@ -15,6 +15,7 @@ module fb_run #(
     maxval_res_i,
     range_scaled_i,
     half_scaled_i,
+    range_i,
     inverse_i,
     word_valid_i,
     word_src_i,
@@ -57,6 +58,7 @@ module fb_run #(
   localparam integer PX_W = MAX_BITS;
   localparam integer MOD_W = NEAR_W + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer POS_W = 3;
   localparam integer STEP_W = 4;
   localparam integer SEGMENT_W = 16;
@@ -82,6 +84,7 @@ module fb_run #(
   input wire [MOD_W-1:0] maxval_res_i;
   input wire [SCALED_W-2:0] range_scaled_i;
   input wire [SCALED_W-2:0] half_scaled_i;
+  input wire [RANGE_W-1:0] range_i;
   input wire [SCALED_W-1:0] inverse_i;
   input wire word_valid_i;
   input wire [PX_PER_WORD*PX_W-1:0] word_src_i;
@@ -125,6 +128,28 @@ module fb_run #(
   localparam [1:0] RI_RECON = 2'd1;
   localparam [1:0] RI_CODE = 2'd2;
   localparam [1:0] RI_FAST = 2'd3;
+
+  // copies of the line constants beside their readers, loaded from the line registers during
+  // the line head and kept apart from the copies of the loop
+  (* keep *) reg [NEAR_W-1:0] scan_near_q;
+  (* keep *) reg [NEAR_W-1:0] ri_near_q;
+  (* keep *) reg [PX_W-1:0] ri_maxval_q;
+  (* keep *) reg [MOD_W-1:0] ri_maxval_res_q;
+  (* keep *) reg [SCALED_W-2:0] ri_range_scaled_q;
+  (* keep *) reg [SCALED_W-2:0] ri_half_scaled_q;
+  (* keep *) reg [RANGE_W-1:0] ri_range_q;
+  (* keep *) reg [SCALED_W-1:0] ri_inverse_q;
+
+  always @(posedge clk_i) begin
+    scan_near_q <= near_i;
+    ri_near_q <= near_i;
+    ri_maxval_q <= maxval_i;
+    ri_maxval_res_q <= maxval_res_i;
+    ri_range_scaled_q <= range_scaled_i;
+    ri_half_scaled_q <= half_scaled_i;
+    ri_range_q <= range_i;
+    ri_inverse_q <= inverse_i;
+  end
 
   reg [1:0] state_q;
   reg [1:0] ri_phase_q;
@@ -181,7 +206,7 @@ module fb_run #(
 
   always @(*) begin
     for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
-      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_now, near_i);
+      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_now, scan_near_q);
     end
     matched = {STEP_W{1'b0}};
     stopped = 1'b0;
@@ -291,7 +316,7 @@ module fb_run #(
   assign stop_ix = word_src_i[stop_pos*PX_W+:PX_W];
   assign stop_rb = word_above_i[stop_pos*PX_W+:PX_W];
 
-  assign ri_type = within_near(value_now, stop_rb, near_i);
+  assign ri_type = within_near(value_now, stop_rb, scan_near_q);
   assign ri_negative = !ri_type && (value_now > stop_rb);
 
   // residues of the interruption pixel, formed from registers in its reconstruction cycle
@@ -304,7 +329,7 @@ module fb_run #(
       .VALUE_W(PX_W)
   ) u_ix_res (
       .value_i(ri_ix_q),
-      .near_i (near_i),
+      .near_i (ri_near_q),
       .res_o  (ri_ix_res)
   );
 
@@ -312,7 +337,7 @@ module fb_run #(
       .VALUE_W(PX_W)
   ) u_rb_res (
       .value_i(ri_rb_q),
-      .near_i (near_i),
+      .near_i (ri_near_q),
       .res_o  (ri_rb_res)
   );
 
@@ -322,7 +347,6 @@ module fb_run #(
   wire [PX_W-1:0] ri_rx;
   wire [MOD_W-1:0] ri_rx_res;
   wire [SCALED_W-1:0] ri_err_scaled;
-  wire [SCALED_W-1:0] ri_err_reduced;
   reg [SCALED_W-1:0] ri_err_scaled_q;
   reg ri_write_q;
   reg ri_write_type_q;
@@ -336,21 +360,12 @@ module fb_run #(
       .px_i(ri_px),
       .px_res_i(ri_px_res),
       .negative_i(ri_negative_q),
-      .near_i(near_i),
-      .maxval_i(maxval_i),
-      .maxval_res_i(maxval_res_i),
+      .near_i(ri_near_q),
+      .maxval_i(ri_maxval_q),
+      .maxval_res_i(ri_maxval_res_q),
       .rx_o(ri_rx),
       .rx_res_o(ri_rx_res),
       .err_scaled_o(ri_err_scaled)
-  );
-
-  fb_modred #(
-      .WIDTH(SCALED_W)
-  ) u_modred (
-      .err_i  (ri_err_scaled_q),
-      .range_i(range_scaled_i),
-      .half_i (half_scaled_i),
-      .err_o  (ri_err_reduced)
   );
 
   wire [ERR_W-1:0] ri_err;
@@ -364,8 +379,27 @@ module fb_run #(
   wire [CTX_N_W-1:0] ri_n_old;
   wire [CTX_N_W-1:0] ri_nn_old;
 
-  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
-  assign quotient = ri_err_reduced * inverse_i;
+  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it. The
+  // product is taken of the registered error before its reduction modulo the range, which only
+  // adds or takes away the scaled range; that turns into the range itself in the quotient, so the
+  // reduction is found beside the product and applied after it
+  wire signed [SCALED_W-1:0] ri_error;
+  wire signed [SCALED_W-1:0] ri_lifted;
+  wire ri_error_low;
+  wire ri_lifted_high;
+  wire [SCALED_W-1:0] ri_product;
+  wire [SCALED_W-1:0] ri_range_wide;
+  wire [SCALED_W-1:0] ri_correction;
+
+  assign ri_error = ri_err_scaled_q;
+  assign ri_error_low = ri_error < 0;
+  assign ri_lifted = ri_error_low ? (ri_error + $signed({1'b0, ri_range_scaled_q})) : ri_error;
+  assign ri_lifted_high = ri_lifted >= $signed({1'b0, ri_half_scaled_q});
+  assign ri_product = ri_err_scaled_q * ri_inverse_q;
+  assign ri_range_wide = {{(SCALED_W - RANGE_W) {1'b0}}, ri_range_q};
+  assign ri_correction = (ri_error_low && !ri_lifted_high) ? ri_range_wide :
+      ((!ri_error_low && ri_lifted_high) ? (~ri_range_wide + 1'b1) : {SCALED_W{1'b0}});
+  assign quotient = ri_product + ri_correction;
 
   // a run that stopped at its first pixel at NEAR 0 codes it in the cycle after the start, where
   // the loop has already taken the pixel as Ra; at NEAR 0 the error needs no residues and no
@@ -378,8 +412,8 @@ module fb_run #(
       .WIDTH(SCALED_W)
   ) u_fast_modred (
       .err_i  (fast_scaled),
-      .range_i(range_scaled_i),
-      .half_i (half_scaled_i),
+      .range_i(ri_range_scaled_q),
+      .half_i (ri_half_scaled_q),
       .err_o  (fast_reduced)
   );
 
