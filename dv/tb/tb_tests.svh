@@ -169,6 +169,7 @@ bit final_encoder_latency = 1'b0;
 bit final_encoder_rate = 1'b0;
 bit final_decoder_latency = 1'b0;
 bit final_decoder_rate = 1'b0;
+bit final_context_stores = 1'b0;
 
 task automatic final_checks();
   if (final_packets) check_packets();
@@ -177,6 +178,10 @@ task automatic final_checks();
   if (destination_path != "") write_destination(destination_path);
   if (final_encoder_latency || final_encoder_rate) measure_encoder(final_encoder_latency, final_encoder_rate);
   if (final_decoder_latency || final_decoder_rate) measure_decoder(final_decoder_latency, final_decoder_rate);
+  if (final_context_stores) begin
+    dut.u_ctxstore_chk.check_request = 1'b1;
+    wait (dut.u_ctxstore_chk.check_done);
+  end
 endtask
 
 task automatic start_encoder_frame();
@@ -235,6 +240,7 @@ task automatic test_loopback();
   final_packets = expected_beats.size() != 0;
   final_destination = 1'b1;
   final_exact = recon_pixels.size() != 0;
+  final_context_stores = 1'b1;
   if (drop_list.size() == 0 && flip_list.size() == 0) begin
     final_encoder_latency = line_period >= 617;
     final_decoder_latency = line_period >= 617;
@@ -395,6 +401,7 @@ task automatic test_rate();
   wait_packets(frames * height * LANES, 20000);
   wait_writes_done(20000);
   final_destination = 1'b1;
+  final_context_stores = 1'b1;
   if (capture_path == "" || destination_path == "") fb_tb_pkg::fail("rate", "+capture= and +destination= are needed");
   report_counters();
 endtask

@@ -241,6 +241,8 @@ def prepare(entry, work, frames, model):
         expected.write_text(packets.read_text() + packets_b.read_text())
         plusargs += [f"+near_b={entry['second']['near']}", f"+lock_b={entry['second']['lock']}",
                      f"+restart_b={entry['second']['restart']}"]
+    if not entry["second"] and entry["kind"] != "rate":
+        plusargs.append(f"+ctx_enc={work / 'ctx_enc_a.txt'}")
     recon_last = work / "recon_last.raw"
     recon_last.write_bytes(last_frame(recon_raw, width, height))
     if entry["drop"] or entry["flip"]:
@@ -249,7 +251,8 @@ def prepare(entry, work, frames, model):
         counters = work / "counters.txt"
         decoded = work / "decoded.raw"
         result = run([str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes",
-                      str(entry["lanes"]), "--max-bits", str(entry["max_bits"]), "--counters", str(counters)],
+                      str(entry["lanes"]), "--max-bits", str(entry["max_bits"]), "--counters", str(counters),
+                      "--ctxdump", str(work / "ctx_dec.txt"), "--lines", str(work / "lines.txt")],
                      log=work / "model_decode.log")
         if result.returncode != 0:
             raise RuntimeError("the model could not decode the faulty stream")
@@ -257,6 +260,8 @@ def prepare(entry, work, frames, model):
         values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
         plusargs += [f"+exp_crc={values['crc_errors']}", f"+exp_lost={values['lost_lines']}",
                      f"+exp_concealed={values['concealed_lines']}"]
+        # context stores of the decoder are compared only on the bands that it decoded whole
+        plusargs += [f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
         plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
         plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in entry["flip"])] if entry["flip"] else []
     recon_hex = work / "recon.hex"
