@@ -92,6 +92,18 @@ def test_list():
     tests.append(test("loopback_one_band", "loopback", seed=95, frame="phantom_s64_b10", restart=0,
                       plusargs=STALLS))
 
+    # encoder and decoder context stores at every band end, at each band length, NEAR 0 and above
+    for index, (name, frame, restart, near, lock) in enumerate([
+            ("ctx_match_r1_near0", "rawmix_s128_b8", 1, 0, 0),
+            ("ctx_match_r1_near2", "runedge_s128_b8_l8", 1, 2, 0x18),
+            ("ctx_match_r4_near0", "runedge_s960_b8_l8", 4, 0, 0),
+            ("ctx_match_r4_near7", "phantom_s128_b12", 4, 7, 0),
+            ("ctx_match_r16_near5", "rawmix_s128_b12", 16, 5, 0),
+            ("ctx_match_r0_near3", "rawmix_s128_b10", 0, 3, 0x81),
+            ("ctx_match_r0_near1", "runedge_s960_b16_l8", 0, 1, 0)]):
+        tests.append(test(name, "loopback", seed=150 + index, frame=frame, restart=restart, near=near,
+                          lock=lock, plusargs=STALLS))
+
     # link faults, expected from the model's decode of the same faulty stream
     tests.append(test("loopback_drop", "loopback", seed=100, frame="phantom_s64_b12", restart=4, drop=(19,)))
     tests.append(test("loopback_flip", "loopback", seed=101, frame="overlay_black_s64_b8", restart=4,
