@@ -64,7 +64,7 @@ test-perf: model
 coverage: model
 	python3 dv/coverage/coverage.py --build $(BUILD)/coverage
 
-# deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/
+# deliberate test bugs of dv/mutants/mutants.tsv and probes.tsv, each applied to a copy of rtl/
 mutants: model
 	python3 dv/mutants/run.py --build $(BUILD)/mutants
 

@@ -18,13 +18,15 @@ COMPILE_ERROR = re.compile(r"^\S+:\d+:\s*error:|^%Error", re.MULTILINE)
 
 
 def read_table(path):
+    """Rows of a table. An optional tenth column is a pattern that the test's log must hold for a kill."""
     rows = []
     for line in path.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        number, unit, file, line_no, kind, operator, old, new, test = line.split("\t")
+        fields = line.split("\t")
+        number, unit, file, line_no, kind, operator, old, new, test = fields[:9]
         rows.append(dict(id=number, unit=unit, file=file, line=int(line_no), kind=kind, operator=operator,
-                         old=old, new=new, test=test))
+                         old=old, new=new, test=test, expect=fields[9] if len(fields) > 9 else ""))
     return rows
 
 
@@ -68,7 +70,14 @@ def run(row, build, units, timeout):
     folder, problem = prepare(row, build)
     if problem:
         return row, problem
-    command = units.get(row["test"])
+    if row["test"].startswith("top:"):
+        # a top-level test, run by the test runner in the copy with its own build folder
+        name = row["test"][len("top:"):]
+        command = "%s dv/tests/run_tests.py --only %s --jobs 1 --build %s" % (sys.executable, name, folder / "top")
+        sim_log = folder / "top" / "tests" / name / "sim.log"
+    else:
+        command = units.get(row["test"])
+        sim_log = None
     if command is None:
         return row, "no such test"
     log = folder / "sim.log"
@@ -79,15 +88,24 @@ def run(row, build, units, timeout):
         code = result.returncode
     except subprocess.TimeoutExpired:
         return row, "time-out"
+    if sim_log is not None:
+        if not sim_log.exists():
+            return row, "no simulator log"
+        text += sim_log.read_text()
     log.write_text(text)
     if COMPILE_ERROR.search(text):
         return row, "does not build"
-    return row, "survived" if run_units.passed(code, text) else "killed"
+    if run_units.passed(code, text):
+        return row, "survived"
+    if row["expect"] and not re.search(row["expect"], text, re.MULTILINE):
+        return row, "failed elsewhere"
+    return row, "killed"
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
+    parser.add_argument("--table", nargs="+", default=[str(ROOT / "dv" / "mutants" / name)
+                                                       for name in ("mutants.tsv", "probes.tsv")])
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -98,7 +116,7 @@ def main():
     waived = read_notes("waivers.txt")
     known = read_notes("known_survivors.txt")
     proofs = read_notes("equivalent.txt")
-    rows = read_table(pathlib.Path(args.table))
+    rows = [row for table in args.table for row in read_table(pathlib.Path(table))]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
     build = pathlib.Path(args.build).resolve()
