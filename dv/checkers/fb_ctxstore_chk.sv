@@ -36,36 +36,47 @@ package fb_ctxstore_pkg;
   endclass
 
   // one line of the model's dump: "ctx F S Y bank row valid A B C N", "ri F S Y type valid A N Nn",
-  // "runindex F S Y value", after the enc or dec prefix
+  // "runindex F S Y value", after the enc or dec prefix. Each kind is scanned with its own format, because one
+  // simulator reports end of input for conversions left over.
   function automatic bit parse_dump_line(input string text, output string kind, output int frame, output int stripe,
                                          output int last_line, output int values[7]);
     string prefix;
-    int count;
     foreach (values[i]) values[i] = 0;
-    count = $sscanf(text, "%s %s %d %d %d %d %d %d %d %d %d %d", prefix, kind, frame, stripe, last_line, values[0],
-                    values[1], values[2], values[3], values[4], values[5], values[6]);
-    if (kind == "ctx") return count == 12;
-    if (kind == "ri") return count == 10;
-    if (kind == "runindex") return count == 6;
+    frame = 0;
+    stripe = 0;
+    last_line = 0;
+    if ($sscanf(text, "%s %s", prefix, kind) != 2) return 1'b0;
+    if (kind == "ctx") begin
+      return $sscanf(text, "%s %s %d %d %d %d %d %d %d %d %d %d", prefix, kind, frame, stripe, last_line,
+                     values[0], values[1], values[2], values[3], values[4], values[5], values[6]) == 12;
+    end
+    if (kind == "ri") begin
+      return $sscanf(text, "%s %s %d %d %d %d %d %d %d %d", prefix, kind, frame, stripe, last_line, values[0],
+                     values[1], values[2], values[3], values[4]) == 10;
+    end
+    if (kind == "runindex") begin
+      return $sscanf(text, "%s %s %d %d %d %d", prefix, kind, frame, stripe, last_line, values[0]) == 6;
+    end
     return 1'b0;
+  endfunction
+
+  function automatic string context_text(input fb_ctxstore_state state, input int index);
+    return $sformatf("valid %0b A %0d B %0d C %0d N %0d", state.valid[index], state.ctx[index][CTX_A_LSB+:CTX_A_W],
+                     $signed(state.ctx[index][CTX_B_LSB+:CTX_B_W]), $signed(state.ctx[index][CTX_C_LSB+:CTX_C_W]),
+                     state.ctx[index][CTX_N_LSB+:CTX_N_W]);
   endfunction
 
   // differences of two states in the model's terms: valid bits, and fields where valid
   function automatic int differences(input fb_ctxstore_state left, input fb_ctxstore_state right,
-                                     ref string first[$]);
+                                     inout string first[$]);
     int count = 0;
     for (int index = 0; index < CONTEXTS; index++) begin
       if (left.valid[index] != right.valid[index] ||
           (left.valid[index] && left.ctx[index] !== right.ctx[index])) begin
         count++;
         if (first.size() < 3) begin
-          first.push_back($sformatf(
-              "context bank %0d row %0d: valid %0b A %0d B %0d C %0d N %0d against valid %0b A %0d B %0d C %0d N %0d",
-              index % CTX_BANKS, index / CTX_BANKS, left.valid[index], left.ctx[index][CTX_A_LSB+:CTX_A_W],
-              $signed(left.ctx[index][CTX_B_LSB+:CTX_B_W]), $signed(left.ctx[index][CTX_C_LSB+:CTX_C_W]),
-              left.ctx[index][CTX_N_LSB+:CTX_N_W], right.valid[index], right.ctx[index][CTX_A_LSB+:CTX_A_W],
-              $signed(right.ctx[index][CTX_B_LSB+:CTX_B_W]), $signed(right.ctx[index][CTX_C_LSB+:CTX_C_W]),
-              right.ctx[index][CTX_N_LSB+:CTX_N_W]));
+          first.push_back($sformatf("context bank %0d row %0d: %s against %s", index % CTX_BANKS, index / CTX_BANKS,
+                                    context_text(left, index), context_text(right, index)));
         end
       end
     end
@@ -75,10 +86,11 @@ package fb_ctxstore_pkg;
            {right.ri_a[ri_type], right.ri_n[ri_type], right.ri_nn[ri_type]})) begin
         count++;
         if (first.size() < 3) begin
-          first.push_back($sformatf("interruption context %0d: valid %0b A %0d N %0d Nn %0d against valid %0b A %0d N %0d Nn %0d",
-                                    ri_type, left.ri_valid[ri_type], left.ri_a[ri_type], left.ri_n[ri_type],
-                                    left.ri_nn[ri_type], right.ri_valid[ri_type], right.ri_a[ri_type],
-                                    right.ri_n[ri_type], right.ri_nn[ri_type]));
+          first.push_back($sformatf(
+                          "interruption context %0d: valid %0b A %0d N %0d Nn %0d against valid %0b A %0d N %0d Nn %0d",
+                          ri_type, left.ri_valid[ri_type], left.ri_a[ri_type], left.ri_n[ri_type],
+                          left.ri_nn[ri_type], right.ri_valid[ri_type], right.ri_a[ri_type], right.ri_n[ri_type],
+                          right.ri_nn[ri_type]));
         end
       end
     end
@@ -323,7 +335,7 @@ module fb_ctxstore_chk #(
   endfunction
 
   // model dump: states by band, false when the file cannot be read
-  function automatic bit load_dump(input string path, ref state_map_t states);
+  function automatic bit load_dump(input string path, inout state_map_t states);
     int fd;
     string text;
     int lines = 0;
@@ -372,7 +384,7 @@ module fb_ctxstore_chk #(
   endfunction
 
   // decoded stripe-lines from the model's lines file, absent when every line was decoded
-  function automatic bit load_decoded(input string path, ref bit decoded[string]);
+  function automatic bit load_decoded(input string path, inout bit decoded[string]);
     int fd;
     string text;
     fd = $fopen(path, "r");
@@ -397,18 +409,16 @@ module fb_ctxstore_chk #(
   // Band ends of one side. The encoder writes on every line, raw lines included, and the decoder on the coded
   // lines that it decodes. A recorded reset therefore falls before every line with CTXRST that the side
   // decodes and that follows a write. A band's state is the first recorded reset after its last line, or the
-  // live state when none followed.
+  // store's state at the end when none followed.
   function automatic void band_ends(input string side, input int stripe, input bit encoder, input bit all_decoded,
-                                    ref bit decoded[string], ref fb_ctxstore_state resets[$],
-                                    input fb_ctxstore_state live, ref state_map_t ends,
-                                    ref int unsigned partial, ref int unsigned raw_ends);
-    line_t lines[$];
+                                    input line_t lines[$], input bit decoded[string],
+                                    input fb_ctxstore_state resets[$], input fb_ctxstore_state live,
+                                    inout state_map_t ends, inout int unsigned partial, inout int unsigned raw_ends);
     bit done[$];
     int reset_lines[$];
     int next_reset = 0;
     bit whole = 1'b1;
     bit written = 1'b0;
-    lines = sent[stripe];
     foreach (lines[i]) begin
       string key;
       key = band_key(lines[i].frame, stripe, lines[i].line);
@@ -440,14 +450,14 @@ module fb_ctxstore_chk #(
           raw_ends++;
         end else begin
           ends[band_key(lines[i].frame, stripe, lines[i].line)] =
-              next_reset < resets.size() ? resets[next_reset] : live.copy();
+              next_reset < resets.size() ? resets[next_reset] : live;
         end
       end
     end
   endfunction
 
   function automatic void compare(input string what, input string key, input fb_ctxstore_state left,
-                                  input fb_ctxstore_state right, ref int unsigned compared);
+                                  input fb_ctxstore_state right, inout int unsigned compared);
     string first[$];
     int count;
     count = differences(left, right, first);
@@ -482,6 +492,7 @@ module fb_ctxstore_chk #(
     int unsigned raw_ends = 0;
     int unsigned writes_total = 0;
     int unsigned coded_ends = 0;
+    string model_text = "";
 
     have_enc_model = $value$plusargs("ctx_enc=%s", path) && load_dump(path, enc_model);
     if (path != "" && !have_enc_model) fb_tb_pkg::fail("ctxstore", {"cannot read ", path});
@@ -503,10 +514,10 @@ module fb_ctxstore_chk #(
         fb_tb_pkg::fail("ctxstore", $sformatf("lane %0d: no store was followed or no line was sent", stripe));
         continue;
       end
-      band_ends("encoder", stripe, 1'b1, 1'b1, decoded, enc_resets[stripe], enc_live[stripe], enc_ends, enc_partial,
-                enc_raw);
-      band_ends("decoder", stripe, 1'b0, all_decoded, decoded, dec_resets[stripe], dec_live[stripe], dec_ends,
-                dec_partial, dec_raw);
+      band_ends("encoder", stripe, 1'b1, 1'b1, sent[stripe], decoded, enc_resets[stripe], enc_live[stripe],
+                enc_ends, enc_partial, enc_raw);
+      band_ends("decoder", stripe, 1'b0, all_decoded, sent[stripe], decoded, dec_resets[stripe], dec_live[stripe],
+                dec_ends, dec_partial, dec_raw);
       raw_ends += enc_raw;
       coded_ends += enc_ends.size();
       partial += dec_partial;
@@ -540,10 +551,11 @@ module fb_ctxstore_chk #(
       end
     end
     foreach (writes_in_reset[stripe]) writes_total += writes_in_reset[stripe];
+    if (!have_enc_model && !have_dec_model) model_text = " (no model dump given)";
     fb_tb_pkg::note("ctxstore", $sformatf(
-                    "%0d band ends compared encoder against decoder, %0d against the model%s, %0d skipped as not %s, %0d not compared after a raw last line, %0d writes in a reset cycle",
-                    compared, model_compared, have_enc_model ? "" : " (no model dump given)", partial,
-                    "decoded whole", raw_ends, writes_total));
+                    "%0d band ends compared encoder against decoder, %0d against the model%s, %0d %s, %0d %s, %0d %s",
+                    compared, model_compared, model_text, partial, "skipped as not decoded whole", raw_ends,
+                    "not compared after a raw last line", writes_total, "writes in a reset cycle"));
     // a band that ends on a raw line leaves nothing to compare, since both ends discard their contexts
     if (compared == 0 && (coded_ends != 0 || raw_ends == 0)) begin
       fb_tb_pkg::fail("ctxstore", "no band end was compared");
