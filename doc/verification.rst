@@ -91,7 +91,52 @@ Rate control                           After the run, the model recodes the fram
                                        header carries and must give the same packets and decode. NEAR
                                        moves by at most one step a line, never exceeds the ceiling and is
                                        zero on locked stripes
+Context stores                         At every band end the encoder's and the decoder's store of each
+                                       lane are equal, and equal to the model's dump (see below)
 =====================================  ==================================================================
+
+Context store check
+-------------------
+
+The bound checker ``fb_ctxstore_chk`` in ``dv/checkers`` compares the two context stores of every lane in
+every test that runs the encoder into the decoder (the test kinds ``loopback`` and ``rate``). The testbench
+binds it into ``fb_top``, and it follows the stores ``g_enc[i].u_enc_lane.u_ctx.u_ctxmem`` and
+``g_dec[i].u_dec_lane.u_dlane.u_fwd.u_ctxmem`` through their ports and their valid bits. At every context
+reset it takes the state that the reset discards: the valid bit of each of the 9 x 41 addresses with the value
+last written to it, both run-interruption contexts with a flag that they were written since the last reset, and
+RUNindex. A write in the reset cycle belongs to this state, since the store drops it as old contents. In every
+cycle the checker also requires the store's valid bits, RUNindex and written interruption contexts to follow
+the writes it has seen.
+
+The packet headers on the transmit port tie each taken state to a band. The two ends reset at different points:
+the encoder resets at the end of every raw line and again at every band start, and the decoder resets before
+each line with CTXRST. A reset that finds no write since the last reset is therefore not recorded. A recorded
+reset is expected before each line with CTXRST that follows a write, where the encoder writes on every line and
+the decoder on the coded lines it decodes, and a count that differs fails the test. The state of a band is the
+first recorded reset after its last line, or the store at the end of the test for the last band of a lane.
+
+At the end of the test the states are compared by frame, stripe and last line of the band, in the terms of the
+model's dump (`Context store dumps`_): equal valid bits, and equal fields where valid. The encoder's state is
+compared with the decoder's, and each with the dump of ``fbref encode --ctxdump``, except that in a fault test
+the decoder's state is compared with the dump of ``fbref decode --ctxdump`` on the faulty stream. Every
+difference, a band that ends on one side only and an unreadable dump fail the test. The log line
+``NOTE ... ctxstore:`` gives the number of band ends compared and of those not compared, which are:
+
+* a band whose last line is raw. The encoder's store then holds the raw line's updates and the decoder's does
+  not, and both are discarded by the reset that follows.
+* in a fault test, a band that the model's decoder did not decode whole, taken from its lines file.
+
+A test with no band end compared fails, unless every band of it ends on a raw line, which the log then says.
+In the quick group such tests are ``checkerboard_raw``, ``loopback_noise_full_s64_b16``,
+``loopback_m12_checker_s64_b12``, ``loopback_l1_runedge_s32_b8_l1`` and ``loopback_l2_runedge_s32_b16_l2``. In
+``near_change`` the model runs after the simulation, so only the encoder is compared with the decoder. The
+values of the regular contexts are those seen on the store's write port, and the store's own read path is left
+to its unit test and proof.
+
+The deliberate test bug ``p1`` of ``dv/mutants/probes.tsv`` shows the check failing. In a copy of the RTL it
+makes the decoder's stores alone mark the unused address (bank 0, row 0) valid on every write, which changes no
+packet and no pixel. ``make mutants`` applies it with the mutants, and it counts as caught only when
+``ctx_match_r4_near0`` fails with the checker's message on the encoder against the decoder.
 
 Measurements
 ------------
@@ -145,6 +190,9 @@ Test or group                      Purpose
 ``near_change``                    Rate control moves NEAR inside a band, checked against the model
 ``loopback_*``                     Loopback with backpressure on every port, two frames back to back,
                                    one band a frame, NEAR up to 15 with locked stripes
+``ctx_match_*``                    Loopback of small frames with raw lines and runs to the stripe edge
+                                   at RESTART_LINES 1, 4, 16 and 0 and NEAR 0 to 7, for the context store
+                                   check
 ``loopback_drop``, ``_flip``       A lost packet, a corrupted packet, both, decode and counters against
                                    the model's decode of the same stream
 ``loss_at_band_end``               A packet lost on the last line of a band
@@ -187,10 +235,8 @@ is taken from the Verilator runs.
 Not covered
 -----------
 
-The comparison of the encoder's and decoder's context stores at every band end needs a probe with
-hierarchical references into the lanes and is not yet part of the testbench. An outage of 256 frames
-(``frame_number_repeat``) and the compression measurement against a JPEG-LS encoder are not run by the
-testbench.
+An outage of 256 frames (``frame_number_repeat``) and the compression measurement against a JPEG-LS encoder
+are not run by the testbench.
 
 Reference model
 ---------------
@@ -285,8 +331,9 @@ A context is valid when it has been updated since the last reset. An invalid con
 fields, since its contents are the initial values that a read after the reset returns. After a raw last line
 every context shows invalid and RUNindex 0, because the reset at the end of the raw line has taken effect. The
 encoder and decoder dumps of the same band are identical line for line once the prefix is removed, and the
-testbench compares the device's stores with them in the same terms: equal valid bits, and equal fields where
-valid. The decoder writes a band's dump only when it decoded the whole band.
+testbench compares the device's stores with them in the same terms, equal valid bits and equal fields where
+valid, on every band that does not end on a raw line (see `Context store check`_). The decoder writes a band's
+dump only when it decoded the whole band.
 
 DPI-C
 ~~~~~
