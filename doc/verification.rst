@@ -127,8 +127,9 @@ difference, a band that ends on one side only and an unreadable dump fail the te
 * in a fault test, a band that the model's decoder did not decode whole, taken from its lines file.
 
 A test with no band end compared fails, unless every band of it ends on a raw line, which the log then says.
-In the quick group such tests are ``checkerboard_raw``, ``loopback_noise_full_s64_b16``,
-``loopback_m12_checker_s64_b12``, ``loopback_l1_runedge_s32_b8_l1`` and ``loopback_l2_runedge_s32_b16_l2``. In
+Such tests are ``checkerboard_raw``, ``loopback_noise_full_s64_b16``, ``loopback_m12_checker_s64_b12``,
+``loopback_l1_runedge_s32_b8_l1``, ``loopback_l2_runedge_s32_b16_l2`` and the four loopback tests of the perf
+group on noise and checkerboard frames. In
 ``near_change`` the model runs after the simulation, so only the encoder is compared with the decoder. The
 values of the regular contexts are those seen on the store's write port, and the store's own read path is left
 to its unit test and proof.
