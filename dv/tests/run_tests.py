@@ -127,6 +127,18 @@ def test_list():
     tests.append(test("loopback_one_band", "loopback", seed=95, frame="phantom_s64_b10", restart=0,
                       plusargs=STALLS))
 
+    # encoder and decoder context stores at every band end, at each band length, NEAR 0 and above
+    for index, (name, frame, restart, near, lock) in enumerate([
+            ("ctx_match_r1_near0", "rawmix_s128_b8", 1, 0, 0),
+            ("ctx_match_r1_near2", "runedge_s128_b8_l8", 1, 2, 0x18),
+            ("ctx_match_r4_near0", "runedge_s960_b8_l8", 4, 0, 0),
+            ("ctx_match_r4_near7", "phantom_s128_b12", 4, 7, 0),
+            ("ctx_match_r16_near5", "rawmix_s128_b12", 16, 5, 0),
+            ("ctx_match_r0_near3", "rawmix_s128_b10", 0, 3, 0x81),
+            ("ctx_match_r0_near1", "runedge_s960_b16_l8", 0, 1, 0)]):
+        tests.append(test(name, "loopback", seed=150 + index, frame=frame, restart=restart, near=near,
+                          lock=lock, plusargs=STALLS))
+
     # link faults, expected from the model's decode of the same faulty stream
     tests.append(test("loopback_drop", "loopback", seed=100, frame="phantom_s64_b12", restart=4, drop=(19,)))
     tests.append(test("loopback_flip", "loopback", seed=101, frame="overlay_black_s64_b8", restart=4,
@@ -457,7 +469,8 @@ def model_decode(model, work, entry, faulty, width, height, stop, tag):
     decoded = work / f"decoded{tag}.raw"
     lines = work / f"lines{tag}.txt"
     command = [str(model), "decode", "--in", str(faulty), "--out", str(decoded), "--lanes", str(entry["lanes"]),
-               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines)]
+               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
+               "--ctxdump", str(work / f"ctx_dec{tag}.txt")]
     if stop:
         command.append("--stop")
     if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
@@ -562,6 +575,8 @@ def prepare(entry, work, frames, model):
         expected.write_text(packets.read_text() + packets_b.read_text())
         plusargs += [f"+near_b={entry['second']['near']}", f"+lock_b={entry['second']['lock']}",
                      f"+restart_b={entry['second']['restart']}"]
+    if not entry["second"] and entry["kind"] != "rate":
+        plusargs.append(f"+ctx_enc={work / 'ctx_enc_a.txt'}")
     recon_last = work / "recon_last.raw"
     recon_last.write_bytes(last_frame(recon_raw, width, height))
     faults = entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"]
@@ -593,6 +608,8 @@ def prepare(entry, work, frames, model):
         expected_raw, more = expected_destination(model, work, entry, runs, width, height, bits)
         recon_last.write_bytes(expected_raw.read_bytes())
         plusargs += more
+        # context stores of the decoder are compared only on the bands that it decoded whole
+        plusargs += [f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
         plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
         plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in flips)] if flips else []
         plusargs += ["+cut=" + ",".join(f"{p},{b}" for p, b in entry["cut"])] if entry["cut"] else []
