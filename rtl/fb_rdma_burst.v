@@ -57,6 +57,8 @@ module fb_rdma_burst #(
   localparam integer LANES_LOG2 = (LANES > 1) ? $clog2(LANES) : 0;
   localparam integer LANE_LAST = LANES - 1;
   localparam [LANE_IDX_W-1:0] LANE_MASK = LANE_LAST[LANE_IDX_W-1:0];
+  localparam integer AR_W = BEAT_ADDR_W + BURST_W;
+  localparam integer AR_DEPTH = 2;
 
   input wire clk_i;
   input wire rst_ni;
@@ -79,9 +81,9 @@ module fb_rdma_burst #(
   output reg [LANES*BEAT_OFFSET_W-1:0] rdma_alloc_offset_o;
   output reg [CONTAINER_W-1:0] rdma_alloc_container_o;
   output reg [BITS_W-1:0] rdma_alloc_bits_o;
-  output reg [ADDR_W-1:0] axi_araddr_o;
-  output reg [AXI_LEN_W-1:0] axi_arlen_o;
-  output reg axi_arvalid_o;
+  output wire [ADDR_W-1:0] axi_araddr_o;
+  output wire [AXI_LEN_W-1:0] axi_arlen_o;
+  output wire axi_arvalid_o;
   input wire axi_arready_i;
   input wire desc_ready_i;
   output wire desc_push_o;
@@ -105,6 +107,7 @@ module fb_rdma_burst #(
   reg [STRIPE_OFFSET_W-1:0] stripe_offset_q[0:LANES-1];
 
   // per-lane burst state
+  reg [BEAT_ADDR_W-1:0] start_beat_q[0:LANES-1];
   reg [BEAT_ADDR_W-1:0] beat_q[0:LANES-1];
   reg [SLOT_ROW_W-1:0] left_q[0:LANES-1];
   reg [SLOT_ROW_W-1:0] row_q[0:LANES-1];
@@ -123,8 +126,19 @@ module fb_rdma_burst #(
   reg pick_valid;
   reg [LANE_IDX_W-1:0] pick;
   reg [LANE_IDX_W-1:0] candidate;
-  wire [PAGE_LEFT_W-1:0] page_left;
-  reg [BURST_W-1:0] burst_beats;
+  wire [LANES-1:0] pick_lane;
+  wire [LANES*BURST_W-1:0] lane_beats;
+  reg [BEAT_ADDR_W-1:0] pick_beat;
+  reg [BURST_W-1:0] pick_beats;
+  reg pick_slot;
+  reg [SLOT_ROW_W-1:0] pick_row;
+  wire ar_room;
+  wire [AR_W-1:0] ar_tail;
+  wire [AR_W-1:0] ar_head;
+  // the queue's occupancy is not needed beside its ready and valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] ar_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire issue;
 
   assign cfg_width = enc_cfg_i[setup_parity_i*ENC_CFG_W+EC_WIDTH_LSB+:WIDTH_W];
@@ -220,8 +234,29 @@ module fb_rdma_burst #(
       assign stripe_beats = stripe_end[STRIPE_OFFSET_W-1:BEAT_OFFSET_W] -
                             stripe_offset_q[g][STRIPE_OFFSET_W-1:BEAT_OFFSET_W] + 1'b1;
       assign lane_busy[g] = (left_q[g] != {SLOT_ROW_W{1'b0}});
+      assign pick_lane[g] = pick_valid && (pick == g);
 
+      // a burst stops at the end of the stripe, at 16 beats and at a 4 KB boundary
+      wire [PAGE_LEFT_W-1:0] page_left;
+      reg [BURST_W-1:0] burst_beats;
+
+      assign page_left = PAGE_BEATS - {1'b0, beat_q[g][PAGE_BEAT_W-1:0]};
+      assign lane_beats[g*BURST_W+:BURST_W] = burst_beats;
+
+      always @* begin
+        burst_beats = left_q[g];
+        if (burst_beats > BURST_BEATS_MAX) begin
+          burst_beats = BURST_BEATS_MAX;
+        end
+        if ({{(PAGE_LEFT_W - BURST_W) {1'b0}}, burst_beats} > page_left) begin
+          burst_beats = page_left[BURST_W-1:0];
+        end
+      end
+
+      // the next line's first beat, ready before the line starts
       always @(posedge clk_i) begin
+        start_beat_q[g] <= line_beat_q + {{(BEAT_ADDR_W - STRIPE_OFFSET_W + BEAT_OFFSET_W) {1'b0}},
+                                          stripe_offset_q[g][STRIPE_OFFSET_W-1:BEAT_OFFSET_W]};
         if (line_go_i) begin
           rdma_alloc_offset_o[g*BEAT_OFFSET_W+:BEAT_OFFSET_W] <=
               stripe_offset_q[g][BEAT_OFFSET_W-1:0];
@@ -234,11 +269,10 @@ module fb_rdma_burst #(
           left_q[g] <= {SLOT_ROW_W{1'b0}};
           row_q[g]  <= {SLOT_ROW_W{1'b0}};
         end else if (line_go_i) begin
-          beat_q[g] <= line_beat_q + {{(BEAT_ADDR_W - STRIPE_OFFSET_W + BEAT_OFFSET_W) {1'b0}},
-                                      stripe_offset_q[g][STRIPE_OFFSET_W-1:BEAT_OFFSET_W]};
+          beat_q[g] <= start_beat_q[g];
           left_q[g] <= stripe_beats[SLOT_ROW_W-1:0];
           row_q[g] <= {SLOT_ROW_W{1'b0}};
-        end else if (issue && (pick == g)) begin
+        end else if (issue && pick_lane[g]) begin
           beat_q[g] <= beat_q[g] + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, burst_beats};
           left_q[g] <= left_q[g] - burst_beats;
           row_q[g]  <= row_q[g] + burst_beats;
@@ -260,41 +294,56 @@ module fb_rdma_burst #(
     end
   end
 
-  // a burst stops at the end of the stripe, at 16 beats and at a 4 KB boundary
-  assign page_left = PAGE_BEATS - {1'b0, beat_q[pick][PAGE_BEAT_W-1:0]};
-
+  // the picked lane's burst, selected by its one-hot pick
   always @* begin
-    burst_beats = left_q[pick];
-    if (burst_beats > BURST_BEATS_MAX) begin
-      burst_beats = BURST_BEATS_MAX;
-    end
-    if ({{(PAGE_LEFT_W - BURST_W) {1'b0}}, burst_beats} > page_left) begin
-      burst_beats = page_left[BURST_W-1:0];
+    pick_beat  = {BEAT_ADDR_W{1'b0}};
+    pick_beats = {BURST_W{1'b0}};
+    pick_slot  = 1'b0;
+    pick_row   = {SLOT_ROW_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      pick_beat  = pick_beat | ({BEAT_ADDR_W{pick_lane[i]}} & beat_q[i]);
+      pick_beats = pick_beats | ({BURST_W{pick_lane[i]}} & lane_beats[i*BURST_W+:BURST_W]);
+      pick_slot  = pick_slot | (pick_lane[i] & slot_q[i]);
+      pick_row   = pick_row | ({SLOT_ROW_W{pick_lane[i]}} & row_q[i]);
     end
   end
 
-  assign issue = pick_valid && desc_ready_i && (!axi_arvalid_o || axi_arready_i) &&
+  // issue waits for room in the address queue, never for the port's ready
+  assign issue = pick_valid && desc_ready_i && ar_room &&
                  (outstanding_q < OUTSTANDING_MAX);
   assign desc_push_o = issue;
   assign desc_lane_o = pick;
-  assign desc_slot_o = slot_q[pick];
-  assign desc_row_o = row_q[pick];
+  assign desc_slot_o = pick_slot;
+  assign desc_row_o = pick_row;
+
+  // read address queue in front of the port
+  assign ar_tail = {pick_beat, pick_beats - 1'b1};
+
+  fb_fifo #(
+      .WIDTH(AR_W),
+      .DEPTH(AR_DEPTH)
+  ) u_ar (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(issue),
+      .in_ready_o(ar_room),
+      .in_data_i(ar_tail),
+      .out_valid_o(axi_arvalid_o),
+      .out_ready_i(axi_arready_i),
+      .out_data_o(ar_head),
+      .count_o(ar_count)
+  );
+
+  assign axi_araddr_o = {ar_head[AR_W-1:BURST_W], {BEAT_OFFSET_W{1'b0}}};
+  assign axi_arlen_o = {{(AXI_LEN_W - BURST_W) {1'b0}}, ar_head[BURST_W-1:0]};
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      axi_arvalid_o <= 1'b0;
-      axi_araddr_o  <= {ADDR_W{1'b0}};
-      axi_arlen_o   <= {AXI_LEN_W{1'b0}};
       next_lane_q   <= {LANE_IDX_W{1'b0}};
       outstanding_q <= {OUTSTANDING_W{1'b0}};
     end else begin
       if (issue) begin
-        axi_arvalid_o <= 1'b1;
-        axi_araddr_o  <= {beat_q[pick], {BEAT_OFFSET_W{1'b0}}};
-        axi_arlen_o   <= {{(AXI_LEN_W - BURST_W) {1'b0}}, burst_beats - 1'b1};
-        next_lane_q   <= (pick + 1'b1) & LANE_MASK;
-      end else if (axi_arready_i) begin
-        axi_arvalid_o <= 1'b0;
+        next_lane_q <= (pick + 1'b1) & LANE_MASK;
       end
       // every line starts its bursts at lane 0, which the mux sends first
       if (line_go_i) begin

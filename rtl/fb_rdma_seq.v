@@ -58,9 +58,10 @@ module fb_rdma_seq #(
   localparam [TIMEOUT_W-1:0] TIMEOUT_LAST = {TIMEOUT_W{1'b1}};
   localparam integer COUNT_W = HEIGHT_W + 1;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
-  localparam integer SETUP_W = 2;
-  localparam [SETUP_W-1:0] SETUP_CAPTURE = 2'd1;
-  localparam [SETUP_W-1:0] SETUP_LAST = 2'd3;
+  // geometry settles in three steps after the capture: stripe bytes, offsets, lane start addresses
+  localparam integer SETUP_W = 3;
+  localparam [SETUP_W-1:0] SETUP_CAPTURE = 3'd1;
+  localparam [SETUP_W-1:0] SETUP_LAST = 3'd4;
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -84,6 +85,8 @@ module fb_rdma_seq #(
   reg stop_q;
   reg restart_q;
   reg [TIMEOUT_W-1:0] quiet_q;
+  reg line_pulse_q;
+  reg frame_pulse_q;
 
   reg [COUNT_W-1:0] received_n;
   reg next_seen_n;
@@ -115,6 +118,17 @@ module fb_rdma_seq #(
   assign seq_busy_o = frame_active || (state_q == ST_DRAIN);
   assign cfg_height = enc_cfg_i[parity_q*ENC_CFG_W+EC_HEIGHT_LSB+:HEIGHT_W];
 
+  // sideband pulses, registered before they reach the line sequence
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_pulse_q  <= 1'b0;
+      frame_pulse_q <= 1'b0;
+    end else begin
+      line_pulse_q  <= lines_ready_i;
+      frame_pulse_q <= frame_start_i;
+    end
+  end
+
   // line credits of the frame in progress and of the one after it
   always @* begin
     received_n = received_q;
@@ -123,8 +137,8 @@ module fb_rdma_seq #(
     force_n = force_q;
     drop_n = drop_q;
     sync_error = 1'b0;
-    if (frame_active && !drop_q && lines_ready_i) begin
-      if (!frame_start_i) begin
+    if (frame_active && !drop_q && line_pulse_q) begin
+      if (!frame_pulse_q) begin
         if (next_seen_q) begin
           if (next_count_q != COUNT_MAX) begin
             next_count_n = next_count_q + 1'b1;
@@ -185,7 +199,7 @@ module fb_rdma_seq #(
       drop_q <= drop_n;
 
       // quiet time while disabled
-      if (!frame_active || enc_en_i || lines_ready_i) begin
+      if (!frame_active || enc_en_i || line_pulse_q) begin
         quiet_q <= {TIMEOUT_W{1'b0}};
       end else if (quiet_q != TIMEOUT_LAST) begin
         quiet_q <= quiet_q + 1'b1;
@@ -213,7 +227,7 @@ module fb_rdma_seq #(
           end
           if (!enc_en_i) begin
             state_q <= ST_IDLE;
-          end else if (lines_ready_i && frame_start_i) begin
+          end else if (line_pulse_q && frame_pulse_q) begin
             if (start_ok) begin
               state_q <= ST_SETUP;
               setup_count_q <= {SETUP_W{1'b0}};
