@@ -23,6 +23,7 @@ module fb_txmux #(
 
   localparam integer LANE_LAST_INDEX = LANES - 1;
   localparam [LANE_IDX_W-1:0] LANE_LAST = LANE_LAST_INDEX[LANE_IDX_W-1:0];
+  localparam integer LANE_SLOTS = 1 << LANE_IDX_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -52,11 +53,30 @@ module fb_txmux #(
   wire take;
   wire lane_valid;
   wire lane_last;
+  wire [LANE_SLOTS-1:0] slot_valid;
+  wire [LANE_SLOTS-1:0] slot_last;
+  wire [LANE_SLOTS-1:0] slot_frame_end;
+  wire [LANE_SLOTS*BEAT_W-1:0] slot_data;
+
+  // every value of lane_q selects a slot, the slots past the last lane are empty
+  generate
+    if (LANE_SLOTS > LANES) begin : g_pad
+      assign slot_valid = {{(LANE_SLOTS - LANES) {1'b0}}, pack_tx_tvalid_i};
+      assign slot_last = {{(LANE_SLOTS - LANES) {1'b0}}, pack_tx_tlast_i};
+      assign slot_frame_end = {{(LANE_SLOTS - LANES) {1'b0}}, pack_tx_frame_end_i};
+      assign slot_data = {{((LANE_SLOTS - LANES) * BEAT_W) {1'b0}}, pack_tx_tdata_i};
+    end else begin : g_full
+      assign slot_valid = pack_tx_tvalid_i;
+      assign slot_last = pack_tx_tlast_i;
+      assign slot_frame_end = pack_tx_frame_end_i;
+      assign slot_data = pack_tx_tdata_i;
+    end
+  endgenerate
 
   // fixed lane order, whole packets
   assign out_free = !out_valid_q || tx_tready_i;
-  assign lane_valid = pack_tx_tvalid_i[lane_q];
-  assign lane_last = pack_tx_tlast_i[lane_q];
+  assign lane_valid = slot_valid[lane_q];
+  assign lane_last = slot_last[lane_q];
   assign take = active_q && out_free && lane_valid;
 
   genvar lane;
@@ -84,9 +104,9 @@ module fb_txmux #(
 
   always @(posedge clk_i) begin
     if (take) begin
-      out_data_q <= pack_tx_tdata_i[lane_q*BEAT_W+:BEAT_W];
+      out_data_q <= slot_data[lane_q*BEAT_W+:BEAT_W];
       out_last_q <= lane_last;
-      out_frame_end_q <= lane_last && pack_tx_frame_end_i[lane_q] && (lane_q == LANE_LAST);
+      out_frame_end_q <= lane_last && slot_frame_end[lane_q] && (lane_q == LANE_LAST);
     end
   end
 
