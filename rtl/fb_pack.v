@@ -46,16 +46,9 @@ module fb_pack #(
   localparam integer CODED_BASE = 2;
   localparam integer RAW_BASE = 64;
   localparam integer BEATS_W = 7;
-  localparam integer BEAT_BITS_LOG = 7;
   localparam integer COUNT_W = PKT_LEN_W + 1;
-  localparam integer FILL_W = 7;
-  localparam integer CODED_WINDOW_W = BEAT_W + TOKEN_W;
-  localparam integer SHIFT_W = 8;
-  localparam integer RAW_WINDOW_W = 2 * BEAT_W;
-  localparam integer CHUNK_LEN_W = 8;
   localparam integer SW_W = PX_X_W;
   localparam integer LANE_SHIFT = (LANES > 1) ? $clog2(LANES) : 0;
-  localparam integer DEPTHS = MAX_BITS - BITS_MIN + 1;
 
   localparam [1:0] LINE_IDLE = 2'd0;
   localparam [1:0] LINE_ACTIVE = 2'd1;
@@ -97,6 +90,7 @@ module fb_pack #(
   output wire evt_raw_o;
   output wire pack_busy_o;
 
+
   // the first stream bit is bit 7 of byte 0
   function [BEAT_W-1:0] stream_to_beat;
     input [BEAT_W-1:0] stream;
@@ -135,45 +129,27 @@ module fb_pack #(
   wire read_release;
   wire read_half;
 
-  // coded path
-  reg [BEAT_W-1:0] coded_acc_q;
-  reg [FILL_W-1:0] coded_fill_q;
-  reg [COUNT_W-1:0] coded_count_q;
-  reg line_raw_q;
-  reg eol_seen_q;
-  reg coded_pend_q;
-  reg [BEAT_W-1:0] coded_word_q;
-  reg [BEAT_ADDR_W-1:0] coded_index_q;
+  // coded and raw paths
+  wire coded_pend;
+  wire [BEAT_W-1:0] coded_word;
+  wire [BEAT_ADDR_W-1:0] coded_index;
+  wire [COUNT_W-1:0] coded_count;
+  wire line_raw;
+  wire eol_seen;
+  wire raw_pend;
+  wire [BEAT_W-1:0] raw_word;
+  wire [BEAT_ADDR_W-1:0] raw_index;
+  wire raw_done;
+  wire [SW_W-1:0] px_count;
 
-  // raw path
-  reg chunk_valid_q;
-  reg [BEAT_W-1:0] chunk_q;
-  reg [CHUNK_LEN_W-1:0] chunk_len_q;
-  reg chunk_last_q;
-  reg [SW_W-1:0] px_count_q;
-  reg px_done_q;
-  reg [BEAT_W-1:0] raw_acc_q;
-  reg [FILL_W-1:0] raw_fill_q;
-  reg raw_tail_q;
-  reg raw_done_q;
-  reg raw_pend_q;
-  reg [BEAT_W-1:0] raw_word_q;
-  reg [BEAT_ADDR_W-1:0] raw_index_q;
-
-  // configuration copy of the line's frame
+  // configuration copy of the token's frame
   wire token_parity;
-  wire line_parity;
   wire [BITS_W-1:0] token_bits;
   wire [SW_W-1:0] token_sw;
-  wire [WIDTH_W-1:0] line_width;
-  wire [HEIGHT_W-1:0] line_height;
 
   assign token_parity = genc_tok_line_i[SYM_FRAME_LSB];
-  assign line_parity = line_frame_q[0];
   assign token_bits = enc_cfg_i[token_parity*ENC_CFG_W+EC_BITS_LSB+:BITS_W];
   assign token_sw = enc_cfg_i[token_parity*ENC_CFG_W+EC_WIDTH_LSB+LANE_SHIFT+:SW_W];
-  assign line_width = enc_cfg_i[line_parity*ENC_CFG_W+EC_WIDTH_LSB+:WIDTH_W];
-  assign line_height = enc_cfg_i[line_parity*ENC_CFG_W+EC_HEIGHT_LSB+:HEIGHT_W];
 
   // store write port, coded words first
   wire write_coded;
@@ -185,22 +161,22 @@ module fb_pack #(
   wire [BEAT_W-1:0] header_beat0;
   wire [BEAT_W-1:0] header_beat1;
 
-  assign write_coded = coded_pend_q;
-  assign write_raw = raw_pend_q && !coded_pend_q;
+  assign write_coded = coded_pend;
+  assign write_raw = raw_pend && !coded_pend;
   assign write_header = (line_state_q == LINE_HEADER0) || (line_state_q == LINE_HEADER1);
 
   always @(*) begin
     store_wr_en   = 1'b0;
     store_wr_addr = {STORE_ADDR_W{1'b0}};
-    store_wr_data = coded_word_q;
+    store_wr_data = stream_to_beat(coded_word);
     if (write_coded) begin
       store_wr_en   = 1'b1;
-      store_wr_addr = {fill_half_q, coded_index_q + CODED_BASE[BEAT_ADDR_W-1:0]};
-      store_wr_data = coded_word_q;
+      store_wr_addr = {fill_half_q, coded_index + CODED_BASE[BEAT_ADDR_W-1:0]};
+      store_wr_data = stream_to_beat(coded_word);
     end else if (write_raw) begin
       store_wr_en   = 1'b1;
-      store_wr_addr = {fill_half_q, raw_index_q + RAW_BASE[BEAT_ADDR_W-1:0]};
-      store_wr_data = raw_word_q;
+      store_wr_addr = {fill_half_q, raw_index + RAW_BASE[BEAT_ADDR_W-1:0]};
+      store_wr_data = stream_to_beat(raw_word);
     end else if (write_header) begin
       store_wr_en   = 1'b1;
       store_wr_addr = {fill_half_q, {(BEAT_ADDR_W - 1) {1'b0}}, (line_state_q == LINE_HEADER1)};
@@ -214,83 +190,42 @@ module fb_pack #(
   wire token_is_eol;
   wire token_is_code;
   wire coded_slot_free;
+  wire line_start;
+  wire eol_take;
+  wire code_take;
+  wire line_open;
 
-  assign coded_slot_free = !coded_pend_q || write_coded;
+  assign coded_slot_free = !coded_pend || write_coded;
   assign token_is_line = (genc_tok_type_i == SYM_LINE);
   assign token_is_eol = (genc_tok_type_i == SYM_EOL);
   assign token_is_code = !token_is_line && !token_is_eol;
   assign pack_tok_ready_o = active_q && (token_is_line ? (line_state_q == LINE_IDLE) :
-      ((line_state_q == LINE_ACTIVE) && !eol_seen_q && coded_slot_free));
+      ((line_state_q == LINE_ACTIVE) && !eol_seen && coded_slot_free));
   assign token_take = genc_tok_valid_i && pack_tok_ready_o;
+  assign line_start = token_take && token_is_line;
+  assign eol_take = token_take && token_is_eol;
+  assign code_take = token_take && token_is_code;
+  assign line_open = active_q && (line_state_q == LINE_ACTIVE);
 
-  // coded words
-  wire [SHIFT_W-1:0] token_shift;
-  wire [CODED_WINDOW_W-1:0] coded_window;
-  wire [SHIFT_W-1:0] coded_fill_next;
-  wire coded_word_full;
-  wire [COUNT_W-1:0] coded_count_next;
-  wire coded_overflow;
-
-  assign token_shift = CODED_WINDOW_W[SHIFT_W-1:0] - {1'b0, coded_fill_q} - {1'b0, genc_tok_len_i};
-  assign coded_window = {coded_acc_q, {TOKEN_W{1'b0}}} |
-      ({{BEAT_W{1'b0}}, genc_tok_bits_i} << token_shift);
-  assign coded_fill_next = {1'b0, coded_fill_q} + {1'b0, genc_tok_len_i};
-  assign coded_word_full = coded_fill_next[SHIFT_W-1];
-  assign coded_count_next = coded_count_q + {{(COUNT_W - TOKEN_LEN_W) {1'b0}}, genc_tok_len_i};
-  assign coded_overflow = (coded_count_next > line_raw_bits_q);
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coded_pend_q <= 1'b0;
-      coded_index_q <= {BEAT_ADDR_W{1'b0}};
-      coded_fill_q <= {FILL_W{1'b0}};
-      coded_count_q <= {COUNT_W{1'b0}};
-      line_raw_q <= 1'b0;
-      eol_seen_q <= 1'b0;
-    end else begin
-      if (write_coded) begin
-        coded_pend_q  <= 1'b0;
-        coded_index_q <= coded_index_q + 1'b1;
-      end
-      if (token_take && token_is_line) begin
-        coded_index_q <= {BEAT_ADDR_W{1'b0}};
-        coded_fill_q <= {FILL_W{1'b0}};
-        coded_count_q <= {COUNT_W{1'b0}};
-        line_raw_q <= 1'b0;
-        eol_seen_q <= 1'b0;
-      end else if (token_take && token_is_eol) begin
-        eol_seen_q <= 1'b1;
-        if (!line_raw_q && coded_fill_q != {FILL_W{1'b0}}) begin
-          coded_pend_q <= 1'b1;
-        end
-      end else if (token_take && !line_raw_q) begin
-        if (coded_overflow) begin
-          line_raw_q <= 1'b1;
-        end else begin
-          coded_count_q <= coded_count_next;
-          coded_fill_q  <= coded_fill_next[FILL_W-1:0];
-          if (coded_word_full) begin
-            coded_pend_q <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (token_take && token_is_eol) begin
-      coded_word_q <= stream_to_beat(coded_acc_q);
-    end else if (token_take && token_is_code && !line_raw_q && !coded_overflow) begin
-      if (coded_word_full) begin
-        coded_word_q <= stream_to_beat(coded_window[CODED_WINDOW_W-1-:BEAT_W]);
-        coded_acc_q  <= {coded_window[TOKEN_W-1:0], {(BEAT_W - TOKEN_W) {1'b0}}};
-      end else begin
-        coded_acc_q <= coded_window[CODED_WINDOW_W-1-:BEAT_W];
-      end
-    end else if (token_take && token_is_line) begin
-      coded_acc_q <= {BEAT_W{1'b0}};
-    end
-  end
+  fb_pack_coded #(
+      .INDEX_W(BEAT_ADDR_W)
+  ) u_coded (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .line_start_i(line_start),
+      .eol_take_i(eol_take),
+      .code_take_i(code_take),
+      .genc_tok_bits_i(genc_tok_bits_i),
+      .genc_tok_len_i(genc_tok_len_i),
+      .line_raw_bits_i(line_raw_bits_q),
+      .coded_write_i(write_coded),
+      .coded_pend_o(coded_pend),
+      .coded_word_o(coded_word),
+      .coded_index_o(coded_index),
+      .coded_count_o(coded_count),
+      .line_raw_o(line_raw),
+      .eol_seen_o(eol_seen)
+  );
 
   // line descriptor and constants
   always @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +240,7 @@ module fb_pack #(
       line_bits_q <= BITS_MIN[BITS_W-1:0];
       line_sw_q <= {SW_W{1'b0}};
       line_raw_bits_q <= {COUNT_W{1'b0}};
-    end else if (token_take && token_is_line) begin
+    end else if (line_start) begin
       line_frame_q <= genc_tok_line_i[SYM_FRAME_LSB+:FRAME_W];
       line_number_q <= genc_tok_line_i[SYM_LINE_LSB+:LINE_W];
       line_near_q <= genc_tok_line_i[SYM_NEAR_LSB+:NEAR_W];
@@ -320,224 +255,60 @@ module fb_pack #(
     end
   end
 
-  // raw pixels at B bits each
-  wire px_take;
-  wire chunk_advance;
-  wire raw_slot_free;
-  wire [SW_W-1:0] px_count_next;
-  reg [BEAT_W-1:0] chunk_next;
-  integer depth_select;
-  wire [DEPTHS*BEAT_W-1:0] chunk_by_depth;
-  wire [WORD_W-1:0] px_masked;
-
-  assign raw_slot_free = !raw_pend_q || write_raw;
-  assign chunk_advance = !chunk_valid_q || (raw_slot_free && !raw_tail_q);
-  assign pack_px_ready_o = active_q && (line_state_q == LINE_ACTIVE) && !px_done_q && chunk_advance;
-  assign px_take = ctx_px_valid_i && pack_px_ready_o;
-  assign px_count_next = px_count_q + {{(SW_W - PX_COUNT_W) {1'b0}}, ctx_px_count_i};
-
-  genvar px_index;
-  genvar depth_index;
-  generate
-    for (px_index = 0; px_index < PX_PER_WORD; px_index = px_index + 1) begin : g_mask
-      assign px_masked[px_index*MAX_BITS+:MAX_BITS] = (px_index < ctx_px_count_i) ?
-          ctx_px_data_i[px_index*MAX_BITS+:MAX_BITS] : {MAX_BITS{1'b0}};
-    end
-    for (depth_index = 0; depth_index < DEPTHS; depth_index = depth_index + 1) begin : g_depth
-      localparam integer DEPTH_BITS = depth_index + BITS_MIN;
-      localparam integer USED = PX_PER_WORD * DEPTH_BITS;
-      wire [USED-1:0] packed_pixels;
-      for (px_index = 0; px_index < PX_PER_WORD; px_index = px_index + 1) begin : g_px
-        assign packed_pixels[USED-1-px_index*DEPTH_BITS-:DEPTH_BITS] =
-            px_masked[px_index*MAX_BITS+:DEPTH_BITS];
-      end
-      if (USED < BEAT_W) begin : g_pad
-        assign chunk_by_depth[depth_index*BEAT_W+:BEAT_W] = {
-          packed_pixels, {(BEAT_W - USED) {1'b0}}
-        };
-      end else begin : g_full
-        assign chunk_by_depth[depth_index*BEAT_W+:BEAT_W] = packed_pixels;
-      end
-    end
-  endgenerate
-
-  always @(*) begin
-    chunk_next = chunk_by_depth[0+:BEAT_W];
-    for (depth_select = 0; depth_select < DEPTHS; depth_select = depth_select + 1) begin
-      if (line_bits_q == BITS_MIN[BITS_W-1:0] + depth_select[BITS_W-1:0]) begin
-        chunk_next = chunk_by_depth[depth_select*BEAT_W+:BEAT_W];
-      end
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chunk_valid_q <= 1'b0;
-      px_count_q <= {SW_W{1'b0}};
-      px_done_q <= 1'b0;
-    end else begin
-      if (token_take && token_is_line) begin
-        px_count_q <= {SW_W{1'b0}};
-        px_done_q  <= 1'b0;
-      end else if (px_take) begin
-        px_count_q <= px_count_next;
-        px_done_q  <= (px_count_next >= line_sw_q);
-      end
-      if (chunk_advance) begin
-        chunk_valid_q <= px_take;
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (px_take) begin
-      chunk_q <= chunk_next;
-      chunk_len_q <= ctx_px_count_i * line_bits_q;
-      chunk_last_q <= (px_count_next >= line_sw_q);
-    end
-  end
-
-  // raw words and the tail of the line
-  wire chunk_take;
-  wire tail_take;
-  wire [RAW_WINDOW_W-1:0] raw_window;
-  wire [SHIFT_W:0] raw_fill_next;
-  wire raw_word_full;
-  wire [FILL_W-1:0] raw_fill_left;
-
-  assign chunk_take = chunk_valid_q && raw_slot_free && !raw_tail_q;
-  assign tail_take = raw_tail_q && raw_slot_free;
-  assign raw_window = {raw_acc_q, {BEAT_W{1'b0}}} | ({chunk_q, {BEAT_W{1'b0}}} >> raw_fill_q);
-  assign raw_fill_next = {2'b00, raw_fill_q} + {1'b0, chunk_len_q};
-  assign raw_word_full = raw_fill_next[FILL_W];
-  assign raw_fill_left = raw_fill_next[FILL_W-1:0];
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      raw_fill_q  <= {FILL_W{1'b0}};
-      raw_tail_q  <= 1'b0;
-      raw_done_q  <= 1'b0;
-      raw_pend_q  <= 1'b0;
-      raw_index_q <= {BEAT_ADDR_W{1'b0}};
-    end else begin
-      if (write_raw) begin
-        raw_pend_q  <= 1'b0;
-        raw_index_q <= raw_index_q + 1'b1;
-      end
-      if (token_take && token_is_line) begin
-        raw_fill_q  <= {FILL_W{1'b0}};
-        raw_tail_q  <= 1'b0;
-        raw_done_q  <= 1'b0;
-        raw_index_q <= {BEAT_ADDR_W{1'b0}};
-      end else if (tail_take) begin
-        raw_pend_q <= 1'b1;
-        raw_tail_q <= 1'b0;
-        raw_done_q <= 1'b1;
-        raw_fill_q <= {FILL_W{1'b0}};
-      end else if (chunk_take) begin
-        raw_fill_q <= raw_fill_left;
-        if (raw_word_full) begin
-          raw_pend_q <= 1'b1;
-        end
-        if (chunk_last_q) begin
-          if (raw_fill_left != {FILL_W{1'b0}}) begin
-            raw_tail_q <= 1'b1;
-          end else begin
-            raw_done_q <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (tail_take) begin
-      raw_word_q <= stream_to_beat(raw_acc_q);
-    end else if (chunk_take) begin
-      if (raw_word_full) begin
-        raw_word_q <= stream_to_beat(raw_window[RAW_WINDOW_W-1-:BEAT_W]);
-        raw_acc_q  <= raw_window[BEAT_W-1:0];
-      end else begin
-        raw_acc_q <= raw_window[RAW_WINDOW_W-1-:BEAT_W];
-      end
-    end else if (token_take && token_is_line) begin
-      raw_acc_q <= {BEAT_W{1'b0}};
-    end
-  end
+  fb_pack_raw #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS),
+      .INDEX_W(BEAT_ADDR_W)
+  ) u_raw (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .line_start_i(line_start),
+      .line_open_i(line_open),
+      .line_bits_i(line_bits_q),
+      .line_sw_i(line_sw_q),
+      .ctx_px_valid_i(ctx_px_valid_i),
+      .pack_px_ready_o(pack_px_ready_o),
+      .ctx_px_count_i(ctx_px_count_i),
+      .ctx_px_data_i(ctx_px_data_i),
+      .raw_write_i(write_raw),
+      .raw_pend_o(raw_pend),
+      .raw_word_o(raw_word),
+      .raw_index_o(raw_index),
+      .raw_done_o(raw_done),
+      .px_count_o(px_count)
+  );
 
   // header beats
-  reg [THRESH_W-1:0] default_factor;
-  wire [THRESH_W-1:0] cfg_t1;
-  wire [THRESH_W-1:0] cfg_t2;
-  wire [THRESH_W-1:0] cfg_t3;
-  wire [THRESH_W-1:0] effective_t1;
-  wire [THRESH_W-1:0] effective_t2;
-  wire [THRESH_W-1:0] effective_t3;
   wire [PKT_LEN_W-1:0] payload_bits;
   wire [BEATS_W-1:0] payload_beats;
-  wire [LANE_W-1:0] stripe;
-  wire [H1_LANES_W-1:0] lane_count;
 
-  // (min(MAXVAL, 4095) + 128) >> 8 by depth
-  always @(*) begin
-    case (line_bits_q)
-      5'd8: default_factor = 16'd1;
-      5'd9: default_factor = 16'd2;
-      5'd10: default_factor = 16'd4;
-      5'd11: default_factor = 16'd8;
-      default: default_factor = 16'd16;
-    endcase
-  end
-
-  assign cfg_t1 = enc_cfg_i[line_parity*ENC_CFG_W+EC_T1_LSB+:THRESH_W];
-  assign cfg_t2 = enc_cfg_i[line_parity*ENC_CFG_W+EC_T2_LSB+:THRESH_W];
-  assign cfg_t3 = enc_cfg_i[line_parity*ENC_CFG_W+EC_T3_LSB+:THRESH_W];
-  assign effective_t1 = (cfg_t1 != {THRESH_W{1'b0}}) ? cfg_t1 : (default_factor + 16'd2);
-  assign effective_t2 = (cfg_t2 != {THRESH_W{1'b0}}) ? cfg_t2 : ({default_factor[THRESH_W-3:0], 2'b00} + 16'd3);
-  assign effective_t3 = (cfg_t3 != {THRESH_W{1'b0}}) ? cfg_t3 :
-      ({default_factor[THRESH_W-5:0], 4'b0000} + default_factor + 16'd4);
-
-  assign payload_bits = line_raw_q ? line_raw_bits_q[PKT_LEN_W-1:0] : coded_count_q[PKT_LEN_W-1:0];
-  assign payload_beats = {{(BEATS_W - PKT_LEN_W + BEAT_BITS_LOG) {1'b0}}, payload_bits[PKT_LEN_W-1:BEAT_BITS_LOG]} +
-      {{(BEATS_W - 1) {1'b0}}, (payload_bits[BEAT_BITS_LOG-1:0] != {BEAT_BITS_LOG{1'b0}})};
-  assign stripe = LANE[LANE_W-1:0];
-  assign lane_count = LANES[H1_LANES_W-1:0];
-
-  assign header_beat0 = {
-    {(BEAT_W - H0_LEN_LSB - PKT_LEN_W) {1'b0}},
-    payload_bits,
-    {(H0_LEN_LSB - H0_CTXRST_BIT - 1) {1'b0}},
-    line_ctxrst_q,
-    line_band_q,
-    line_raw_q,
-    stripe,
-    line_number_q,
-    line_frame_q,
-    line_near_q,
-    PKT_VERSION,
-    PKT_SYNC
-  };
-
-  assign header_beat1 = {
-    {(BEAT_W - H1_P0_LSB - H1_P0_W) {1'b0}},
-    line_p0_q,
-    effective_t3,
-    effective_t2,
-    effective_t1,
-    {(H1_T1_LSB - H1_LANES_LSB - H1_LANES_W) {1'b0}},
-    lane_count,
-    {(H1_LANES_LSB - H1_BITS_LSB - BITS_W) {1'b0}},
-    line_bits_q,
-    {(H1_BITS_LSB - H1_HEIGHT_LSB - HEIGHT_W) {1'b0}},
-    line_height,
-    {(H1_HEIGHT_LSB - H1_WIDTH_LSB - WIDTH_W) {1'b0}},
-    line_width
-  };
+  fb_pack_header #(
+      .LANES(LANES),
+      .MAX_BITS(MAX_BITS),
+      .ADDR_W(ADDR_W),
+      .LANE(LANE)
+  ) u_header (
+      .enc_cfg_i(enc_cfg_i),
+      .line_frame_i(line_frame_q),
+      .line_number_i(line_number_q),
+      .line_near_i(line_near_q),
+      .line_band_i(line_band_q),
+      .line_ctxrst_i(line_ctxrst_q),
+      .line_p0_i(line_p0_q),
+      .line_bits_i(line_bits_q),
+      .line_raw_i(line_raw),
+      .line_raw_bits_i(line_raw_bits_q[PKT_LEN_W-1:0]),
+      .coded_count_i(coded_count[PKT_LEN_W-1:0]),
+      .payload_bits_o(payload_bits),
+      .payload_beats_o(payload_beats),
+      .header_beat0_o(header_beat0),
+      .header_beat1_o(header_beat1)
+  );
 
   // line sequence
   wire line_complete;
 
-  assign line_complete = eol_seen_q && raw_done_q && !coded_pend_q && !raw_pend_q;
+  assign line_complete = eol_seen && raw_done && !coded_pend && !raw_pend;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,16 +322,16 @@ module fb_pack #(
       active_q <= 1'b1;
 
       // the raw decision is final once the end of line is taken
-      pack_line_done_o <= token_take && token_is_eol;
-      if (token_take && token_is_eol) begin
-        pack_line_raw_o <= line_raw_q;
+      pack_line_done_o <= eol_take;
+      if (eol_take) begin
+        pack_line_raw_o <= line_raw;
         pack_line_bits_o <= payload_bits;
         pack_line_parity_o <= line_frame_q[0];
       end
 
       case (line_state_q)
         LINE_IDLE: begin
-          if (token_take && token_is_line) begin
+          if (line_start) begin
             line_state_q <= LINE_ACTIVE;
           end
         end
@@ -600,7 +371,7 @@ module fb_pack #(
       end
       if (line_finish) begin
         half_ready_q[fill_half_q] <= 1'b1;
-        half_raw_q[fill_half_q] <= line_raw_q;
+        half_raw_q[fill_half_q] <= line_raw;
         half_frame_end_q[fill_half_q] <= line_last_q;
         half_payload_beats_q[fill_half_q*BEATS_W+:BEATS_W] <= payload_beats;
         fill_half_q <= !fill_half_q;

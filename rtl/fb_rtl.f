@@ -34,6 +34,9 @@ rtl/fb_ctx_loop.v
 rtl/fb_ctx.v
 rtl/fb_genc.v
 rtl/fb_crc32.v
+rtl/fb_pack_coded.v
+rtl/fb_pack_raw.v
+rtl/fb_pack_header.v
 rtl/fb_pack_read.v
 rtl/fb_pack.v
 rtl/fb_rate.v

@@ -176,9 +176,9 @@ bind fb_pack fb_pack_chk #(
     .half_used_q(half_used_q),
     .half_ready_q(half_ready_q),
     .fill_half_q(fill_half_q),
-    .line_raw_q(line_raw_q),
-    .coded_count_q(coded_count_q),
+    .line_raw_q(line_raw),
+    .coded_count_q(coded_count),
     .line_raw_bits_q(line_raw_bits_q),
-    .px_count_q(px_count_q),
+    .px_count_q(px_count),
     .line_sw_q(line_sw_q)
 );

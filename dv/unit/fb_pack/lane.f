@@ -11,6 +11,9 @@ rtl/fb_range.v
 rtl/fb_ksel.v
 rtl/fb_errmap.v
 rtl/fb_genc.v
+rtl/fb_pack_coded.v
+rtl/fb_pack_raw.v
+rtl/fb_pack_header.v
 rtl/fb_pack_read.v
 rtl/fb_pack.v
 rtl/fb_txmux.v

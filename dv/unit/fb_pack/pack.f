@@ -7,6 +7,9 @@ rtl/fb_ram_macros.v
 rtl/fb_ram_1r1w.v
 rtl/fb_fifo.v
 rtl/fb_crc32.v
+rtl/fb_pack_coded.v
+rtl/fb_pack_raw.v
+rtl/fb_pack_header.v
 rtl/fb_pack_read.v
 rtl/fb_pack.v
 rtl/fb_txmux.v
