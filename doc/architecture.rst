@@ -15,7 +15,7 @@ Module         Contents
 fb_top         Reset synchronizer, fb_csr, fb_rdma, LANES x fb_enc_lane, fb_rate, fb_txmux, fb_rxparse,
                LANES x fb_dec_lane, fb_wdma
 fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_loop, fb_run and fb_ctxmem, fb_genc, fb_pack
-               with fb_pack_read and fb_crc32
+               with fb_pack_coded, fb_pack_raw, fb_pack_header, fb_pack_read and fb_crc32
 fb_dec_lane    fb_dlane with its loop sub-modules and fb_ctxmem, fb_linebuf (decoder mode)
 =============  =============================================================================================
 
@@ -50,6 +50,14 @@ fb_rdma credits ``lines_ready_i`` pulses, applies the frame-start rules and, for
 one source slot in every lane's line buffer before it issues a read. Each source slot holds the stripe's
 container bytes as up to 31 beats of 256 bits with a landed bit per beat, so a beat lands in one cycle without
 a central unpacker and ``axi_rready_o`` never falls. Bursts of up to 16 beats go round-robin across the lanes.
+
+``lines_ready_i`` and ``frame_start_i`` are registered before the line sequence (fb_rdma_seq) sees them, so a
+pulse is acted on one cycle after it arrives. Every lane's first beat address for the next line is computed
+while the current one is read, and each lane forms its own burst length from its own address and beats left.
+A line start then only loads these registers, and the round-robin pick only selects among them. Bursts enter
+a two-entry address queue in front of ``axi_ar*``, so the issue decision waits for room in the queue and never
+for ``axi_arready_i``. A credited line reaches the read address port within 3 cycles of its pulse. A frame's
+first line waits in addition for the frame geometry, which takes 5 cycles to capture.
 The line buffer unpacks its own words with a fixed byte shift and streams them to the loop unit as 8-pixel
 words, together with the matching words of the reconstructed row above.
 
@@ -80,6 +88,12 @@ and writes the reconstructed pixels into the raw region of the same half as the 
 length passes SW x B the half is marked raw and the coded words are dropped, so a raw packet is ready at the end
 of its line. fb_pack reports the raw decision to fb_ctx, which resets the contexts after a raw line, and the
 line's size to fb_rate. fb_pack_read streams a ready half to fb_txmux and computes the CRC on the way.
+
+fb_pack keeps the line descriptor, the line sequence, the halves and the store's write port. The coded words
+and the raw decision are formed in fb_pack_coded, the raw words in fb_pack_raw, and the two header beats in
+fb_pack_header. Both word paths hand over words in stream order, and fb_pack puts the first stream bit at bit
+7 of byte 0 as it writes them. A coded word is written before a raw word in the same cycle, and the header
+beats are written last, once both paths have drained.
 
 Transmit mux
 ~~~~~~~~~~~~
