@@ -133,14 +133,17 @@ module fb_pack #(
   wire coded_pend;
   wire [BEAT_W-1:0] coded_word;
   wire [BEAT_ADDR_W-1:0] coded_index;
-  wire [COUNT_W-1:0] coded_count;
   wire line_raw;
   wire eol_seen;
   wire raw_pend;
   wire [BEAT_W-1:0] raw_word;
   wire [BEAT_ADDR_W-1:0] raw_index;
   wire raw_done;
+  // the count's top bit and the pixel count are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [COUNT_W-1:0] coded_count;
   wire [SW_W-1:0] px_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // configuration copy of the token's frame
   wire token_parity;

@@ -106,7 +106,9 @@ module fb_rdma_seq #(
   assign frame_active = (state_q == ST_SETUP) || (state_q == ST_RUN);
   assign received_all = (state_q == ST_RUN) && (received_q >= {1'b0, height_q});
   assign more_lines = issued_q < {1'b0, height_q};
-  assign line_credit = force_q || next_seen_q || (issued_q < received_n);
+  // issued_q < received_n, without waiting for received_n: a counted pulse adds one line
+  assign line_credit = force_q || next_seen_q || (issued_q < received_q) ||
+                       (line_pulse_q && !frame_pulse_q && !drop_q && (issued_q == received_q));
   assign line_go_o = (state_q == ST_RUN) && more_lines && line_credit && line_ready_i;
   assign line_frame_o = frame_q;
   assign line_num_o = issued_q[LINE_W-1:0];
