@@ -149,10 +149,12 @@ module fb_pack #(
   wire token_parity;
   wire [BITS_W-1:0] token_bits;
   wire [SW_W-1:0] token_sw;
+  wire [COUNT_W-1:0] token_raw_bits;
 
   assign token_parity = genc_tok_line_i[SYM_FRAME_LSB];
   assign token_bits = enc_cfg_i[token_parity*ENC_CFG_W+EC_BITS_LSB+:BITS_W];
   assign token_sw = enc_cfg_i[token_parity*ENC_CFG_W+EC_WIDTH_LSB+LANE_SHIFT+:SW_W];
+  assign token_raw_bits = token_sw * token_bits;
 
   // store write port, coded words first
   wire write_coded;
@@ -220,7 +222,7 @@ module fb_pack #(
       .code_take_i(code_take),
       .genc_tok_bits_i(genc_tok_bits_i),
       .genc_tok_len_i(genc_tok_len_i),
-      .line_raw_bits_i(line_raw_bits_q),
+      .line_raw_bits_i(token_raw_bits),
       .coded_write_i(write_coded),
       .coded_pend_o(coded_pend),
       .coded_word_o(coded_word),
@@ -254,7 +256,7 @@ module fb_pack #(
       line_last_q <= genc_tok_line_i[SYM_LAST_BIT];
       line_bits_q <= token_bits;
       line_sw_q <= token_sw;
-      line_raw_bits_q <= token_sw * token_bits;
+      line_raw_bits_q <= token_raw_bits;
     end
   end
 

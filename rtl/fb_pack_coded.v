@@ -43,6 +43,7 @@ module fb_pack_coded #(
 
   reg [BEAT_W-1:0] coded_acc_q;
   reg [FILL_W-1:0] coded_fill_q;
+  reg [COUNT_W-1:0] room_q;
 
   // token placed after the bits already held
   wire [SHIFT_W-1:0] token_shift;
@@ -58,7 +59,8 @@ module fb_pack_coded #(
   assign coded_fill_next = {1'b0, coded_fill_q} + {1'b0, genc_tok_len_i};
   assign coded_word_full = coded_fill_next[SHIFT_W-1];
   assign coded_count_next = coded_count_o + {{(COUNT_W - TOKEN_LEN_W) {1'b0}}, genc_tok_len_i};
-  assign coded_overflow = (coded_count_next > line_raw_bits_i);
+  // room_q is the raw size less the coded count, kept beside the count so the check is short
+  assign coded_overflow = ({{(COUNT_W - TOKEN_LEN_W) {1'b0}}, genc_tok_len_i} > room_q);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,6 +68,7 @@ module fb_pack_coded #(
       coded_index_o <= {INDEX_W{1'b0}};
       coded_fill_q <= {FILL_W{1'b0}};
       coded_count_o <= {COUNT_W{1'b0}};
+      room_q <= {COUNT_W{1'b0}};
       line_raw_o <= 1'b0;
       eol_seen_o <= 1'b0;
     end else begin
@@ -77,6 +80,7 @@ module fb_pack_coded #(
         coded_index_o <= {INDEX_W{1'b0}};
         coded_fill_q <= {FILL_W{1'b0}};
         coded_count_o <= {COUNT_W{1'b0}};
+        room_q <= line_raw_bits_i;
         line_raw_o <= 1'b0;
         eol_seen_o <= 1'b0;
       end else if (eol_take_i) begin
@@ -89,6 +93,7 @@ module fb_pack_coded #(
           line_raw_o <= 1'b1;
         end else begin
           coded_count_o <= coded_count_next;
+          room_q <= room_q - {{(COUNT_W - TOKEN_LEN_W) {1'b0}}, genc_tok_len_i};
           coded_fill_q  <= coded_fill_next[FILL_W-1:0];
           if (coded_word_full) begin
             coded_pend_o <= 1'b1;
