@@ -37,10 +37,10 @@ module fb_ctx_chk #(
     input logic [1:0] window_count_q,
     input logic advance,
     input logic issue,
-    input logic [3:0] near,
-    input logic [15:0] t1,
-    input logic [MAX_BITS-1:0] maxval,
-    input logic [4:0] maxval_res,
+    input logic [3:0] line_near,
+    input logic [15:0] line_t1,
+    input logic [MAX_BITS-1:0] line_maxval,
+    input logic [4:0] line_maxval_res,
     input logic [3:0] walk_res_near,
     input logic [3:0] walk_grad_near,
     input logic [15:0] walk_t1_copy,
@@ -52,6 +52,12 @@ module fb_ctx_chk #(
     input logic [MAX_BITS-1:0] loop_maxval_copy,
     input logic [4:0] loop_maxval_res_copy,
     input logic run_start,
+    input logic [2:0] walk_pos,
+    input logic [2:0] walk_pos_src,
+    input logic [2:0] walk_pos_above,
+    input logic walk_ahead,
+    input logic walk_ahead_src,
+    input logic walk_ahead_above,
     input logic [3:0] run_scan_near,
     input logic [3:0] run_ri_near,
     input logic [MAX_BITS-1:0] run_maxval_copy
@@ -148,20 +154,26 @@ module fb_ctx_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_second |-> window_count_q == 2'd2)
   else $error("ctx: run word ahead without a full window");
 
+  // the walker's copies of its pointer move with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_pos_src == walk_pos && walk_pos_above == walk_pos && walk_ahead_src == walk_ahead &&
+      walk_ahead_above == walk_ahead)
+  else $error("ctx: copy of the walker's pointer differs from it");
+
   // the copies of the line constants have settled wherever they are read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue |-> walk_res_near == near && walk_grad_near == near && walk_t1_copy == t1)
+      issue |-> walk_res_near == line_near && walk_grad_near == line_near && walk_t1_copy == line_t1)
   else $error("ctx: constant copy of the walker read before it settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p1_valid |-> loop_res_near == near && loop_bound_near == near)
+      p1_valid |-> loop_res_near == line_near && loop_bound_near == line_near)
   else $error("ctx: constant copy of the loop's first stage read before it settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      l_valid |-> loop_near_copy == near && loop_maxval_copy == maxval &&
-      loop_maxval_res_copy == maxval_res)
+      l_valid |-> loop_near_copy == line_near && loop_maxval_copy == line_maxval &&
+      loop_maxval_res_copy == line_maxval_res)
   else $error("ctx: constant copy of the loop stage read before it settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      run_start |-> run_scan_near == near && run_ri_near == near &&
-      run_maxval_copy == maxval)
+      run_start |-> run_scan_near == line_near && run_ri_near == line_near &&
+      run_maxval_copy == line_maxval)
   else $error("ctx: constant copy of the run unit read before it settled");
 
 endmodule
@@ -235,6 +247,12 @@ bind fb_ctx fb_ctx_chk #(
     .loop_maxval_copy(u_loop.loop_maxval_q),
     .loop_maxval_res_copy(u_loop.loop_maxval_res_q),
     .run_start(run_taken),
+    .walk_pos(u_walk.pos_q),
+    .walk_pos_src(u_walk.pos_src_q),
+    .walk_pos_above(u_walk.pos_above_q),
+    .walk_ahead(u_walk.ahead_q),
+    .walk_ahead_src(u_walk.ahead_src_q),
+    .walk_ahead_above(u_walk.ahead_above_q),
     .run_scan_near(u_run.scan_near_q),
     .run_ri_near(u_run.ri_near_q),
     .run_maxval_copy(u_run.ri_maxval_q),
