@@ -163,10 +163,11 @@ module fb_dlane_kmem (
     end
   endgenerate
 
-  // this cycle's write, then later writes, then the array
+  // this cycle's write, then later writes, then the array; the view of a clear cycle is never decoded,
+  // because the line start empties the decode stage the cycle before, so the clear is left out here
   always @(*) begin
     for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
-      if (write_view_q[bank] && !clear_i) begin
+      if (write_view_q[bank]) begin
         rd_entry[bank*ENTRY_W+:ENTRY_W] = wr_entry;
       end else if (override_valid_q[bank]) begin
         rd_entry[bank*ENTRY_W+:ENTRY_W] = override_q[bank*ENTRY_W+:ENTRY_W];

@@ -127,6 +127,7 @@ module fb_dlane_loop #(
   wire escape;
   wire [8:0] q3_sel;
   wire row_zero;
+  wire [PX_W-1:0] med;
   integer j;
 
   // code fields shared by every candidate
@@ -289,7 +290,8 @@ module fb_dlane_loop #(
       assign bank_c[g*CTX_C_W+:CTX_C_W] = forward_hit_i[g] ? forward_c_i : view_c_i[g*CTX_C_W+:CTX_C_W];
 
       // k of the context after its update, the smallest with |Errval| <= (N' << k) - A, or
-      // (N' << (k + 1)) + 1 - A when N is halved; past K_MAX every k codes alike
+      // (N' << (k + 1)) + 1 - A when N is halved; past K_MAX every k codes alike. |Errval| is half,
+      // or half + 1 when negative, so the sign enters the test as a borrow
       wire [CTX_A_W-1:0] a;
       wire [CTX_N_W-1:0] n;
       wire halve;
@@ -307,7 +309,10 @@ module fb_dlane_loop #(
         assign reach = halve ? (({{(BOUND_W - CTX_N_W) {1'b0}}, n_next} << (h + 1)) + 1'b1) :
             ({{(BOUND_W - CTX_N_W) {1'b0}}, n_next} << h);
         assign bound = reach - {{(BOUND_W - CTX_A_W) {1'b0}}, a};
-        assign k_fits[h] = $signed(bound) >= $signed({{(BOUND_W - ERR_W) {1'b0}}, magnitude});
+        wire [BOUND_W:0] room;
+        assign room = {bound[BOUND_W-1], bound} - {{(BOUND_W + 1 - HALF_W) {1'b0}}, half} -
+            {{BOUND_W{1'b0}}, negative};
+        assign k_fits[h] = !room[BOUND_W];
       end
 
       assign bank_k_next[g*GOLOMB_K_W+:GOLOMB_K_W] = first_fit(k_fits);
@@ -360,20 +365,14 @@ module fb_dlane_loop #(
 
   assign run_o = row_zero && q3_sel[4];
 
-  // median edge detection as the choice of Ra, Rb or the plane Ra + Rb - Rc, from compares with Ra
-  wire b_at_least_c;
-  wire a_at_least_b;
-  wire med_plane;
-  wire med_ra;
-  wire med_rb;
-  wire [PX_W+1:0] gradient;
-
-  assign b_at_least_c = rb_i >= rc_i;
-  assign a_at_least_b = ra_i >= rb_i;
-  assign med_plane = b_at_least_c ? (ra_i <= rc_i) : (ra_i >= rc_i);
-  assign med_ra = !med_plane && (b_at_least_c ? a_at_least_b : !a_at_least_b);
-  assign med_rb = !med_plane && !med_ra;
-  assign gradient = {2'b00, rb_i} - {2'b00, rc_i};
+  fb_med #(
+      .MAX_BITS(MAX_BITS)
+  ) u_med (
+      .ra_i(ra_i),
+      .rb_i(rb_i),
+      .rc_i(rc_i),
+      .px_o(med)
+  );
 
   // per q3 value: its bank, one-hot, and its reconstruction, both picked late
   wire [9*PX_W-1:0] q3_rx;
@@ -418,11 +417,7 @@ module fb_dlane_loop #(
           .MAX_BITS(MAX_BITS)
       ) u_rec (
           .clk_i(clk_i),
-          .ra_i(ra_i),
-          .rb_i(rb_i),
-          .gradient_i(gradient),
-          .med_ra_i(med_ra),
-          .med_rb_i(med_rb),
+          .med_i(med),
           .c_i(c),
           .sign_i(negative),
           .half_i(half),

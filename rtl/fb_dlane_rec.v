@@ -2,11 +2,7 @@ module fb_dlane_rec #(
     parameter integer MAX_BITS = 16
 ) (
     clk_i,
-    ra_i,
-    rb_i,
-    gradient_i,
-    med_ra_i,
-    med_rb_i,
+    med_i,
     c_i,
     sign_i,
     half_i,
@@ -26,11 +22,7 @@ module fb_dlane_rec #(
   localparam integer TERMS = 8;
 
   input wire clk_i;
-  input wire [PX_W-1:0] ra_i;
-  input wire [PX_W-1:0] rb_i;
-  input wire [PX_W+1:0] gradient_i;
-  input wire med_ra_i;
-  input wire med_rb_i;
+  input wire [PX_W-1:0] med_i;
   input wire [CTX_C_W-1:0] c_i;
   input wire sign_i;
   input wire [HALF_W-1:0] half_i;
@@ -51,66 +43,23 @@ module fb_dlane_rec #(
     range_scaled_q <= range_scaled_i;
   end
 
-  // prediction: the median corrected by C with the context's sign, clamped to the range; the median
-  // is Ra, Rb or Ra + Rb - Rc, so each sum with Ra and its bound tests are adds of Ra to terms known
-  // early, and the median's choice comes after them
-  wire [PX_W+1:0] c_signed;
-  wire [PX_W+1:0] ra_term;
-  wire [PX_W+1:0] plane_term;
+  // prediction: the median corrected by C with the context's sign, clamped to the range; the test
+  // against MAXVAL is a second sum beside the first, so both bounds are sign bits
+  wire [PX_W+1:0] c_flipped;
+  wire [PX_W+1:0] sign_wide;
   wire [PX_W+1:0] over_offset;
-  wire [PX_W+1:0] ra_sum;
-  wire [PX_W+1:0] ra_over;
-  wire [PX_W+1:0] plane_sum;
-  wire [PX_W+1:0] plane_over;
-  wire [PX_W+1:0] rb_sum;
-  wire [PX_W+1:0] rb_over;
-  wire [PX_W+1:0] ra_wide;
-  wire [PX_W-1:0] from_ra;
-  wire [PX_W-1:0] from_rb;
-  wire [PX_W-1:0] from_plane;
-  reg [PX_W-1:0] prediction;
+  wire [PX_W+1:0] px_raw;
+  wire [PX_W+1:0] px_over;
+  wire [PX_W-1:0] prediction;
   wire subtract;
 
-  function automatic [PX_W-1:0] clamp;
-    input [PX_W+1:0] sum;
-    input [PX_W+1:0] over;
-    input [PX_W-1:0] top;
-    begin
-      if (sum[PX_W+1]) begin
-        clamp = {PX_W{1'b0}};
-      end else if (!over[PX_W+1]) begin
-        clamp = top;
-      end else begin
-        clamp = sum[PX_W-1:0];
-      end
-    end
-  endfunction
-
-  assign c_signed = {{(PX_W + 2 - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i};
-  assign ra_term = sign_i ? -c_signed : c_signed;
-  assign plane_term = gradient_i + ra_term;
-  assign over_offset = ~{2'b00, maxval_q};
-  assign ra_wide = {2'b00, ra_i};
-  assign ra_sum = ra_wide + ra_term;
-  assign ra_over = ra_wide + (ra_term + over_offset);
-  assign plane_sum = ra_wide + plane_term;
-  assign plane_over = ra_wide + (plane_term + over_offset);
-  assign rb_sum = {2'b00, rb_i} + ra_term;
-  assign rb_over = rb_sum + over_offset;
-  assign from_ra = clamp(ra_sum, ra_over, maxval_q);
-  assign from_rb = clamp(rb_sum, rb_over, maxval_q);
-  assign from_plane = clamp(plane_sum, plane_over, maxval_q);
-
-  always @(*) begin
-    if (med_ra_i) begin
-      prediction = from_ra;
-    end else if (med_rb_i) begin
-      prediction = from_rb;
-    end else begin
-      prediction = from_plane;
-    end
-  end
-
+  assign c_flipped = {{(PX_W + 2 - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {(PX_W + 2) {sign_i}};
+  assign sign_wide = {{(PX_W + 1) {1'b0}}, sign_i};
+  assign over_offset = ~{2'b00, maxval_q} + sign_wide;
+  assign px_raw = {2'b00, med_i} + c_flipped + sign_wide;
+  assign px_over = {2'b00, med_i} + c_flipped + over_offset;
+  assign prediction = px_raw[PX_W+1] ? {PX_W{1'b0}} :
+      (!px_over[PX_W+1] ? maxval_q : px_raw[PX_W-1:0]);
   assign subtract = sign_i ^ negative_i;
 
   wire [SUM_W-1:0] half;
