@@ -100,9 +100,9 @@ registers, the reconstruction Ra and the bit position. The code window and its l
 registered, every candidate code value is formed per k ahead of the loop, and the forwarded context's k, bias
 and map inversion come from bounds found a cycle earlier. Everything that does not depend on Ra is formed
 for each of the 9 candidates or banks: the reconstruction, the next bit position and the context update
-(k, bias flags and sum). Ra then only selects q3 and picks among them. The prediction adds Ra to terms known
-early, so the median is chosen after the adds. The bit fetch cuts the next window at the part of the position
-known early, then by the late step of k. Hits of the forwarded update and of the store's pending write on
+(k, bias flags and sum). Ra then only selects q3 and picks among them. The prediction is clamped by the sign
+bits of two sums formed side by side, without a compare after the add. The bit fetch cuts the next window at
+the part of the position known early, then by the late step of k. Hits of the forwarded update and of the store's pending write on
 the row in view are found a cycle ahead.
 
 The line constants (NEAR, MAXVAL, the range and scaled range, qbpp, LIMIT and T1 to T3) are registered by
