@@ -86,10 +86,11 @@ module fb_dlane_fetch #(
   wire [SLOTS*BEAT_W-1:0] triple;
   wire [SLOTS*BEAT_W+STEP_MAX-1:0] padded;
   wire [WIDE_W-1:0] window_wide;
+  wire [BEAT_W-1:0] window_jump;
+  wire [BEAT_W-1:0] window_plain;
   wire [BEAT_W-1:0] window_next;
   wire [POS_SUM_W-1:0] pos_next;
-  wire [POS_SUM_W-1:0] pos_early;
-  wire [STEP_W-1:0] step_late;
+  wire [POS_SUM_W-1:0] pos_plain;
   reg [BEAT_W-1:0] slot_placed[0:SLOTS-1];
   reg [SLOTS-1:0] valid_placed;
   wire [BEAT_IDX_W-1:0] base_next;
@@ -119,11 +120,11 @@ module fb_dlane_fetch #(
   assign pos_o = pos_q;
 
   // the window of 128 bits at the next bit position and its leading zeros are registered, so the
-  // decode loop starts from them; the window is cut from the unshifted slots in two steps, a wide
-  // one at the position known early and a short one by the late step of k
-  assign pos_next = jump_i ? jump_pos_i : (consume_i ? pos_sum : {1'b0, pos_q});
-  assign pos_early = jump_i ? jump_base_i : (consume_i ? pos_sum : {1'b0, pos_q});
-  assign step_late = jump_i ? jump_step_i : {STEP_W{1'b0}};
+  // decode loop starts from them; the window is cut from the unshifted slots, after a decoded pixel
+  // in two steps, a wide one at the position known early and a short one by the late step of k, and
+  // the late jump only picks between that window and the one of the other moves
+  assign pos_plain = consume_i ? pos_sum : {1'b0, pos_q};
+  assign pos_next = jump_i ? jump_pos_i : pos_plain;
   assign shift = pos_next[POS_W];
   assign base_next = shift ? base_q + 1'b1 : base_q;
   assign triple = {
@@ -132,8 +133,10 @@ module fb_dlane_fetch #(
     (valid_placed[2] ? slot_placed[2] : {BEAT_W{1'b0}})
   };
   assign padded = {triple, {STEP_MAX{1'b0}}};
-  assign window_wide = padded[WINDOW_TOP-{2'b00, pos_early}-:WIDE_W];
-  assign window_next = window_wide[WIDE_TOP-{{(POS_SUM_W - STEP_W) {1'b0}}, step_late}-:BEAT_W];
+  assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:WIDE_W];
+  assign window_jump = window_wide[WIDE_TOP-{{(POS_SUM_W - STEP_W) {1'b0}}, jump_step_i}-:BEAT_W];
+  assign window_plain = padded[WINDOW_TOP-{2'b00, pos_plain}-:BEAT_W];
+  assign window_next = jump_i ? window_jump : window_plain;
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;
