@@ -116,7 +116,10 @@ module fb_pack #(
   reg line_last_q;
   reg [BITS_W-1:0] line_bits_q;
   reg [SW_W-1:0] line_sw_q;
+  // the top bit is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [COUNT_W-1:0] line_raw_bits_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // halves are claimed, filled and read in order
   reg [1:0] half_used_q;
