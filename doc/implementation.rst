@@ -39,26 +39,34 @@ logic.
 Full design
 -----------
 
-``make synth`` reads the whole design at its default parameters in one run.
+``make synth`` reads the whole design at its default parameters in one run. The table gives three runs. Each
+column names the commit of this repository whose RTL was read.
 
-=====================================  ===================================================
-Figure                                 Value
-=====================================  ===================================================
-Cells                                  2,336,635
-Registers                              397,890
-Area, cells and macros                 53.08 mm\ :sup:`2`
-SRAM macros                            128 x 2P_256x32 (12.32 mm\ :sup:`2`), 64 x 2P_64x32 (3.37 mm\ :sup:`2`)
-Slack, estimate of the layout          -3.50 ns
-Worst slack, ideal clocks, unrepaired  -7.93 ns
-Run time                               11 minutes, 23 minutes of processor time, 7.4 GB of memory
-=====================================  ===================================================
+* Run A, commit bcc2eec: the design before the timing work described here.
+* Run B, RTL of commit c8f648d: the read DMA with its registered sideband, the split packer, and the first
+  constant copies of the encoder's and the decoder's loops merged in.
+* Run C, commit ff81449: run B plus the later loop changes of both lanes (the encoder loop's offset formed from
+  prepared residues, the decoder's window picked after the shifts) and the packer's coded room.
 
-These figures come from the last run of ``make synth``, on the RTL as it stood after the encoder loop's
-merged run symbol was added and before the last change to the write DMA. An earlier run, before that loop
-change, missed by 2.91 ns on the same path.
+=====================================  =============  =============  =============
+Figure                                 Run A          Run B          Run C
+=====================================  =============  =============  =============
+Cells                                  2,287,302      2,437,803      2,447,694
+Registers                              385,546        394,443        394,880
+Area, cells and macros (mm\ :sup:`2`)  52.17          53.91          53.93
+Slack, estimate of the layout (ns)     -3.83          -4.75          -4.15
+Worst slack, ideal clocks, unrepaired  -8.38          -9.87          -9.66
+Processor time (minutes)               16             18             22
+Wall time (minutes)                    15             36             32
+Peak memory (GB)                       7.3            7.9            8.2
+=====================================  =============  =============  =============
 
-The clock is missed, so the block does not yet meet its timing requirement. The worst paths are listed under
-`Worst paths`_.
+All three runs use 128 x 2P_256x32 (12.32 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros. The
+wall times of runs B and C were taken while the machine was shared with other jobs, so only the processor
+time compares between runs.
+
+The clock is missed in every run, so the block does not yet meet its timing requirement. The worst paths are
+listed under `Worst paths`_.
 
 Most registers are the context stores. Every lane keeps its 9 banks of 41 contexts in flip-flops, and every
 decoder lane keeps k beside them in a second store of the same shape. The loop reads a whole row of 9
@@ -70,7 +78,9 @@ Units
 
 Each unit was synthesized alone by ``make syn-unit UNIT=name``. The cell counts and areas are from the first
 run of every unit. The slacks of fb_ctx, fb_dlane and fb_wdma are from their last change, run with the same
-command line; the cell counts and areas of those three rows were not measured again. ``fb_dlane`` is one decoder lane's loop unit,
+command line; the cell counts and areas of those three rows were not measured again. The rows of fb_rdma,
+fb_genc, fb_pack and fb_txmux were all measured again on the RTL of commit ff81449 (run C above); the other
+rows are older and were not run again on that RTL. ``fb_dlane`` is one decoder lane's loop unit,
 ``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each. Ports of a unit carry the 2.5 ns delays of the
 block's own ports, so a path that enters or leaves a unit is timed more strictly than it is inside the block.
 
@@ -78,11 +88,11 @@ block's own ports, so a path that enters or leaves a unit is timed more strictly
 Unit           Cells  Area (mm\ :sup:`2`)  SRAM macros                  Slack (ns)
 ===========  =======  ===================  ===========================  ==========
 fb_csr         5,301                0.096  none                               0.48
-fb_rdma        5,899                0.095  none                               0.07
+fb_rdma        7,519                0.121  none                               2.36
 fb_linebuf    10,661                0.983  4 x 2P_256x32, 8 x 2P_64x32        0.45
 fb_ctx       111,734                1.780  none                               0.04
 fb_genc        2,710                0.042  none                               0.25
-fb_pack       12,149                0.567  4 x 2P_256x32                      0.01
+fb_pack       12,082                0.567  4 x 2P_256x32                      0.19
 fb_rate        3,568                0.044  none                               1.25
 fb_txmux       1,152                0.017  none                               3.89
 fb_rxparse    19,789                3.402  32 x 2P_256x32                     0.49
@@ -98,19 +108,36 @@ Worst paths
 Paths of the full design
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-In ``make synth`` the latest path by the estimate runs in the loop unit of an encoder lane, from the line's
-NEAR register (``g_enc[1].u_enc_lane.u_ctx.near_q``) to the Ra register's residue (``u_ctx.u_loop.ra_res_q``),
-at -3.50 ns. It is the loop of *Frogbit-LS design*, section "Loop unit": q3 and the MED case from
-Ra, the residue of the prediction modulo 2 NEAR + 1, bias correction and clamping, then the reconstruction
-from the residue difference. NEAR is the modulus of every modular step, so each step waits for it, and its
-register drives every residue unit of the lane through a buffer tree of about half a nanosecond. The path is 111 cells
-deep. ``fb_enc_lane`` alone meets the clock, with the shorter wires of a smaller area.
+In run C the two lane loops limit the clock, by almost the same amount. Names are relative to the lane
+instance given in the first column, and the cells are those between the two registers or ports.
 
-The next group, from ``lines_ready_i`` to the beat address of ``fb_rdma`` (-1.52 ns), is a result of the
-missed clock (see `Timing figures`_). The same logic meets alone.
+=============================  ================================  ==========================  =====  =====
+Instance                       From                              To                          Cells  Slack
+=============================  ================================  ==========================  =====  =====
+``g_enc[1].u_enc_lane.u_ctx``  ``u_walk.res_near_q``             ``u_loop.p1_rc_res_q``         78  -4.15
+``g_dec[6].u_dec_lane``        ``u_dlane.u_fwd.u_ctxmem``        ``u_dlane.u_fetch.tail_o``     85  -4.14
+                               ``.run_index_q``
+``u_rxparse.g_lane[6]``        ``rx_tdata_i`` (port)             ``u_lane.desc0_q``             23  -0.99
+``g_enc[5].u_enc_lane``        ``u_pack.u_read.fetch_valid_q``   ``prdata_o`` (port)            13   2.29
+=============================  ================================  ==========================  =====  =====
 
-With ideal clocks and before repair the worst endpoint is the beat address of ``fb_rdma`` (-7.32 ns),
-followed by the registered window of the decoder's bit fetch (``u_dlane.u_fetch.tail_o``, -7.16 ns).
+The first is the encoder loop of *Frogbit-LS design*, section "Loop unit": the walker's copy of the NEAR
+residue feeds the residue of Rc modulo 2 NEAR + 1 that the next pixel needs. The second is the decoder loop,
+from the run index in the decoder's context store through the k and code-length selection to the registered
+window of the bit fetch. The third enters at the receive port and ends in a lane's packet descriptor. With
+ideal clocks and before repair the worst endpoint is the decoder lane's Ra register
+(``g_dec[2].u_dec_lane.u_dlane.ra_q``, from ``d_rc_q``, -9.66 ns). Synthesis also reports 39 nets that drive
+many register pins, the largest the MAXVAL copy of a decoder candidate (546 pins), whose buffers it leaves to
+layout.
+
+No path of fb_rdma, fb_pack, fb_genc or fb_txmux is among the worst groups of run C. In run A the second
+group was ``lines_ready_i`` to the beat address of fb_rdma (-2.56 ns). That path is gone, because the sideband
+is registered and every lane's start address is computed before its line starts (see *Frogbit-LS design*,
+section "Read DMA and line buffer").
+
+In run B the worst path was the decoder loop (``u_fwd.u_ctxmem.run_index_q`` to ``u_fetch.tail_o``, -4.75 ns),
+followed by the receive port path (-0.67 ns). In run A it was the encoder loop from the line's NEAR register
+(``u_ctx.near_q`` to ``u_ctx.u_loop.ra_q``, -3.83 ns).
 
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
@@ -124,11 +151,15 @@ fb_dlane     ``ra_q``                           ``u_fwd.pend_k_q``         q3 fr
 fb_dec_lane  ``u_dlane.u_fwd.written_row_q``    ``u_dlane.ra_q``           forwarding compare, candidate select, reconstruction      0.02
 fb_ctx       ``near_q``                         ``u_loop.p1_rc_res_q``     residue of Rc modulo 2 NEAR + 1                           0.02
 fb_enc_lane  ``u_ctx.near_q``                   ``u_ctx.maxval_res_q``     residue of MAXVAL modulo 2 NEAR + 1                       0.02
-fb_pack      ``genc_tok_len_i`` (port)          ``coded_acc_q``            token shifted into the accumulator                        0.01
+fb_pack      ``u_raw.raw_fill_q``               ``u_raw.raw_word_o``       fill add, raw window shift, word enable                   0.19
 fb_wdma      ``u_pack.lane_q``                  ``u_pack.u_beats`` store   lane select, shift into the beat store                    0.01
-fb_rdma      ``u_burst.left_q``                 ``u_burst.beat_q``         lane pick, burst length, address add                      0.07
 fb_genc      ``pack_tok_ready_i`` (port)        ``map_payload_q``          enable of the output stage                                0.25
 ===========  =================================  =========================  ========================================================  =====
+
+The rows of fb_pack and fb_genc were measured on commit ff81449, the others in the runs named under `Units`_.
+fb_rdma has left the list: its worst path is now one lane's own burst length and address add, with 2.36 ns to
+spare by the estimate and 1.18 ns with ideal clocks before repair. The worst path of fb_pack has -0.34 ns with
+ideal clocks before repair and meets after repair.
 
 The two loops are the paths that limit the clock. The others are a shift, an add or a select, well short of
 the period, and sit near zero because synthesis spends the spare time on area (see `Timing figures`_).
