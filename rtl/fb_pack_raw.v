@@ -55,6 +55,8 @@ module fb_pack_raw #(
   reg px_done_q;
   reg [BEAT_W-1:0] raw_acc_q;
   reg [FILL_W-1:0] raw_fill_q;
+  // a copy of the fill for the word-full add, so the add does not wait for the shifter's fan-out
+  (* keep *) reg [FILL_W-1:0] raw_sum_fill_q;
   reg raw_tail_q;
 
   // raw pixels at B bits each
@@ -145,13 +147,14 @@ module fb_pack_raw #(
   assign chunk_take = chunk_valid_q && raw_slot_free && !raw_tail_q;
   assign tail_take = raw_tail_q && raw_slot_free;
   assign raw_window = {raw_acc_q, {BEAT_W{1'b0}}} | ({chunk_q, {BEAT_W{1'b0}}} >> raw_fill_q);
-  assign raw_fill_next = {2'b00, raw_fill_q} + {1'b0, chunk_len_q};
+  assign raw_fill_next = {2'b00, raw_sum_fill_q} + {1'b0, chunk_len_q};
   assign raw_word_full = raw_fill_next[FILL_W];
   assign raw_fill_left = raw_fill_next[FILL_W-1:0];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_fill_q  <= {FILL_W{1'b0}};
+      raw_sum_fill_q <= {FILL_W{1'b0}};
       raw_tail_q  <= 1'b0;
       raw_done_o  <= 1'b0;
       raw_pend_o  <= 1'b0;
@@ -163,6 +166,7 @@ module fb_pack_raw #(
       end
       if (line_start_i) begin
         raw_fill_q  <= {FILL_W{1'b0}};
+        raw_sum_fill_q <= {FILL_W{1'b0}};
         raw_tail_q  <= 1'b0;
         raw_done_o  <= 1'b0;
         raw_index_o <= {INDEX_W{1'b0}};
@@ -171,8 +175,10 @@ module fb_pack_raw #(
         raw_tail_q <= 1'b0;
         raw_done_o <= 1'b1;
         raw_fill_q <= {FILL_W{1'b0}};
+        raw_sum_fill_q <= {FILL_W{1'b0}};
       end else if (chunk_take) begin
         raw_fill_q <= raw_fill_left;
+        raw_sum_fill_q <= raw_fill_left;
         if (raw_word_full) begin
           raw_pend_o <= 1'b1;
         end
