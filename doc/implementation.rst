@@ -76,13 +76,13 @@ macro.
 Units
 -----
 
-Each unit was synthesized alone by ``make syn-unit UNIT=name``. The cell counts and areas are from the first
-run of every unit. The slacks of fb_ctx, fb_dlane and fb_wdma are from their last change, run with the same
-command line; the cell counts and areas of those three rows were not measured again. The rows of fb_rdma,
-fb_genc, fb_pack and fb_txmux were all measured again on the RTL of commit ff81449 (run C above); the other
-rows are older and were not run again on that RTL. ``fb_dlane`` is one decoder lane's loop unit,
-``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each. Ports of a unit carry the 2.5 ns delays of the
-block's own ports, so a path that enters or leaves a unit is timed more strictly than it is inside the block.
+Each unit was synthesized alone by ``make syn-unit UNIT=name``. The rows of fb_rdma, fb_genc and fb_txmux
+were measured on the RTL of commit ff81449 (run C above). The rows of fb_pack, fb_ctx, fb_dlane, fb_enc_lane
+and fb_dec_lane were measured on commit f3f55f4, which differs from ff81449 only by a copy of one register in
+fb_pack. The other rows (fb_csr, fb_linebuf, fb_rate, fb_rxparse, fb_wdma) are from earlier runs and were not
+run again on that RTL. ``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are
+one whole lane each. Ports of a unit carry the 2.5 ns delays of the block's own ports, so a path that enters or
+leaves a unit is timed more strictly than it is inside the block.
 
 ===========  =======  ===================  ===========================  ==========
 Unit           Cells  Area (mm\ :sup:`2`)  SRAM macros                  Slack (ns)
@@ -90,16 +90,16 @@ Unit           Cells  Area (mm\ :sup:`2`)  SRAM macros                  Slack (n
 fb_csr         5,301                0.096  none                               0.48
 fb_rdma        7,519                0.121  none                               2.36
 fb_linebuf    10,661                0.983  4 x 2P_256x32, 8 x 2P_64x32        0.45
-fb_ctx       111,734                1.780  none                               0.04
+fb_ctx       116,128                1.835  none                               0.05
 fb_genc        2,710                0.042  none                               0.25
-fb_pack       12,082                0.567  4 x 2P_256x32                      0.19
+fb_pack       12,174                0.569  4 x 2P_256x32                      0.47
 fb_rate        3,568                0.044  none                               1.25
 fb_txmux       1,152                0.017  none                               3.89
 fb_rxparse    19,789                3.402  32 x 2P_256x32                     0.49
-fb_dlane     134,123                2.149  none                               0.01
+fb_dlane     157,900                2.397  none                              -0.05
 fb_wdma       18,932                0.301  none                               0.60
-fb_enc_lane  141,476                3.420  8 x 2P_256x32, 8 x 2P_64x32        0.02
-fb_dec_lane  138,536                2.623  4 x 2P_256x32                      0.02
+fb_enc_lane  142,949                3.448  8 x 2P_256x32, 8 x 2P_64x32        0.05
+fb_dec_lane  162,288                2.859  4 x 2P_256x32                     -0.09
 ===========  =======  ===================  ===========================  ==========
 
 Worst paths
@@ -142,24 +142,26 @@ followed by the receive port path (-0.67 ns). In run A it was the encoder loop f
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
 
-Every unit and both lanes meet the clock alone. The paths under 0.3 ns of slack are these.
+Every unit meets the clock alone except fb_dlane and fb_dec_lane, which miss by 0.05 ns and 0.09 ns on
+commit f3f55f4. The paths under 0.3 ns of slack are these.
 
-===========  =================================  =========================  ========================================================  =====
-Unit         From                               To                         Logic                                                     Slack
-===========  =================================  =========================  ========================================================  =====
-fb_dlane     ``ra_q``                           ``u_fwd.pend_k_q``         q3 from Ra, candidate select, k of the updated context    0.00
-fb_dec_lane  ``u_dlane.u_fwd.written_row_q``    ``u_dlane.ra_q``           forwarding compare, candidate select, reconstruction      0.02
-fb_ctx       ``near_q``                         ``u_loop.p1_rc_res_q``     residue of Rc modulo 2 NEAR + 1                           0.02
-fb_enc_lane  ``u_ctx.near_q``                   ``u_ctx.maxval_res_q``     residue of MAXVAL modulo 2 NEAR + 1                       0.02
-fb_pack      ``u_raw.raw_fill_q``               ``u_raw.raw_word_o``       fill add, raw window shift, word enable                   0.19
-fb_wdma      ``u_pack.lane_q``                  ``u_pack.u_beats`` store   lane select, shift into the beat store                    0.01
-fb_genc      ``pack_tok_ready_i`` (port)        ``map_payload_q``          enable of the output stage                                0.25
-===========  =================================  =========================  ========================================================  =====
+===========  ===========================  ============================  ===================================================  =====
+Unit         From                         To                            Logic                                                Slack
+===========  ===========================  ============================  ===================================================  =====
+fb_dec_lane  ``u_dlane.d_rb_q``           ``u_dlane.ra_q``              decoder loop from the Rb copy to the reconstruction  -0.09
+fb_dlane     ``d_rb_q``                   ``ra_q``                      decoder loop from the Rb copy to the reconstruction  -0.05
+fb_ctx       ``u_walk.res_near_q``        ``u_loop.p1_rc_res_q``        residue of Rc modulo 2 NEAR + 1                       0.05
+fb_enc_lane  ``u_ctx.u_walk.pos_src_q``   ``u_ctx.u_loop.p1_ix_res_q``  pixel select by the walker and its residue            0.05
+fb_wdma      ``u_pack.lane_q``            ``u_pack.u_beats`` store      lane select, shift into the beat store                0.01
+fb_genc      ``pack_tok_ready_i`` (port)  ``map_payload_q``             enable of the output stage                            0.25
+===========  ===========================  ============================  ===================================================  =====
 
-The rows of fb_pack and fb_genc were measured on commit ff81449, the others in the runs named under `Units`_.
-fb_rdma has left the list: its worst path is now one lane's own burst length and address add, with 2.36 ns to
-spare by the estimate and 1.18 ns with ideal clocks before repair. The worst path of fb_pack has -0.34 ns with
-ideal clocks before repair and meets after repair.
+The fb_genc row was measured on commit ff81449, the fb_wdma row in an earlier run, and the others on commit
+f3f55f4. fb_rdma and fb_pack have left the list. The worst path of fb_rdma is now one lane's own burst length
+and address add, with 2.36 ns to spare by the estimate and 1.18 ns with ideal clocks before repair. The worst
+path of fb_pack runs from the ``genc_tok_len_i`` port through the token shift into the coded accumulator, with
+0.47 ns by the estimate and 0.12 ns with ideal clocks before repair. Inside the lane that port is driven by a
+register of fb_genc.
 
 The two loops are the paths that limit the clock. The others are a shift, an add or a select, well short of
 the period, and sit near zero because synthesis spends the spare time on area (see `Timing figures`_).
