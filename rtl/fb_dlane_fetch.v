@@ -134,7 +134,7 @@ module fb_dlane_fetch #(
   };
   assign padded = {triple, {STEP_MAX{1'b0}}};
   assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:WIDE_W];
-  assign window_jump = window_wide[WIDE_TOP-{{(POS_SUM_W - STEP_W) {1'b0}}, jump_step_i}-:BEAT_W];
+  assign window_jump = window_wide[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, jump_step_i}-:BEAT_W];
   assign window_plain = padded[WINDOW_TOP-{2'b00, pos_plain}-:BEAT_W];
   assign window_next = jump_i ? window_jump : window_plain;
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);

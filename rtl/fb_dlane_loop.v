@@ -177,7 +177,7 @@ module fb_dlane_loop #(
   wire [POS_SUM_W-1:0] pos_limit;
   wire [SLOTS*POS_SUM_W-1:0] pos_by_k;
 
-  assign pos_base  = {1'b0, pos_i} + {1'b0, zeros_i} + 1'b1;
+  assign pos_base = {1'b0, pos_i} + {1'b0, zeros_i} + 1'b1;
   assign pos_limit = {1'b0, pos_i} + {1'b0, limit_q};
 
   // the same position as a part known early and the late step of k, for the bit fetch
@@ -323,7 +323,7 @@ module fb_dlane_loop #(
       wire signed [BIAS_W-1:0] n_wide;
       wire signed [BIAS_W-1:0] b_wide;
       wire signed [BIAS_W-1:0] scaled_wide;
-      wire signed [BIAS_W-1:0] bias_bound[0:5];
+      wire signed [BIAS_W-1:0] bias_bound  [0:5];
 
       assign n_wide = {{(BIAS_W - CTX_N_W) {1'b0}}, n_next};
       assign b_wide = {{(BIAS_W - CTX_B_W) {ctx[CTX_B_LSB+CTX_B_W-1]}}, ctx[CTX_B_LSB+:CTX_B_W]};

@@ -45,9 +45,9 @@ module fb_dlane_nbr #(
 
   always @(posedge clk_i) begin
     for (i = 0; i < 3; i = i + 1) begin
-      t1_q[i] <= t1_i;
-      t2_q[i] <= t2_i;
-      t3_q[i] <= t3_i;
+      t1_q[i]   <= t1_i;
+      t2_q[i]   <= t2_i;
+      t3_q[i]   <= t3_i;
       near_q[i] <= near_i;
     end
   end
