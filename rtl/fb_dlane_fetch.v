@@ -87,7 +87,11 @@ module fb_dlane_fetch #(
   wire [SLOTS*BEAT_W+STEP_MAX-1:0] padded;
   wire [WIDE_W-1:0] window_wide;
   wire [BEAT_W-1:0] window_jump;
-  wire [BEAT_W-1:0] window_plain;
+  wire [WIDE_W-1:0] window_here;
+  wire [BEAT_W-1:0] window_short;
+  wire [BEAT_W-1:0] window_long;
+  wire short_step;
+  wire [STEP_W-1:0] step_short;
   wire [BEAT_W-1:0] window_next;
   wire [POS_SUM_W-1:0] pos_next;
   wire [POS_SUM_W-1:0] pos_plain;
@@ -122,7 +126,8 @@ module fb_dlane_fetch #(
   // the window of 128 bits at the next bit position and its leading zeros are registered, so the
   // decode loop starts from them; the window is cut from the unshifted slots, after a decoded pixel
   // in two steps, a wide one at the position known early and a short one by the late step of k, and
-  // the late jump only picks between that window and the one of the other moves
+  // the late jump only picks between that window and the one of the other moves; a move of fewer
+  // than 32 bits, which every run symbol is, is cut the same way from the window at the held position
   assign pos_plain = consume_i ? pos_sum : {1'b0, pos_q};
   assign pos_next = jump_i ? jump_pos_i : pos_plain;
   assign shift = pos_next[POS_W];
@@ -135,8 +140,12 @@ module fb_dlane_fetch #(
   assign padded = {triple, {STEP_MAX{1'b0}}};
   assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:WIDE_W];
   assign window_jump = window_wide[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, jump_step_i}-:BEAT_W];
-  assign window_plain = padded[WINDOW_TOP-{2'b00, pos_plain}-:BEAT_W];
-  assign window_next = jump_i ? window_jump : window_plain;
+  assign window_here = padded[WINDOW_TOP-{3'b000, pos_q}-:WIDE_W];
+  assign short_step = consume_bits_i[POS_SUM_W-1:STEP_W] == {(POS_SUM_W - STEP_W) {1'b0}};
+  assign step_short = consume_i ? consume_bits_i[STEP_W-1:0] : {STEP_W{1'b0}};
+  assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, step_short}-:BEAT_W];
+  assign window_long = padded[WINDOW_TOP-{2'b00, pos_sum}-:BEAT_W];
+  assign window_next = jump_i ? window_jump : ((consume_i && !short_step) ? window_long : window_short);
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;
