@@ -1,2 +1,3 @@
 -F tb.f
+../checkers/fb_rate_chk.sv
 tb_top.sv
