@@ -41,6 +41,21 @@ module fb_rate_chk #(
   int held_answer[LANES];
   bit waiting[LANES];
 
+  // decisions under rate control by their reason, reported at the end
+  int unsigned up_by_fill;
+  int unsigned up_by_beats;
+  int unsigned down_steps;
+  int unsigned rate_decisions;
+  int unsigned beats_max;
+
+  final begin
+    if (rate_decisions != 0) begin
+      $display("NOTE rate_chk: %0d decisions under rate control, %0d up on V, %0d up on beats alone, %0d down",
+               rate_decisions, up_by_fill, up_by_beats, down_steps);
+      $display("NOTE rate_chk: at most %0d beats waiting at a decision", beats_max);
+    end
+  end
+
   // the answer to a request, taken in the request's first cycle and held until the ack
   function automatic int answer_now(input int lane, output int stepped);
     int copy = ctx_near_parity_i[lane];
@@ -62,6 +77,17 @@ module fb_rate_chk #(
       return locked ? 0 : ceiling;
     end
     return stepped;
+  endfunction
+
+  function automatic void count_decision(input int lane, input int stepped);
+    int copy = ctx_near_parity_i[lane];
+    bit locked = ((cfg_field(copy, EC_LOCK_LSB, EC_LOCK_W) >> lane) & 1) != 0;
+    if (locked || cfg_field(copy, EC_RATE_EN_BIT, 1) == 0) return;
+    rate_decisions++;
+    if (pack_store_beats_i[lane*8+:8] > beats_max) beats_max = pack_store_beats_i[lane*8+:8];
+    if (shadow_fill[lane] > cfg_field(copy, EC_RATE_HI_LSB, EC_RATE_THRESH_W)) up_by_fill++;
+    else if (pack_store_beats_i[lane*8+:8] > cfg_field(copy, EC_WATERMARK_LSB, EC_WATERMARK_W)) up_by_beats++;
+    else if (stepped < shadow_near[lane]) down_steps++;
   endfunction
 
   int expected[LANES];
@@ -90,6 +116,7 @@ module fb_rate_chk #(
         // decision on a new request
         if (ctx_near_req_i[lane] && !waiting[lane]) begin
           answer = answer_now(lane, stepped);
+          count_decision(lane, stepped);
           held_answer[lane] <= answer;
           shadow_near[lane] <= stepped;
           waiting[lane] <= !rate_near_ack_o[lane];
