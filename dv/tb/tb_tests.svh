@@ -177,6 +177,7 @@ task automatic final_checks();
   if (destination_path != "") write_destination(destination_path);
   if (final_encoder_latency || final_encoder_rate) measure_encoder(final_encoder_latency, final_encoder_rate);
   if (final_decoder_latency || final_decoder_rate) measure_decoder(final_decoder_latency, final_decoder_rate);
+  u_rate_monitor.final_check(make_target);
 endtask
 
 task automatic start_encoder_frame();
@@ -391,11 +392,71 @@ task automatic test_rate();
   reg_write(REG_RATE, (plusarg_int("watermark", 255) << RATE_WATERMARK_LSB) | (1 << RATE_ENABLE_BIT));
   enable_loopback();
   set_enables(1'b1, 1'b1);
-  send_frames();
+  if (frame_list.size() > 1) begin
+    // a sequence of frames: each is stored once the previous one has been sent, so none is read half old
+    foreach (frame_list[i]) begin
+      if (i > 0) begin
+        int file_width, file_height, file_bits;
+        wait_packets(i * height * LANES, 20000);
+        void'(fb_tb_pkg::load_pixels(frame_list[i], source_pixels, file_width, file_height, file_bits));
+        if (file_width != width || file_height != height || file_bits != bits) begin
+          fb_tb_pkg::fail("rate", {"frame size differs in ", frame_list[i]});
+        end
+        store_source_frame();
+      end
+      u_pacer.run_frame(height, line_period);
+    end
+  end else begin
+    send_frames();
+  end
   wait_packets(frames * height * LANES, 20000);
   wait_writes_done(20000);
   final_destination = 1'b1;
   if (capture_path == "" || destination_path == "") fb_tb_pkg::fail("rate", "+capture= and +destination= are needed");
+  report_counters();
+endtask
+
+// the monitor end: packets into the receive port, status read back as its software reads it
+task automatic test_monitor();
+  logic [31:0] lines_done;
+  logic [31:0] crc_errors;
+  logic [31:0] concealed;
+  logic [31:0] near_max;
+  int expected[string];
+  string names[4] = '{"exp_lines", "exp_crc", "exp_concealed", "exp_near_max"};
+  foreach (names[i]) begin
+    if (!$value$plusargs({names[i], "=%d"}, expected[names[i]]))
+      fb_tb_pkg::fail("status", {"+", names[i], "= is needed"});
+  end
+  program_decoder();
+  set_enables(1'b0, 1'b1);
+  foreach (drop_list[i]) u_source.drop_packet(drop_list[i]);
+  for (int i = 0; i + 2 < flip_list.size(); i += 3) u_source.flip_bit(flip_list[i], flip_list[i+1], flip_list[i+2]);
+  foreach (expected_beats[i]) u_source.push_beat(expected_beats[i], expected_last[i]);
+  wait_writes_done(20000);
+  final_destination = 1'b1;
+  final_exact = 1'b1;
+  reg_read(REG_DEC_LINES, lines_done);
+  reg_read(REG_CRC_ERRORS, crc_errors);
+  reg_read(REG_CONCEALED_LINES, concealed);
+  reg_read(REG_NEAR_MAX_SEEN, near_max);
+  near_max = near_max & ((32'd1 << NEAR_W) - 1);
+  fb_tb_pkg::note("status", $sformatf(
+                  "lines done %0d, CRC errors %0d, concealed lines %0d, NEAR_MAX %0d; model %0d, %0d, %0d, %0d",
+                  lines_done,
+                  crc_errors,
+                  concealed,
+                  near_max,
+                  expected["exp_lines"],
+                  expected["exp_crc"],
+                  expected["exp_concealed"],
+                  expected["exp_near_max"]
+                  ));
+  if (lines_done != expected["exp_lines"]) fb_tb_pkg::fail("status", "lines done differ from the model");
+  if (crc_errors != expected["exp_crc"]) fb_tb_pkg::fail("status", "CRC errors differ from the model");
+  if (concealed != expected["exp_concealed"]) fb_tb_pkg::fail("status", "concealed lines differ from the model");
+  if (near_max != expected["exp_near_max"]) fb_tb_pkg::fail("status", "NEAR_MAX differs from the model");
+  if (expected["exp_crc"] != 0) check_irq_bit(IRQ_CRC_ERR_BIT, "CRC_ERR");
   report_counters();
 endtask
 
@@ -457,6 +518,7 @@ task automatic run_test(input string name);
     "stop_quiet_source": test_stop_quiet_source();
     "encoder_restart": test_encoder_restart();
     "rate": test_rate();
+    "monitor": test_monitor();
     "axi_errors": test_axi_errors();
     "config_error": test_config_error();
     default: fb_tb_pkg::fail("top", {"unknown test ", name});

@@ -218,6 +218,24 @@ module tb_top;
       .tready_i(rx_tready)
   );
 
+  fb_rate_monitor #(
+      .LANES(LANES),
+      .NAME ("rate")
+  ) u_rate_monitor (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pready_i (pready),
+      .tdata_i  (tx_tdata),
+      .tlast_i  (tx_tlast),
+      .tvalid_i (tx_tvalid),
+      .tready_i (tx_tready)
+  );
+
   fb_watchdog u_watchdog (
       .clk_i(clk),
       .activity_i((arvalid && arready) || (rvalid && rready) || (wvalid && wready) || (bvalid && bready) ||
@@ -292,6 +310,7 @@ module tb_top;
   string make_target;
   string capture_path;
   string destination_path;
+  string frame_list[$];
   int frames;
   int width;
   int height;
@@ -361,6 +380,16 @@ module tb_top;
     end
   endfunction
 
+  function automatic void split_paths(input string text, ref string paths[$]);
+    int start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        if (i > start) paths.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
   task automatic read_settings();
     string text;
     if (!$value$plusargs("test=%s", test)) test = "reg_reset";
@@ -391,6 +420,7 @@ module tb_top;
     dst_fmt = plusarg_int("dst_fmt", -1);
     src_base = 32'h8000_0000;
     dst_base = 32'h4000_0000;
+    if ($value$plusargs("frame_list=%s", text)) split_paths(text, frame_list);
     if ($value$plusargs("drop=%s", text)) parse_list(text, drop_list);
     if ($value$plusargs("flip=%s", text)) parse_list(text, flip_list);
     u_mem.configure(latency_min, latency_max, ready_percent, plusarg_int("r_gap", 0));
@@ -428,8 +458,10 @@ module tb_top;
     stripe_width = width / LANES;
     if (src_fmt < 0) src_fmt = default_container(bits);
     if (dst_fmt < 0) dst_fmt = default_container(bits);
-    src_stride = line_bytes(src_fmt) + 64;
-    dst_stride = line_bytes(dst_fmt) + 32;
+    src_stride = plusarg_int("src_stride", line_bytes(src_fmt) + 64);
+    dst_stride = plusarg_int("dst_stride", line_bytes(dst_fmt) + 32);
+    if (src_stride < line_bytes(src_fmt) || dst_stride < line_bytes(dst_fmt))
+      fb_tb_pkg::fail("top", "stride below a line");
   endtask
 
   // lines in a little-endian bit stream, with random bits above BITS and in the stride padding

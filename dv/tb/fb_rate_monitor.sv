@@ -1,0 +1,167 @@
+module fb_rate_monitor #(
+    parameter int LANES = 8,
+    parameter string NAME = "rate"
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [11:0] paddr_i,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [31:0] pwdata_i,
+    input logic pready_i,
+    input logic [127:0] tdata_i,
+    input logic tlast_i,
+    input logic tvalid_i,
+    input logic tready_i
+);
+
+  `include "fb_defs.vh"
+  `include "fb_pkt.vh"
+  `include "fb_regs.vh"
+
+  // registers as software wrote them
+  logic [31:0] ctrl_value;
+  logic [31:0] near_value;
+  logic [31:0] budget_value;
+  logic [31:0] rate_value;
+
+  // settings taken when the encoder is enabled, kept until the next enable
+  bit enabled_once;
+  bit rate_enable;
+  int ceiling;
+  int lock_mask;
+  int budget;
+
+  // findings
+  int last_near[LANES];
+  bit at_header;
+  int unsigned lines_seen;
+  int unsigned rate_lines;
+  int unsigned moves;
+  int unsigned violations;
+  int unsigned rate_runs;
+  int near_max;
+
+  // payload a stripe-line, one entry a frame
+  int frame_number[$];
+  longint unsigned unlocked_bits[$];
+  int unsigned unlocked_lines[$];
+  longint unsigned all_bits[$];
+  int unsigned all_lines[$];
+
+  function automatic void report(input string what);
+    violations++;
+    fb_tb_pkg::fail(NAME, what);
+  endfunction
+
+  function automatic void restart_chains();
+    foreach (last_near[s]) last_near[s] = -1;
+  endfunction
+
+  function automatic void take_header(input logic [127:0] beat);
+    int stripe = beat[H0_STRIPE_LSB+:LANE_W];
+    int near = beat[H0_NEAR_LSB+:NEAR_W];
+    int line = beat[H0_LINE_LSB+:LINE_W];
+    int frame = beat[H0_FRAME_LSB+:FRAME_W];
+    int length = beat[H0_LEN_LSB+:PKT_LEN_W];
+    bit locked;
+    string where;
+    if (beat[H0_SYNC_LSB+:H0_SYNC_W] != PKT_SYNC || stripe >= LANES || !enabled_once) return;
+    locked = ((lock_mask >> stripe) & 1) != 0;
+    where  = $sformatf("frame %0d line %0d stripe %0d", frame, line, stripe);
+    lines_seen++;
+    if (near > near_max) near_max = near;
+
+    if (locked) begin
+      if (near != 0) report($sformatf("locked stripe at NEAR %0d, %s", near, where));
+    end else if (!rate_enable) begin
+      if (near != ceiling)
+        report($sformatf("NEAR %0d without rate control, the ceiling is %0d, %s", near, ceiling, where));
+    end else begin
+      rate_lines++;
+      if (near > ceiling) report($sformatf("NEAR %0d above the ceiling %0d, %s", near, ceiling, where));
+      if (last_near[stripe] >= 0 && (near > last_near[stripe] + 1 || near < last_near[stripe] - 1)) begin
+        report($sformatf("NEAR moved from %0d to %0d, %s", last_near[stripe], near, where));
+      end
+      if (last_near[stripe] >= 0 && near != last_near[stripe]) moves++;
+    end
+    last_near[stripe] = near;
+
+    if (frame_number.size() == 0 || frame_number[$] != frame) begin
+      frame_number.push_back(frame);
+      unlocked_bits.push_back(0);
+      unlocked_lines.push_back(0);
+      all_bits.push_back(0);
+      all_lines.push_back(0);
+    end
+    all_bits[$] += length;
+    all_lines[$]++;
+    if (!locked) begin
+      unlocked_bits[$] += length;
+      unlocked_lines[$]++;
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_value = '0;
+      near_value = '0;
+      budget_value = '0;
+      rate_value = '0;
+      enabled_once = 1'b0;
+      at_header = 1'b1;
+      restart_chains();
+    end else begin
+      if (psel_i && penable_i && pwrite_i && pready_i) begin
+        case (paddr_i & 12'hFFC)
+          REG_CTRL: begin
+            // V and NEAR are cleared when the encoder is enabled
+            if (pwdata_i[CTRL_ENC_EN_BIT] && !ctrl_value[CTRL_ENC_EN_BIT]) begin
+              enabled_once = 1'b1;
+              rate_enable = rate_value[RATE_ENABLE_BIT];
+              ceiling = near_value[NEAR_CEILING_LSB+:NEAR_W];
+              lock_mask = near_value[NEAR_LOCK_LSB+:NEAR_LOCK_W] & ((1 << LANES) - 1);
+              budget = budget_value[BUDGET_BITS_LSB+:BUDGET_BITS_W];
+              if (rate_enable) rate_runs++;
+              restart_chains();
+            end
+            ctrl_value = pwdata_i;
+          end
+          REG_NEAR: near_value = pwdata_i;
+          REG_BUDGET: budget_value = pwdata_i;
+          REG_RATE: rate_value = pwdata_i;
+          default: ;
+        endcase
+      end
+      if (tvalid_i && tready_i) begin
+        if (at_header) take_header(tdata_i);
+        at_header = tlast_i;
+      end
+    end
+  end
+
+  // called once after the test
+  function automatic void final_check(input string make_target);
+    if (rate_runs != 0 && rate_lines == 0) report("rate control was enabled but no unlocked packet was seen");
+    if (lines_seen == 0) return;
+    if (rate_runs != 0) begin
+      foreach (frame_number[i]) begin
+        longint unsigned unlocked = unlocked_lines[i] == 0 ? 0 : unlocked_bits[i] * 10 / unlocked_lines[i];
+        longint unsigned all = all_bits[i] * 10 / all_lines[i];
+        $display("MEASURE rate_payload frame %0d %0d.%0d bits a stripe-line on unlocked stripes %s, make %s",
+                 frame_number[i], unlocked / 10, unlocked % 10, $sformatf(
+                 "(%0d.%0d on all, %0d lines), budget %0d", all / 10, all % 10, all_lines[i], budget), make_target);
+      end
+    end
+    fb_tb_pkg::note(NAME, $sformatf(
+                    "%0d packets checked, %0d under rate control, %0d NEAR moves, largest NEAR %0d, %0d violations",
+                    lines_seen,
+                    rate_lines,
+                    moves,
+                    near_max,
+                    violations
+                    ));
+  endfunction
+
+endmodule
