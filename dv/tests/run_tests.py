@@ -22,17 +22,33 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
-         drop=(), flip=(), frames=1, second=None, group="quick"):
-    """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart."""
+         drop=(), flip=(), frames=1, second=None, group="quick", sequence=None, rate=None, near_map=False,
+         step=False):
+    """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart.
+
+    sequence names different frames of one size that are sent one after the other (frame is the first), rate
+    holds the BUDGET bits and the RATE and RATE_THRESH fields, near_map codes the model's packets with a NEAR
+    pattern in place of the ceiling, and step checks the NEAR bounds of a frame far above the budget followed
+    by a flat frame.
+    """
+    if sequence:
+        frame, frames = sequence[0], len(sequence)
+    if rate:
+        plusargs = tuple(plusargs) + tuple(f"+{key}={value}" for key, value in rate.items())
     return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
-                frames=frames, second=second, group=group)
+                frames=frames, second=second, group=group, sequence=sequence, rate=rate, near_map=near_map,
+                step=step)
 
 
 STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
 PACED = ("+period=617", "+check_targets=1")
 UP_FRONT = ("+period=0", "+check_targets=1")
 SLOW_MEMORY = ("+lat_min=100", "+lat_max=100")
+
+# the processor and monitor ends of the requirements: 3840 wide, 12 bits, 16-bit containers at a 7680-byte stride
+FIRMWARE_MEMORY = ("+src_fmt=3", "+src_stride=7680", "+dst_fmt=3", "+dst_stride=7680")
+FIRMWARE_RATE = dict(budget=3600, upper=7200, lower=3600, watermark=255)
 
 
 def test_list():
@@ -62,6 +78,9 @@ def test_list():
         test("escape_16bit", "loopback", seed=65, frame="escape_s960_b16"),
         test("near_change", "rate", seed=66, frame="phantom_s64_b12", near=7, lock=0x18, restart=4,
              plusargs=("+budget=40", "+upper=32", "+lower=8")),
+        test("rate_watermark", "rate", seed=77, frame="noise_low_s960_b12", near=5, lock=0x02, restart=8,
+             rate=dict(budget=900, upper=200, lower=150, watermark=10),
+             plusargs=("+ready=50", "+tx_stall=70", "+rx_gap=30")),
         test("pulse_lost_in_reset", "pulse_in_reset", seed=67, frame="ramp_v_s64_b8"),
         test("missing_pulse", "sync_error", seed=68, frame="phantom_s64_b10", frames=2, plusargs=("+sync=missing",)),
         test("early_frame_start", "sync_error", seed=69, frame="phantom_s64_b10", frames=2,
@@ -91,6 +110,18 @@ def test_list():
         tests.append(test(f"loopback_{frame}", "loopback", seed=90 + index, frame=frame, frames=2, plusargs=STALLS))
     tests.append(test("loopback_one_band", "loopback", seed=95, frame="phantom_s64_b10", restart=0,
                       plusargs=STALLS))
+
+    # the two ends as the requirements' firmware drives them, full-width frames
+    tests.append(test("processor_end", "rate", seed=150, near=3, lock=0x18, restart=16, rate=FIRMWARE_RATE,
+                      sequence=["phantom_full_b12", "overlay_ramp_full_b12", "noise_low_full_b12"],
+                      plusargs=FIRMWARE_MEMORY))
+    tests.append(test("processor_end_step", "rate", seed=151, near=3, lock=0x18, restart=16, rate=FIRMWARE_RATE,
+                      sequence=["noise_full_full_b12", "flat_mid_full_b12"], plusargs=FIRMWARE_MEMORY, step=True))
+    tests.append(test("monitor_end", "monitor", seed=152, frame="phantom_full_b12", near=3, lock=0x18, restart=16,
+                      near_map=True, plusargs=FIRMWARE_MEMORY))
+    tests.append(test("monitor_end_faults", "monitor", seed=153, frame="phantom_full_b12", near=3, lock=0x18,
+                      restart=16, near_map=True, drop=(8 * 21 + 5,), flip=((8 * 40 + 1, 4, 77),),
+                      plusargs=FIRMWARE_MEMORY))
 
     # link faults, expected from the model's decode of the same faulty stream
     tests.append(test("loopback_drop", "loopback", seed=100, frame="phantom_s64_b12", restart=4, drop=(19,)))
@@ -193,6 +224,17 @@ def write_raw_frames(pixels, copies, path):
     path.write_bytes(one * copies)
 
 
+def near_pattern(entry, height, frames):
+    """NEAR of every stripe-line for the model: 0 on locked stripes, else cycling from 0 to the ceiling."""
+    values = []
+    for frame in range(frames):
+        for line in range(height):
+            for stripe in range(entry["lanes"]):
+                locked = (entry["lock"] >> stripe) & 1
+                values.append(0 if locked else (line // 4 + stripe + frame) % (entry["near"] + 1))
+    return values
+
+
 def model_encode(model, work, tag, entry, settings, width, height, bits, frames_raw, frame_number):
     config = work / f"model_{tag}.cfg"
     config.write_text(f"width {width}\nheight {height}\nbits {bits}\nlanes {entry['lanes']}\n"
@@ -204,6 +246,8 @@ def model_encode(model, work, tag, entry, settings, width, height, bits, frames_
                "--recon", str(recon), "--ctxdump", str(work / f"ctx_enc_{tag}.txt")]
     if settings.get("near_from"):
         command += ["--near-from", str(settings["near_from"])]
+    if settings.get("near_map"):
+        command += ["--near-map", str(settings["near_map"])]
     if run(command, log=work / f"model_encode_{tag}.log").returncode != 0:
         raise RuntimeError("the model could not encode the frame")
     return packets, recon
@@ -229,8 +273,15 @@ def prepare(entry, work, frames, model):
         # the frame after the sync error is skipped, the third frame is coded as the second
         copies = 2
     frames_raw = work / "frames.raw"
-    write_raw_frames(pixels, copies, frames_raw)
+    if entry["sequence"]:
+        write_sequence(entry, frames, frames_raw, width, height, bits)
+        plusargs.append("+frame_list=" + ",".join(str(frames / f"{name}.hex") for name in entry["sequence"]))
+    else:
+        write_raw_frames(pixels, copies, frames_raw)
     first = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+    if entry["near_map"]:
+        first["near_map"] = work / "near_map.txt"
+        first["near_map"].write_text(" ".join(str(value) for value in near_pattern(entry, height, copies)) + "\n")
     packets, recon_raw = model_encode(model, work, "a", entry, first, width, height, bits, frames_raw, 0)
     expected = work / "expected.hex"
     expected.write_text(packets.read_text())
@@ -243,7 +294,7 @@ def prepare(entry, work, frames, model):
                      f"+restart_b={entry['second']['restart']}"]
     recon_last = work / "recon_last.raw"
     recon_last.write_bytes(last_frame(recon_raw, width, height))
-    if entry["drop"] or entry["flip"]:
+    if entry["drop"] or entry["flip"] or entry["kind"] == "monitor":
         faulty = work / "faulty.hex"
         apply_faults(expected, faulty, entry["drop"], entry["flip"])
         counters = work / "counters.txt"
@@ -256,7 +307,8 @@ def prepare(entry, work, frames, model):
         recon_last.write_bytes(last_frame(decoded, width, height))
         values = dict(line.split() for line in counters.read_text().splitlines() if line.strip())
         plusargs += [f"+exp_crc={values['crc_errors']}", f"+exp_lost={values['lost_lines']}",
-                     f"+exp_concealed={values['concealed_lines']}"]
+                     f"+exp_concealed={values['concealed_lines']}", f"+exp_lines={values['lines_written']}",
+                     f"+exp_near_max={values['near_max_seen']}"]
         plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
         plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in entry["flip"])] if entry["flip"] else []
     recon_hex = work / "recon.hex"
@@ -272,56 +324,146 @@ def prepare(entry, work, frames, model):
     return plusargs
 
 
+def write_sequence(entry, frames, path, width, height, bits):
+    """The frames of a sequence back to back, each checked to have the size of the first."""
+    data = b""
+    for name in entry["sequence"]:
+        if frame_geometry(name) != (width, height, bits):
+            raise RuntimeError(f"frame {name} differs in size from {entry['sequence'][0]}")
+        data += b"".join(bytes((value & 0xFF, value >> 8)) for value in read_pgm(frames / f"{name}.pgm"))
+    path.write_bytes(data)
+
+
+def read_headers(path):
+    """Header fields of every packet of a packet file in order, with the frame counted from 0 as FRAME changes."""
+    headers = []
+    at_header = True
+    frame_index = -1
+    last_frame = None
+    for line in path.read_text().split():
+        word = int(line[1:], 16)
+        if at_header:
+            frame = (word >> 24) & 0xFFFF
+            if frame != last_frame:
+                frame_index += 1
+                last_frame = frame
+            headers.append(dict(frame=frame_index, line=(word >> 40) & 0xFFF, stripe=(word >> 52) & 0x7,
+                                near=(word >> 20) & 0xF, raw=(word >> 55) & 1, length=(word >> 64) & 0x1FFF))
+        at_header = line[0] == "1"
+    return headers
+
+
+def step_bounds(entry, width, height, bits):
+    """Lines by which NEAR must reach the ceiling on a frame far above the budget and 0 on a flat frame after it.
+
+    The derivation is in the verification document, section "Rate control checks". A line of the first frame
+    carries at least 9 bits a pixel and at most SW x BITS, a line of the flat frame none, and a decision may
+    miss the length of the line just before it.
+    """
+    stripe_width = width // entry["lanes"]
+    budget, upper, lower = entry["rate"]["budget"], entry["rate"]["upper"], entry["rate"]["lower"]
+    floor_bits = 9 * stripe_width
+    gain = floor_bits - budget
+    if gain <= 0 or entry["rate"]["watermark"] < 255:
+        raise RuntimeError("the step bounds need a floor above the budget and the watermark at 255")
+    first_up = upper // gain + 2
+    fill_max = height * (stripe_width * bits - budget)
+    first_down = 0 if fill_max < lower else (fill_max - lower) // budget + 2
+    return dict(floor_bits=floor_bits, up=first_up + entry["near"] - 1, down=first_down + entry["near"] - 1)
+
+
+def check_step(entry, headers, width, height, bits):
+    """NEAR bounds of the step frames; returns problems and the lines seen against the bounds."""
+    bounds = step_bounds(entry, width, height, bits)
+    problems = []
+    settled = {0: 0, 1: 0}
+    for stripe in range(entry["lanes"]):
+        if (entry["lock"] >> stripe) & 1:
+            continue
+        for frame, target in ((0, entry["near"]), (1, 0)):
+            lines = sorted((h["line"], h) for h in headers if h["frame"] == frame and h["stripe"] == stripe)
+            if len(lines) != height:
+                problems.append(f"frame {frame} stripe {stripe} has {len(lines)} lines")
+                continue
+            # premise of the bound: the frame's payload is as the derivation takes it
+            for line, h in lines:
+                if frame == 0 and h["length"] < bounds["floor_bits"]:
+                    problems.append(f"premise: line {line} stripe {stripe} of the busy frame has {h['length']} bits")
+                if frame == 1 and h["length"] != 0:
+                    problems.append(f"premise: line {line} stripe {stripe} of the flat frame has {h['length']} bits")
+            limit = bounds["up"] if frame == 0 else bounds["down"]
+            late = [line for line, h in lines if line >= limit and h["near"] != target]
+            if late:
+                problems.append(f"frame {frame} stripe {stripe} at NEAR {lines[late[0]][1]['near']} on line "
+                                f"{late[0]}, NEAR {target} is due from line {limit}")
+            reached = height
+            for line, h in reversed(lines):
+                if h["near"] != target:
+                    break
+                reached = line
+            settled[frame] = max(settled[frame], reached)
+    info = (f"ceiling from line {settled[0]} (bound {bounds['up']}), NEAR 0 from line {settled[1]} "
+            f"(bound {bounds['down']})")
+    return problems, info
+
+
 def check_rate(entry, work, frames, model):
-    """Packets and decode of a rate-controlled run against the model fed with the device's NEAR choices."""
+    """Packets and decode of a rate-controlled run against the model fed with the device's NEAR choices.
+
+    Returns the problems found and a line of information for a run that passes.
+    """
     width, height, bits = frame_geometry(entry["frame"])
     captured = work / "captured.hex"
     if not captured.exists():
-        return "no captured packets"
-    nears = {}
-    header = True
-    for line in captured.read_text().split():
-        word = int(line[1:], 16)
-        if header:
-            nears[((word >> 40) & 0xFFF, (word >> 52) & 0x7)] = (word >> 20) & 0xF
-        header = line[0] == "1"
+        return "no captured packets", ""
+    headers = read_headers(captured)
     problems = []
     changes = 0
     for stripe in range(entry["lanes"]):
         previous = None
-        for line in range(height):
-            near = nears.get((line, stripe))
-            if near is None:
-                problems.append(f"no packet for line {line} stripe {stripe}")
-                continue
-            if (entry["lock"] >> stripe) & 1 and near != 0:
-                problems.append(f"locked stripe {stripe} at NEAR {near}")
-            if near > entry["near"]:
-                problems.append(f"NEAR {near} above the ceiling on line {line} stripe {stripe}")
-            if previous is not None and abs(near - previous) > 1:
-                problems.append(f"NEAR moved by {near - previous} on line {line} stripe {stripe}")
-            if previous is not None and near != previous:
-                changes += 1
-            previous = near
+        for frame in range(entry["frames"]):
+            nears = {h["line"]: h["near"] for h in headers if h["frame"] == frame and h["stripe"] == stripe}
+            for line in range(height):
+                near = nears.get(line)
+                if near is None:
+                    problems.append(f"no packet for frame {frame} line {line} stripe {stripe}")
+                    continue
+                if (entry["lock"] >> stripe) & 1 and near != 0:
+                    problems.append(f"locked stripe {stripe} at NEAR {near}")
+                if near > entry["near"]:
+                    problems.append(f"NEAR {near} above the ceiling on line {line} stripe {stripe}")
+                if previous is not None and abs(near - previous) > 1:
+                    problems.append(f"NEAR moved by {near - previous} on frame {frame} line {line} stripe {stripe}")
+                if previous is not None and near != previous:
+                    changes += 1
+                previous = near
     if changes == 0:
         problems.append("NEAR never changed, so the case was not reached")
-    pixels = read_pgm(frames / f"{entry['frame']}.pgm")
-    single = work / "frame.raw"
-    write_raw_frames(pixels, entry["frames"], single)
+    info = ""
+    if entry["step"]:
+        step_problems, info = check_step(entry, headers, width, height, bits)
+        problems += step_problems
+    sequence = work / "frame.raw"
+    if entry["sequence"]:
+        write_sequence(entry, frames, sequence, width, height, bits)
+    else:
+        write_raw_frames(read_pgm(frames / f"{entry['frame']}.pgm"), entry["frames"], sequence)
     settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], near_from=captured)
     try:
-        packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, single, 0)
+        packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, sequence, 0)
     except RuntimeError as error:
-        return str(error)
+        return str(error), ""
     if packets.read_text().split() != captured.read_text().split():
         problems.append("packets differ from the model run with the device's NEAR")
+    recon_last = work / "recon_rate_last.raw"
+    recon_last.write_bytes(last_frame(recon, width, height))
     expected_hex = work / "recon_rate.hex"
-    raw_to_hex(recon, expected_hex, width, height, bits)
+    raw_to_hex(recon_last, expected_hex, width, height, bits)
     destination = work / "destination.hex"
     if not destination.exists() or [int(v, 16) for v in destination.read_text().split()[3:]] != \
             [int(v, 16) for v in expected_hex.read_text().split()[3:]]:
         problems.append("decoded frame differs from the model")
-    return "; ".join(problems[:4])
+    return "; ".join(problems[:4]), info
 
 
 def run_one(entry, args, frames, model):
@@ -355,9 +497,10 @@ def run_one(entry, args, frames, model):
         return entry["name"], "NORUN", f"no result line ({tail[0][:120]}), log {log}"
     if verdicts[-1][0] == "PASS" and result.returncode == 0:
         if entry["kind"] == "rate":
-            problem = check_rate(entry, work, frames, model)
+            problem, info = check_rate(entry, work, frames, model)
             if problem:
                 return entry["name"], "FAIL", problem
+            return entry["name"], "PASS", info
         return entry["name"], "PASS", ""
     return entry["name"], "FAIL", f"log {log}"
 
@@ -405,7 +548,7 @@ def main():
     (build / "measurements.txt").write_text("")
     model_build = build / "model"
     frames = build / "frames"
-    wanted = sorted({entry["frame"] for entry in tests if entry["frame"]})
+    wanted = sorted({name for entry in tests for name in [entry["frame"]] + (entry["sequence"] or []) if name})
     setup = [run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build.resolve()}"])]
     if wanted:
         setup.append(run([sys.executable, str(GENERATOR), "--out", str(frames), "--only"] + wanted))
