@@ -41,7 +41,13 @@ fb_stream_source     Sends packets on the receive port with random TVALID gaps, 
 loopback             The sink passes each transmit beat to the source, through a queue of 256 beats that
                      stalls the transmit port when full.
 fb_watchdog          Fails a test that makes no progress on any port for a set number of cycles.
+fb_rate_monitor      Follows the APB writes and the transmit port and checks the NEAR of every packet
+                     against the rate control rules, described in `Rate control checks`_.
 ===================  ======================================================================================
+
+The bound checker ``fb_rate_chk`` is compiled into the top-level testbench as well as into the rate
+controller's unit test, so its assertions run in every top-level test. The other bound checkers run in the unit
+tests only.
 
 Source frames are written into memory in the container under test. Bits above BITS in a container and the
 bytes between the end of a line and the stride are filled with random values, which the block must ignore.
@@ -61,7 +67,10 @@ smooth lines with raw lines between them. Each class exists at 8, 10, 12 and 16 
 ``dv/tests/run_tests.py`` holds the test list. For each test it writes the model configuration, runs the
 reference model on the frame, applies the link faults of the test to the model's packets and decodes them
 with the model where the test has faults, then runs the simulator with the files and the test's seed. It
-prints one line per test and closes with ``N passed, N failed``. A failure listed in
+prints one line per test and closes with ``N passed, N failed``. A rate test may send a sequence of different
+frames of one size, and the testbench stores each of them in memory once the packets of the one before have been
+sent. For the monitor tests the model codes the frame with a NEAR pattern of 0 to the ceiling and decodes its own
+packets, with the test's faults applied, to give the expected frame and status. A failure listed in
 ``dv/known_failures.txt`` with a reason is reported but does not fail the run. Any other failure, or a test
 that could not run, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
 ``--sim verilator`` runs the same tests in Verilator, and ``--only`` takes test names as regular expressions.
@@ -87,11 +96,86 @@ Counters and interrupt                 Error counters stay zero in clean runs an
 Bus protocol                           The assertions of the bus models, plus the fixed AXI attributes,
                                        RREADY and BREADY high out of reset, TVALID held within a packet,
                                        and idle ports in reset
-Rate control                           After the run, the model recodes the frame with the NEAR that each
-                                       header carries and must give the same packets and decode. NEAR
-                                       moves by at most one step a line, never exceeds the ceiling and is
-                                       zero on locked stripes
+Rate control                           The packet stream, every decision of the controller and its
+                                       virtual buffer follow the rules, and the model recoding the frames
+                                       with the NEAR of each header gives the same packets and decode (see
+                                       `Rate control checks`_)
 =====================================  ==================================================================
+
+Rate control checks
+-------------------
+
+The NEAR that rate control chooses depends on the timing of the memory and the stream, so no reference model
+predicts it. It is checked at three levels.
+
+The bound checker ``fb_rate_chk`` keeps a shadow of the controller written from the rules of *Frogbit-LS
+interface specification*, section "Rate control and NEAR". For every lane it holds V and the current NEAR,
+cleared when the encoder is enabled. A finished line adds its reported length and subtracts the budget of its
+frame's configuration copy, with a floor at zero, and the controller's own V must equal the shadow in every
+cycle (above the range of the controller's register, it must only stay above every threshold). At the first
+cycle of a NEAR request the checker applies the rule to the shadow's V and the beats waiting in that cycle:
+one step up when V is above UPPER or the beats are above WATERMARK, else one step down when V is below LOWER
+and the beats are below WATERMARK, then the limit of the ceiling. A locked stripe must be answered with 0 and,
+with RATE.ENABLE clear, every other stripe with the ceiling. The answer must equal the shadow's. The checker
+counts its decisions by reason and prints them at the end of the run.
+
+The testbench model ``fb_rate_monitor`` checks the packets on the transmit port in every top-level test. It
+takes NEAR.CEILING, NEAR.LOCK, RATE.ENABLE and BUDGET as software last wrote them when it set CTRL.ENC_EN, so
+it assumes that a test does not change them while the encoder runs. A locked stripe must be at NEAR 0, and with
+RATE.ENABLE clear every other stripe at the ceiling. With RATE.ENABLE set, NEAR never exceeds the ceiling and
+moves by at most one step from one packet of a stripe to the next, within and across bands and frames, until the
+encoder is enabled again. A test with rate control enabled that sees no packet fails. The monitor prints the
+mean payload a stripe-line of every frame against the budget as a ``MEASURE`` line.
+
+After a rate test, ``run_tests.py`` checks the same rules on the captured packets, fails a run in which NEAR
+never moved, and has the model code the frames with the NEAR of each header, which must give the captured
+packets bit for bit and the decoded frame.
+
+NEAR bounds of the step test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``processor_end_step`` enables the encoder, sends a 12-bit full-range noise frame and then a flat frame, with
+BUDGET.BITS B = 3,600, RATE_THRESH.UPPER U = 7,200, RATE_THRESH.LOWER L = 3,600, RATE.WATERMARK 255 and
+NEAR.CEILING C = 3. A stripe is SW = 480 pixels wide, so a raw line carries R = 5,760 bits, and a frame has
+H = 64 lines. The bounds below follow from the specified rule and these values.
+
+* A lane's packet store holds two packets of at most 63 beats, so the beats waiting never exceed 126. With a
+  watermark of 255 they never force a step up and never hold back a step down, and V alone decides.
+* At the decision for line n, V holds the lengths of all earlier lines of the stripe except, possibly, that of
+  line n - 1, since a lane may start a line before the previous line's length has been added.
+* Noise frame. At NEAR 3 or less the quantized error of uniform noise takes about 586 equally likely values,
+  whose entropy is 9.2 bits, so every line of an unlocked stripe carries at least 9 x SW = 4,320 bits and adds
+  at least G = 4,320 - B = 720 to V. V therefore never falls, and at the decision for line n it is at least
+  (n - 1) x G, whatever it was at the frame start. It is above U from line n0 = floor(U / G) + 2 = 12 on, every
+  decision from there steps up, and NEAR is at the ceiling from line n0 + C - 1 = 14 to the end of the frame.
+* Flat frame. Every line is one run to its end and carries no payload, so it takes B from V. V starts at 0
+  when the encoder is enabled and a noise line adds at most R - B, so V is at most H x (R - B) = 138,240 when
+  the flat frame begins, and at most 138,240 - (m - 1) x B at the decision for its line m. It is below L from
+  line m0 = floor((138,240 - L) / B) + 2 = 39 on, every decision from there steps down, and NEAR is 0 from line
+  m0 + C - 1 = 41 to the end of the frame.
+
+The test fails when an unlocked stripe is off the ceiling on a noise line from 14 on, or above 0 on a flat line
+from 41 on. It also fails when the premises do not hold in the headers: a noise line under 4,320 bits or a flat
+line with a payload. ``run_tests.py`` computes the bounds from the register values with the same formulas.
+In the run of ``make test`` that gave the figures below, every unlocked stripe was at the ceiling from line 7 of
+the noise frame and at 0 from line 26 of the flat frame.
+
+Payload against the budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mean payload a stripe-line that ``processor_end`` and ``processor_end_step`` report, from the run of
+``make test``, with a budget of 3,600 bits. The budget is what rate control aims at, not a target of the
+requirements, so a frame above it does not fail.
+
+=====================================  ==================  ==================
+Frame, in the order sent               Unlocked stripes    All stripes
+=====================================  ==================  ==================
+Phantom                                3,456.5             3,457.3
+Overlay on a ramp                      836.1               827.0
+Low-amplitude noise                    3,693.0             3,794.6
+Full-range noise (step test)           4,904.5             5,118.4
+Flat (step test)                       0.0                 0.0
+=====================================  ==================  ==================
 
 Measurements
 ------------
@@ -143,6 +227,20 @@ Test or group                      Purpose
 ``run_to_edge``                    Runs that end exactly at the stripe edge and one pixel before it
 ``escape_16bit``                   Length-limited escapes at 16 bits
 ``near_change``                    Rate control moves NEAR inside a band, checked against the model
+``rate_watermark``                 Rate control with a low watermark and transmit backpressure, so the
+                                   beats waiting step NEAR up and hold it
+``processor_end``                  The processor end of the requirements: 3840 x 64 at 12 bits, 16-bit
+                                   containers at a stride of 7680 bytes, ceiling 3, lock 0x18, budget
+                                   3600, RESTART_LINES 16 and rate control on, over a phantom, an
+                                   overlay on a ramp and low-amplitude noise sent one after the other.
+                                   The mean payload a stripe-line of each frame is reported
+``processor_end_step``             The same settings over full-range noise and then a flat frame, NEAR
+                                   within the bounds of `Rate control checks`_
+``monitor_end``                    The monitor end: the model's packets of the phantom at NEAR 0 to 3
+                                   into the receive port, destination base 0x4000_0000 and stride 7680,
+                                   DEC_LINES, CRC_ERRORS, CONCEALED_LINES and NEAR_MAX_SEEN against the
+                                   model's decode
+``monitor_end_faults``             The same with one packet dropped and one corrupted
 ``loopback_*``                     Loopback with backpressure on every port, two frames back to back,
                                    one band a frame, NEAR up to 15 with locked stripes
 ``loopback_drop``, ``_flip``       A lost packet, a corrupted packet, both, decode and counters against
