@@ -48,6 +48,9 @@ module fb_rate_chk #(
   int unsigned rate_decisions;
   int unsigned beats_max;
 
+  // lengths as reported, for the testbench to match against the packets it sees
+  int reported_bits[LANES][$];
+
   final begin
     if (rate_decisions != 0) begin
       $display("NOTE rate_chk: %0d decisions under rate control, %0d up on V, %0d up on beats alone, %0d down",
@@ -102,6 +105,7 @@ module fb_rate_chk #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       foreach (shadow_near[lane]) begin
+        reported_bits[lane].delete();
         shadow_near[lane] <= 0;
         shadow_fill[lane] <= 0;
         held_answer[lane] <= 0;
@@ -127,6 +131,7 @@ module fb_rate_chk #(
         // virtual buffer: payload in, budget out, floor at zero
         fill = shadow_fill[lane];
         if (pack_line_done_i[lane]) begin
+          reported_bits[lane].push_back(int'(pack_line_bits_i[lane*13+:13]));
           fill = fill + longint'(pack_line_bits_i[lane*13+:13]) -
               longint'(cfg_field(pack_line_parity_i[lane], EC_BUDGET_LSB, EC_BUDGET_W));
           if (fill < 0) fill = 0;

@@ -43,6 +43,9 @@ module fb_rate_monitor #(
   int unsigned rate_runs;
   int near_max;
 
+  // LENGTH of every packet, in order for each stripe, until the testbench matches it
+  int packet_bits[LANES][$];
+
   // payload a stripe-line, one entry a frame
   int frame_number[$];
   longint unsigned unlocked_bits[$];
@@ -68,6 +71,7 @@ module fb_rate_monitor #(
     bit locked;
     string where;
     if (beat[H0_SYNC_LSB+:H0_SYNC_W] != PKT_SYNC || stripe >= LANES || !enabled_once) return;
+    packet_bits[stripe].push_back(length);
     locked = ((lock_mask >> stripe) & 1) != 0;
     where  = $sformatf("frame %0d line %0d stripe %0d", frame, line, stripe);
     lines_seen++;
@@ -111,6 +115,7 @@ module fb_rate_monitor #(
       rate_value = '0;
       enabled_once = 1'b0;
       at_header = 1'b1;
+      foreach (packet_bits[s]) packet_bits[s].delete();
       restart_chains();
     end else begin
       if (psel_i && penable_i && pwrite_i && pready_i) begin
@@ -144,6 +149,11 @@ module fb_rate_monitor #(
   // called once after the test
   function automatic void final_check(input string make_target);
     if (rate_runs != 0 && rate_lines == 0) report("rate control was enabled but no unlocked packet was seen");
+    foreach (packet_bits[s]) begin
+      if (packet_bits[s].size() != 0) begin
+        report($sformatf("stripe %0d: %0d packets whose length never reached rate control", s, packet_bits[s].size()));
+      end
+    end
     if (lines_seen == 0) return;
     if (rate_runs != 0) begin
       foreach (frame_number[i]) begin

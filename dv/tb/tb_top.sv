@@ -236,6 +236,20 @@ module tb_top;
       .tready_i (tx_tready)
   );
 
+  // the length each lane reports to rate control is the LENGTH of its packet, SW x BITS for a raw one
+  always @(posedge clk) begin
+    for (int s = 0; s < LANES; s++) begin
+      while (u_rate_monitor.packet_bits[s].size() != 0 && dut.u_rate.u_rate_chk.reported_bits[s].size() != 0) begin
+        int sent = u_rate_monitor.packet_bits[s].pop_front();
+        int reported = dut.u_rate.u_rate_chk.reported_bits[s].pop_front();
+        if (sent != reported) begin
+          fb_tb_pkg::fail("rate", $sformatf("lane %0d reported %0d bits to rate control for a packet of LENGTH %0d", s,
+                                            reported, sent));
+        end
+      end
+    end
+  end
+
   fb_watchdog u_watchdog (
       .clk_i(clk),
       .activity_i((arvalid && arready) || (rvalid && rready) || (wvalid && wready) || (bvalid && bready) ||
