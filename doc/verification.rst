@@ -117,7 +117,10 @@ cycle of a NEAR request the checker applies the rule to the shadow's V and the b
 one step up when V is above UPPER or the beats are above WATERMARK, else one step down when V is below LOWER
 and the beats are below WATERMARK, then the limit of the ceiling. A locked stripe must be answered with 0 and,
 with RATE.ENABLE clear, every other stripe with the ceiling. The answer must equal the shadow's. The checker
-counts its decisions by reason and prints them at the end of the run.
+counts its decisions by reason and prints them at the end of the run. The testbench matches every length that a
+lane reports against the LENGTH of that lane's packet on the transmit port, in order, so V is shown to grow by
+the payload length and by SW x BITS for a raw line. A packet whose length never reached the controller fails the
+test.
 
 The testbench model ``fb_rate_monitor`` checks the packets on the transmit port in every top-level test. It
 takes NEAR.CEILING, NEAR.LOCK, RATE.ENABLE and BUDGET as software last wrote them when it set CTRL.ENC_EN, so
