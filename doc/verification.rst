@@ -276,6 +276,10 @@ End-of-line run, payload of zero bits               ``run_to_edge``, flat fills
 Run interrupted on a stripe's last pixel            ``run_to_edge``
 Escape code at 16 bits                              ``escape_16bit``
 NEAR change inside a band                           ``near_change`` (fails when NEAR never moves)
+NEAR up on the beats waiting alone, NEAR down       ``rate_watermark`` (fails when either is missing,
+                                                    from the counts of ``fb_rate_chk``)
+NEAR to the ceiling and back to 0                   ``processor_end_step`` (fails past the bounds of
+                                                    `Rate control checks`_)
 Transmit stall, receive gap                         cover property in the sink, every ``STALLS`` test
 Write data ahead of its address                     counted by the memory model
 Read and write error responses                      ``axi_errors``

@@ -23,13 +23,13 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
          drop=(), flip=(), frames=1, second=None, group="quick", sequence=None, rate=None, near_map=False,
-         step=False):
+         step=False, beats_cover=False):
     """One entry of the list. second holds the NEAR, lock mask and band length after an encoder restart.
 
     sequence names different frames of one size that are sent one after the other (frame is the first), rate
     holds the BUDGET bits and the RATE and RATE_THRESH fields, near_map codes the model's packets with a NEAR
-    pattern in place of the ceiling, and step checks the NEAR bounds of a frame far above the budget followed
-    by a flat frame.
+    pattern in place of the ceiling, step checks the NEAR bounds of a frame far above the budget followed by a
+    flat frame, and beats_cover needs decisions that the beats waiting made or let through.
     """
     if sequence:
         frame, frames = sequence[0], len(sequence)
@@ -38,7 +38,7 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
                 frames=frames, second=second, group=group, sequence=sequence, rate=rate, near_map=near_map,
-                step=step)
+                step=step, beats_cover=beats_cover)
 
 
 STALLS = ("+ready=50", "+tx_stall=30", "+rx_gap=30")
@@ -79,7 +79,7 @@ def test_list():
         test("near_change", "rate", seed=66, frame="phantom_s64_b12", near=7, lock=0x18, restart=4,
              plusargs=("+budget=40", "+upper=32", "+lower=8")),
         test("rate_watermark", "rate", seed=77, frame="noise_low_s960_b12", near=5, lock=0x02, restart=8,
-             rate=dict(budget=900, upper=200, lower=150, watermark=10),
+             rate=dict(budget=900, upper=200, lower=150, watermark=10), beats_cover=True,
              plusargs=("+ready=50", "+tx_stall=70", "+rx_gap=30")),
         test("pulse_lost_in_reset", "pulse_in_reset", seed=67, frame="ramp_v_s64_b8"),
         test("missing_pulse", "sync_error", seed=68, frame="phantom_s64_b10", frames=2, plusargs=("+sync=missing",)),
@@ -440,6 +440,15 @@ def check_rate(entry, work, frames, model):
     if changes == 0:
         problems.append("NEAR never changed, so the case was not reached")
     info = ""
+    if entry["beats_cover"]:
+        counts = re.search(r"NOTE rate_chk: (\d+) decisions under rate control, (\d+) up on V, (\d+) up on beats "
+                           r"alone, (\d+) down", (work / "sim.log").read_text())
+        if not counts:
+            problems.append("the rate checker printed no decision counts")
+        elif int(counts.group(3)) == 0 or int(counts.group(4)) == 0:
+            problems.append("no step up on the beats waiting alone, or no step down, so the case was not reached")
+        else:
+            info = f"{counts.group(3)} steps up on the beats waiting alone, {counts.group(4)} down"
     if entry["step"]:
         step_problems, info = check_step(entry, headers, width, height, bits)
         problems += step_problems
