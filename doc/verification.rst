@@ -160,14 +160,14 @@ H = 64 lines. The bounds below follow from the specified rule and these values.
 The test fails when an unlocked stripe is off the ceiling on a noise line from 14 on, or above 0 on a flat line
 from 41 on. It also fails when the premises do not hold in the headers: a noise line under 4,320 bits or a flat
 line with a payload. ``run_tests.py`` computes the bounds from the register values with the same formulas.
-In the run of ``make test`` that gave the figures below, every unlocked stripe was at the ceiling from line 7 of
-the noise frame and at 0 from line 26 of the flat frame.
+In the run of the quick group (``make test-top``, part of ``make test``) that gave the figures below, every
+unlocked stripe was at the ceiling from line 7 of the noise frame and at 0 from line 26 of the flat frame.
 
 Payload against the budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The mean payload a stripe-line that ``processor_end`` and ``processor_end_step`` report, from the run of
-``make test``, with a budget of 3,600 bits. The budget is what rate control aims at, not a target of the
+The mean payload a stripe-line that ``processor_end`` and ``processor_end_step`` report, from the same run of
+``make test-top``, with a budget of 3,600 bits. The budget is what rate control aims at, not a target of the
 requirements, so a frame above it does not fail.
 
 =====================================  ==================  ==================
@@ -231,7 +231,7 @@ Test or group                      Purpose
 ``escape_16bit``                   Length-limited escapes at 16 bits
 ``near_change``                    Rate control moves NEAR inside a band, checked against the model
 ``rate_watermark``                 Rate control with a low watermark and transmit backpressure, so the
-                                   beats waiting step NEAR up and hold it
+                                   beats waiting step NEAR up or hold back a step down
 ``processor_end``                  The processor end of the requirements: 3840 x 64 at 12 bits, 16-bit
                                    containers at a stride of 7680 bytes, ceiling 3, lock 0x18, budget
                                    3600, RESTART_LINES 16 and rate control on, over a phantom, an
