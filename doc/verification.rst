@@ -132,7 +132,12 @@ mean payload a stripe-line of every frame against the budget as a ``MEASURE`` li
 
 After a rate test, ``run_tests.py`` checks the same rules on the captured packets, fails a run in which NEAR
 never moved, and has the model code the frames with the NEAR of each header, which must give the captured
-packets bit for bit and the decoded frame.
+packets bit for bit and the decoded frame. Where the watermark is above the 126 beats that a lane's packet store
+can hold, the beats waiting never decide, and the script also replays the rule on the packet stream alone. It
+works out V of every stripe from the LENGTH fields, from zero at the enable and across frames, and accepts each
+line's NEAR if the rule gives it from the NEAR of the line before and from V either with or without the length
+of that line, since the specification lets a lane start a line before that length has been added. In
+``near_change``, ``processor_end`` and ``processor_end_step`` every NEAR follows from V without that length.
 
 NEAR bounds of the step test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

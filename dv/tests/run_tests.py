@@ -372,6 +372,49 @@ def step_bounds(entry, width, height, bits):
     return dict(floor_bits=floor_bits, up=first_up + entry["near"] - 1, down=first_down + entry["near"] - 1)
 
 
+def rate_settings(entry, width):
+    """BUDGET bits, thresholds and watermark of a rate test, with the testbench's defaults."""
+    settings = dict(budget=width // entry["lanes"], upper=64, lower=16, watermark=255)
+    for arg in entry["plusargs"]:
+        key, _, value = arg.lstrip("+").partition("=")
+        if key in settings:
+            settings[key] = int(value)
+    return settings
+
+
+def check_rule(entry, headers, width):
+    """Every NEAR of the packet stream against the rule, with V worked out from the LENGTH fields.
+
+    The decision for a line sees V with or without the length of the line before it, so either is accepted.
+    The beats waiting are left out, so this runs only where the watermark is above the 126 beats a lane can hold.
+    """
+    settings = rate_settings(entry, width)
+    if settings["watermark"] <= 126:
+        return []
+    problems = []
+    for stripe in range(entry["lanes"]):
+        if (entry["lock"] >> stripe) & 1:
+            continue
+        lines = [h for _, h in sorted(((h["frame"], h["line"]), h) for h in headers if h["stripe"] == stripe)]
+        fill = [0]
+        near = 0
+        for index, header in enumerate(lines):
+            allowed = set()
+            for seen in (fill[index], fill[max(index - 1, 0)]):
+                step = near
+                if seen > settings["upper"]:
+                    step = near + 1
+                elif seen < settings["lower"]:
+                    step = max(near - 1, 0)
+                allowed.add(min(step, entry["near"]))
+            if header["near"] not in allowed:
+                problems.append(f"frame {header['frame']} line {header['line']} stripe {stripe} at NEAR "
+                                f"{header['near']} after {near}, V {fill[max(index - 1, 0)]} or {fill[index]}")
+            near = header["near"]
+            fill.append(max(fill[-1] + header["length"] - settings["budget"], 0))
+    return problems
+
+
 def check_step(entry, headers, width, height, bits):
     """NEAR bounds of the step frames; returns problems and the lines seen against the bounds."""
     bounds = step_bounds(entry, width, height, bits)
@@ -439,6 +482,7 @@ def check_rate(entry, work, frames, model):
                 previous = near
     if changes == 0:
         problems.append("NEAR never changed, so the case was not reached")
+    problems += check_rule(entry, headers, width)
     info = ""
     if entry["beats_cover"]:
         counts = re.search(r"NOTE rate_chk: (\d+) decisions under rate control, (\d+) up on V, (\d+) up on beats "
