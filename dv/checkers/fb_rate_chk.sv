@@ -192,8 +192,13 @@ module fb_rate_chk #(
                       "lane %0d virtual buffer %0d, the rule gives %0d", lane, rtl_fill, shadow_fill[lane]));
   end
 
+  // checked from the second edge of a reset, because a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   a_no_ack_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> rate_near_ack_o == '0);
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> rate_near_ack_o == '0);
 
 endmodule
 
