@@ -29,7 +29,7 @@ ifeq ($(SIM),verilator)
 
 sim-build: $(SIM_VL_DIR)/tb_top
 
-$(SIM_VL_DIR)/tb_top: $(SIM_RTL_FILES) $(wildcard $(SIM_F) $(SIM_RTL_F) dv/tb/*.sv dv/tb/*.svh dv/tb/*.f rtl/include/*.vh)
+$(SIM_VL_DIR)/tb_top: $(SIM_RTL_FILES) $(wildcard $(SIM_F) $(SIM_RTL_F) dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/checkers/*.sv rtl/include/*.vh)
 	@mkdir -p $(SIM_VL_DIR)
 	verilator $(SIM_VL_FLAGS) $(SIM_COMMON) $(SIM_DEFINES) --Mdir $(SIM_VL_DIR) --top-module tb_top \
 	    $(SIM_TOP_FILES) -o tb_top > $(SIM_VL_DIR)/build.log 2>&1 || { tail -30 $(SIM_VL_DIR)/build.log; exit 1; }
