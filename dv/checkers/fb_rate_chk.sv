@@ -42,11 +42,11 @@ module fb_rate_chk #(
   bit waiting[LANES];
 
   // decisions under rate control by their reason, reported at the end
-  int unsigned up_by_fill;
-  int unsigned up_by_beats;
-  int unsigned down_steps;
-  int unsigned rate_decisions;
-  int unsigned beats_max;
+  int unsigned up_by_fill = 0;
+  int unsigned up_by_beats = 0;
+  int unsigned down_steps = 0;
+  int unsigned rate_decisions = 0;
+  int unsigned beats_max = 0;
 
   // lengths as reported, for the testbench to match against the packets it sees
   int reported_bits[LANES][$];
@@ -194,7 +194,7 @@ module fb_rate_chk #(
 
   // checked from the second edge of a reset, because a simulation from a random start state sees the
   // asynchronous reset of the internal net only at the first clock edge
-  logic reset_held;
+  logic reset_held = 1'b0;
   always @(posedge clk_i) reset_held <= !rst_ni;
 
   a_no_ack_in_reset :

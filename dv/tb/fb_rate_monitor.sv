@@ -27,7 +27,7 @@ module fb_rate_monitor #(
   logic [31:0] rate_value;
 
   // settings taken when the encoder is enabled, kept until the next enable
-  bit enabled_once;
+  bit enabled_once = 1'b0;
   bit rate_enable;
   int ceiling;
   int lock_mask;
@@ -36,14 +36,14 @@ module fb_rate_monitor #(
   // findings
   int last_near[LANES];
   bit at_header;
-  int unsigned lines_seen;
-  int unsigned rate_lines;
-  int unsigned moves;
-  int unsigned violations;
-  int unsigned rate_runs;
-  int near_max;
+  int unsigned lines_seen = 0;
+  int unsigned rate_lines = 0;
+  int unsigned moves = 0;
+  int unsigned violations = 0;
+  int unsigned rate_runs = 0;
+  int near_max = 0;
 
-  // LENGTH of every packet, in order for each stripe, until the testbench matches it
+  // LENGTH of every packet since the last reset, in order for each stripe, for the testbench to match
   int packet_bits[LANES][$];
 
   // payload a stripe-line, one entry a frame
@@ -149,11 +149,6 @@ module fb_rate_monitor #(
   // called once after the test
   function automatic void final_check(input string make_target);
     if (rate_runs != 0 && rate_lines == 0) report("rate control was enabled but no unlocked packet was seen");
-    foreach (packet_bits[s]) begin
-      if (packet_bits[s].size() != 0) begin
-        report($sformatf("stripe %0d: %0d packets whose length never reached rate control", s, packet_bits[s].size()));
-      end
-    end
     if (lines_seen == 0) return;
     if (rate_runs != 0) begin
       foreach (frame_number[i]) begin

@@ -177,6 +177,7 @@ task automatic final_checks();
   if (destination_path != "") write_destination(destination_path);
   if (final_encoder_latency || final_encoder_rate) measure_encoder(final_encoder_latency, final_encoder_rate);
   if (final_decoder_latency || final_decoder_rate) measure_decoder(final_decoder_latency, final_decoder_rate);
+  check_lengths_matched();
   u_rate_monitor.final_check(make_target);
 endtask
 

@@ -237,18 +237,35 @@ module tb_top;
   );
 
   // the length each lane reports to rate control is the LENGTH of its packet, SW x BITS for a raw one
+  int lengths_matched[LANES];
+
   always @(posedge clk) begin
     for (int s = 0; s < LANES; s++) begin
-      while (u_rate_monitor.packet_bits[s].size() != 0 && dut.u_rate.u_rate_chk.reported_bits[s].size() != 0) begin
-        int sent = u_rate_monitor.packet_bits[s].pop_front();
-        int reported = dut.u_rate.u_rate_chk.reported_bits[s].pop_front();
-        if (sent != reported) begin
-          fb_tb_pkg::fail("rate", $sformatf("lane %0d reported %0d bits to rate control for a packet of LENGTH %0d", s,
-                                            reported, sent));
+      if (!rst_n) begin
+        lengths_matched[s] = 0;
+      end else begin
+        while (lengths_matched[s] < u_rate_monitor.packet_bits[s].size() &&
+               lengths_matched[s] < dut.u_rate.u_rate_chk.reported_bits[s].size()) begin
+          int sent = u_rate_monitor.packet_bits[s][lengths_matched[s]];
+          int reported = dut.u_rate.u_rate_chk.reported_bits[s][lengths_matched[s]];
+          if (sent != reported) begin
+            fb_tb_pkg::fail("rate", $sformatf("lane %0d reported %0d bits to rate control for a packet of LENGTH %0d",
+                                              s, reported, sent));
+          end
+          lengths_matched[s]++;
         end
       end
     end
   end
+
+  function automatic void check_lengths_matched();
+    for (int s = 0; s < LANES; s++) begin
+      if (lengths_matched[s] != u_rate_monitor.packet_bits[s].size()) begin
+        fb_tb_pkg::fail("rate", $sformatf("stripe %0d: %0d packets whose length never reached rate control", s,
+                                          u_rate_monitor.packet_bits[s].size() - lengths_matched[s]));
+      end
+    end
+  endfunction
 
   fb_watchdog u_watchdog (
       .clk_i(clk),
