@@ -17,5 +17,6 @@
 ../checkers/fb_dlane_fwd_chk.sv
 ../checkers/fb_dlane_kmem_chk.sv
 ../checkers/fb_wdma_chk.sv
+../checkers/fb_rate_chk.sv
 ../checkers/fb_ctxstore_chk.sv
 tb_top.sv

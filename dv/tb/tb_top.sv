@@ -218,6 +218,55 @@ module tb_top;
       .tready_i(rx_tready)
   );
 
+  fb_rate_monitor #(
+      .LANES(LANES),
+      .NAME ("rate")
+  ) u_rate_monitor (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .paddr_i  (paddr),
+      .psel_i   (psel),
+      .penable_i(penable),
+      .pwrite_i (pwrite),
+      .pwdata_i (pwdata),
+      .pready_i (pready),
+      .tdata_i  (tx_tdata),
+      .tlast_i  (tx_tlast),
+      .tvalid_i (tx_tvalid),
+      .tready_i (tx_tready)
+  );
+
+  // the length each lane reports to rate control is the LENGTH of its packet, SW x BITS for a raw one
+  int lengths_matched[LANES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < LANES; s++) begin
+      if (!rst_n) begin
+        lengths_matched[s] = 0;
+      end else begin
+        while (lengths_matched[s] < u_rate_monitor.packet_bits[s].size() &&
+               lengths_matched[s] < dut.u_rate.u_rate_chk.reported_bits[s].size()) begin
+          int sent = u_rate_monitor.packet_bits[s][lengths_matched[s]];
+          int reported = dut.u_rate.u_rate_chk.reported_bits[s][lengths_matched[s]];
+          if (sent != reported) begin
+            fb_tb_pkg::fail("rate", $sformatf("lane %0d reported %0d bits to rate control for a packet of LENGTH %0d",
+                                              s, reported, sent));
+          end
+          lengths_matched[s]++;
+        end
+      end
+    end
+  end
+
+  function automatic void check_lengths_matched();
+    for (int s = 0; s < LANES; s++) begin
+      if (lengths_matched[s] != u_rate_monitor.packet_bits[s].size()) begin
+        fb_tb_pkg::fail("rate", $sformatf("stripe %0d: %0d packets whose length never reached rate control", s,
+                                          u_rate_monitor.packet_bits[s].size() - lengths_matched[s]));
+      end
+    end
+  endfunction
+
   fb_watchdog u_watchdog (
       .clk_i(clk),
       .activity_i((arvalid && arready) || (rvalid && rready) || (wvalid && wready) || (bvalid && bready) ||
@@ -303,6 +352,7 @@ module tb_top;
   string capture_path;
   string destination_path;
   string line_state_path;
+  string frame_list[$];
   int frames;
   int width;
   int height;
@@ -380,6 +430,16 @@ module tb_top;
     end
   endfunction
 
+  function automatic void split_paths(input string text, ref string paths[$]);
+    int start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        if (i > start) paths.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
   task automatic read_settings();
     string text;
     if (!$value$plusargs("test=%s", test)) test = "reg_reset";
@@ -411,6 +471,7 @@ module tb_top;
     dst_fmt = plusarg_int("dst_fmt", -1);
     src_base = 32'h8000_0000;
     dst_base = 32'h4000_0000;
+    if ($value$plusargs("frame_list=%s", text)) split_paths(text, frame_list);
     if ($value$plusargs("drop=%s", text)) parse_list(text, drop_list);
     if ($value$plusargs("flip=%s", text)) parse_list(text, flip_list);
     if ($value$plusargs("cut=%s", text)) parse_list(text, cut_list);
@@ -453,8 +514,10 @@ module tb_top;
     if (line_state_path != "") load_line_state();
     if (src_fmt < 0) src_fmt = default_container(bits);
     if (dst_fmt < 0) dst_fmt = default_container(bits);
-    src_stride = line_bytes(src_fmt) + 64;
-    dst_stride = line_bytes(dst_fmt) + 32;
+    src_stride = plusarg_int("src_stride", line_bytes(src_fmt) + 64);
+    dst_stride = plusarg_int("dst_stride", line_bytes(dst_fmt) + 32);
+    if (src_stride < line_bytes(src_fmt) || dst_stride < line_bytes(dst_fmt))
+      fb_tb_pkg::fail("top", "stride below a line");
   endtask
 
   // one "line stripe state" triple a line, every stripe-line of the frame exactly once
