@@ -154,6 +154,13 @@ Counters and interrupt                 Error counters stay zero in clean runs. I
 Bus protocol                           The assertions of the bus models, plus the fixed AXI attributes,
                                        RREADY and BREADY high out of reset, TVALID held within a packet,
                                        and idle ports in reset
+Rate control                           The packet stream, every decision of the controller and its
+                                       virtual buffer follow the rules, and the model recoding the frames
+                                       with the NEAR of each header gives the same packets and decode (see
+                                       `Rate control checks`_)
+Context stores                         At every band end the encoder's and the decoder's store of each
+                                       lane are equal, and equal to the model's dump (see below)
+=====================================  ==================================================================
 
 Context store check
 -------------------
@@ -198,16 +205,6 @@ The deliberate test bug ``p1`` of ``dv/mutants/probes.tsv`` shows the check fail
 makes the decoder's stores alone mark the unused address (bank 0, row 0) valid on every write, which changes no
 packet and no pixel. ``make mutants`` applies it with the mutants, and it counts as caught only when
 ``ctx_match_r4_near0`` fails with the checker's message on the encoder against the decoder.
-Context stores                         At every band end the encoder's and the decoder's store of each
-                                       lane are equal, and equal to the model's dump (see below)
-=====================================  ===========================================================
-
-
-Rate control                           The packet stream, every decision of the controller and its
-                                       virtual buffer follow the rules, and the model recoding the frames
-                                       with the NEAR of each header gives the same packets and decode (see
-                                       `Rate control checks`_)
-=====================================  ==================================================================
 
 Rate control checks
 -------------------
