@@ -5,7 +5,7 @@ The architecture was reviewed before any RTL was written, against the requiremen
 cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and
 the budgets recomputed. A second review of the plan added cases R1 to R4. Each finding is listed with the fix
 that the architecture took and the test or run that covers it. Tests are named as ``make test`` runs them
-(see *Frogbit-LS verification*). A covering test marked *not yet written* is in the known-issues list.
+(see *Frogbit-LS verification*).
 
 .. list-table::
    :header-rows: 1
@@ -38,8 +38,9 @@ that the architecture took and the test or run that covers it. Tests are named a
        so the stores differ at the restart.
      - medium
      - The reset caused by a raw line takes effect at the end of that line on both ends.
-     - ``checkerboard_raw``, decoded against the model across band starts. The direct comparison of the two
-       stores at band ends is not built (known issues)
+     - ``checkerboard_raw`` and ``raw_then_coded``, decoded against the model across band starts, and the context
+       store check at every band end of every loopback test (``ctx_match_*``). A band whose last line is raw is
+       not compared, since both ends discard that state at the reset (known issues)
    * - DR4
      - 16-bit noise with every lane raw and memory latency 100: waiting for a whole slot and rebuilding the raw
        payload after the line puts the last beat near cycle 1,300 against 1,234.
@@ -52,7 +53,8 @@ that the architecture took and the test or run that covers it. Tests are named a
        in the loop.
      - medium
      - The loop is stated with both registers, lengths and windows are formed per candidate and selected late.
-     - ``make syn-unit UNIT=fb_dlane`` (met alone; the whole block misses, see known issues)
+     - ``make syn-unit UNIT=fb_dlane`` and ``UNIT=fb_dec_lane`` (met alone; the whole block misses, see known
+       issues)
    * - DR6
      - Reset in mid-traffic with 5 of 16 write beats sent: the interconnect still waits for 11 beats and the next
        burst completes the old one, and read data in flight is taken for new requests.
@@ -84,28 +86,30 @@ that the architecture took and the test or run that covers it. Tests are named a
      - A link outage of 130 lines on every lane: each lane writes 130 concealed lines before taking the next
        packet, so the receive port stalls for tens of line periods.
      - medium
-     - Reception never waits on concealment. A lane out of step releases packets as they arrive and resumes at
-       the first intact band start after its concealment writes.
-     - ``outage_all_lanes`` (*not yet written*: concealment is not built)
+     - Reception never waits on concealment. A lane out of step releases packets as they arrive, keeps a copy of
+       its last good line and writes the lines it owes from it in the background, while it decodes again from
+       the band start that revealed the loss.
+     - ``outage_half_frame`` (the receive port never holds a beat back, every owed line is written before the
+       next frame, decoded lines keep their latency), ``outage_all_lanes``, ``loss_three_runs``
    * - R1
      - An outage of exactly 256 frames resumes at a frame with the same 8-bit number, and a line below the
        expected one was dropped as old, so the lanes decode new lines with old contexts and show no error.
      - high
      - The frame number is 16 bits, and a line below the expected one starts a new frame.
-     - ``encoder_restart``, unit tests ``rxparse`` and ``dlane``; ``frame_number_repeat`` *not yet written*
+     - ``frame_number_repeat``, ``encoder_restart``, unit tests ``rxparse`` and ``dlane``
    * - R2
      - A packet lost at the end of a band is found only at the next band start, which was then released while the
        owed line was written, so one loss cost two bands.
      - medium
      - Decoding resumes at the band start that reveals the loss, and owed lines are written in the background.
-     - ``loss_at_band_end`` (*not yet written*: concealment is not built)
+     - ``loss_at_band_end``, ``loss_write_backpressure``
    * - R3
      - A side cannot reach idle once its source or link has gone quiet in mid-frame, because the missing lines
        wait for a next frame start that never comes.
      - medium
      - With the enable cleared, the encoder takes the remaining lines as ready after 65,536 cycles without a
-       pulse. The decoder's counterpart needs concealment.
-     - ``stop_quiet_source``; decoder side *not yet written*
+       pulse, and the decoder conceals the rest of each lane's frame.
+     - ``stop_quiet_source``, ``stop_quiet_link``, ``stop_quiet_link_l2``, ``stop_and_restart``
    * - R4
      - An early frame start left the encoder behind by most of a frame, and a second one made it fetch lines of
        a frame that had already been overwritten.
