@@ -41,6 +41,7 @@ module fb_rate_monitor #(
   int unsigned moves = 0;
   int unsigned violations = 0;
   int unsigned rate_runs = 0;
+  int unsigned rate_enables = 0;
   int near_max = 0;
 
   // LENGTH of every packet since the last reset, in order for each stripe, for the testbench to match
@@ -128,7 +129,9 @@ module fb_rate_monitor #(
               ceiling = near_value[NEAR_CEILING_LSB+:NEAR_W];
               lock_mask = near_value[NEAR_LOCK_LSB+:NEAR_LOCK_W] & ((1 << LANES) - 1);
               budget = budget_value[BUDGET_BITS_LSB+:BUDGET_BITS_W];
-              if (rate_enable) rate_runs++;
+              // a run with every stripe locked has no unlocked packet to show
+              if (rate_enable) rate_enables++;
+              if (rate_enable && lock_mask != (1 << LANES) - 1) rate_runs++;
               restart_chains();
             end
             ctrl_value = pwdata_i;
@@ -148,6 +151,7 @@ module fb_rate_monitor #(
 
   // called once after the test
   function automatic void final_check(input string make_target);
+    if (rate_enables != 0 && lines_seen == 0) report("rate control was enabled but no packet was seen");
     if (rate_runs != 0 && rate_lines == 0) report("rate control was enabled but no unlocked packet was seen");
     if (lines_seen == 0) return;
     if (rate_runs != 0) begin
