@@ -9,49 +9,59 @@ Features not yet built, targets not yet met and tests that fail are listed here,
 
    * - Item
      - Reason
-   * - Concealment of lost lines
-     - Not built. A decoder lane counts lost lines and resumes at the next band start, but writes nothing for the
-       missing lines, so the destination keeps old pixels there and CONCEALED_LINES stays zero. For the same
-       reason a decoder disabled in mid-frame leaves the frame's missing lines unwritten. The tests
-       ``loopback_drop``, ``loopback_flip``, ``loopback_drop_flip``, ``loss_at_band_end`` and
-       ``outage_all_lanes`` fail on this and are listed as known failures.
-   * - Rate control
-     - Built as *Frogbit-LS interface specification*, section "Rate control and NEAR", describes it. The
-       reference model takes each line's NEAR from the packet headers, so rate control is checked by the NEAR
-       bound, the lock mask and the packets recoded at the NEAR of their headers, not against an independent
-       model of the controller.
-   * - Context store comparison at band ends
-     - Not built in the top-level testbench. Decoded frames equal to the model across band starts imply that the
-       stores agree in effect, and the reference model compares its own encoder and decoder stores in its
-       self-test, but the RTL stores are not compared directly.
-   * - Compression at RESTART_LINES 16
-     - Measured by ``make compression`` on the reference model's packets at NEAR 0: the payload is above 105% of
-       the JPEG-LS encoder's scan data on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%)
-       and phantom (106.0%). With one band a frame every frame is within target. The context resets every 16 lines
-       cost more than the margin on smooth frames.
    * - Full-design timing
-     - ``make synth`` misses 80 MHz at the slow corner by 3.50 ns on the synthesis estimate of the layout (2.91 ns
-       before the last encoder loop change). Every unit alone meets the clock (``make syn-unit``), the encoder
-       loop unit with 0.04 ns and the decoder lane with 0.01 ns to spare. The worst path is the encoder loop in its
-       lane: the per-line NEAR register fans out to every residue unit of the loop, and the run-interruption error
-       in fb_run reaches its multiply unregistered. Two attempts were made on the encoder loop alone and two on
-       the decoder loop; the fix in the full design is not made.
-   * - Malformed payload line
-     - A payload that passes the CRC but cannot be decoded is specified as a lost line. The decoder lane drops
-       the lines after it up to the next band start, but writes the malformed line itself as decoded and does not
-       count it as lost. The unit test group ``malformed_strict`` shows this and is not in the test list; the
-       default group ``malformed`` excludes that line.
+     - ``make synth`` misses 80 MHz at the slow corner on the synthesis estimate of the layout. The best figure of
+       the whole block is FULL_SLACK on the final RTL (*Frogbit-LS implementation*, section "Full design"). The
+       per-line constants of both loops are now held in copies beside their readers, the read DMA registers its
+       sideband, and every unit meets alone, but the whole block's longer wires leave the two lane loops short:
+       the residue of Rc in the encoder lane's first loop stage and the decoder lane's bit fetch after a run
+       symbol. Two whole-block attempts were made after the baseline of -3.83 ns (-4.75 ns and -4.15 ns); the
+       fix that would close the block, splitting those two paths over more cycles, is not made.
+   * - Unit timing margin of the decoder lane
+     - ``make syn-unit`` meets 80 MHz for fb_dlane and fb_dec_lane by hundredths of a nanosecond only, and both
+       miss a probe clock of 11.5 ns (by 0.44 ns and 0.38 ns), so the decoder loop has no margin for the wires of
+       the whole block. The same probe shows the encoder lane with more than 1 ns.
+   * - Receive port timing
+     - In the whole-block run the path from ``rx_tdata_i`` into the receive parser's descriptor register misses by
+       about 1 ns under the 2.5 ns input delay of the constraints.
+   * - Compression at RESTART_LINES 16
+     - Measured by ``make compression`` at NEAR 0: the payload is above 105% of the JPEG-LS encoder's scan data
+       on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%) and phantom (106.0%). With one
+       band a frame every frame is within target. Nearly all the extra payload is the band's first line, whose
+       row above is a constant. Two changes were tried in the reference model (other initial context values, and
+       the first line coded in one dimension); each made other frames larger, so neither was adopted, and these
+       figures are the best ones (*Frogbit-LS verification*, section "Cost of bands").
+   * - Test ``outage_beyond_rate``
+     - Known failure, and not a product failure. The test loses lines 8 to 39 on every lane of a 64-line frame,
+       which asks the write master for about 0.91 beats a cycle until the next frame. The requirement's rate is
+       tested by ``outage_half_frame``, which passes. Owed lines still due when the next frame starts are dropped
+       as the interface specification says (6 of 256 in this test).
+   * - Concealment of a third run of lost lines
+     - A decoder lane keeps two runs of owed lines. A loss that would start a third run waits until the oldest
+       run is written, and while it waits the lane takes no packet, so reception can wait on concealment once
+       both receive buffers of that lane are full. No test makes three separate runs of losses faster than they
+       are written.
+   * - Context store check at raw band ends
+     - The store check compares no band whose last line is raw, since the encoder's store then holds the raw
+       line's updates and both ends discard that state at the reset. Loopback tests in which every band ends on
+       a raw line (``checkerboard_raw``, ``loopback_noise_full_s64_b16``, ``loopback_m12_checker_s64_b12``,
+       ``loopback_l1_runedge_s32_b8_l1``, ``loopback_l2_runedge_s32_b16_l2`` and the perf tests on noise and
+       checkerboard frames) compare nothing and say so in the log. ``near_change`` compares the encoder with the
+       decoder only, because the model runs after the simulation there.
+   * - Rate control
+     - Built as *Frogbit-LS interface specification*, section "Rate control and NEAR", describes it. No model
+       predicts the NEAR sequence, which depends on timing. Every decision and the virtual buffer are checked
+       against a shadow of the rule in the controller's bound checker, the packet stream against the step,
+       ceiling and lock rules, and every rate run is recoded by the model with the NEAR of its headers.
+   * - Geometry change without a new frame
+     - The interface specification does not say whether a packet that changes WIDTH, HEIGHT, BITS or LANES with
+       the same FRAME and no lower line starts a new frame. The reference model starts one. No test sends it.
    * - Mutants
-     - 27 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's run
+     - 28 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's run
        unit) is shown equivalent by a bounded check from reset that finds the whole state of both copies equal
        from the second cycle on, not by an equivalence tool. Mutant 20 is waived with its reason in
-       ``dv/mutants/waivers.txt``. Mutant 11 (the write DMA's read grant) survives since the write DMA was given
-       first use of the line buffer's read port: no test makes the line buffer refuse a read. It is listed in
-       ``dv/mutants/known_survivors.txt`` and counted as failed.
-   * - Test ``frame_number_repeat``
-     - Not written. The rule it would cover (a line below the expected one starts a new frame) is covered by the
-       receive parser's and the decoder lane's unit tests and by ``encoder_restart``.
-   * - Reads past the end of an array
-     - ``make elab`` warns that some indexed reads (the 41-row context arrays, per-lane selects at LANES below 8)
-       can pass the end of their array. The indexes cannot reach those values by construction, which is argued,
-       not proved.
+       ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of ``conceal_meets_decode``, where
+       it stops the write master, not by a data check.
+   * - Module size
+     - fb_dlane.v (968 lines), fb_ctx_loop.v (722) and fb_linebuf.v (687) are above the guide of about 600
+       lines. Most of fb_dlane.v is declarations and the port lists of its ten sub-modules.
