@@ -25,9 +25,14 @@ module fb_csr_chk #(
     input logic irq_o
 );
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // apb slave
   a_not_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !irq_o && !enc_en_o && !dec_en_o);
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !pready_o && !irq_o && !enc_en_o && !dec_en_o);
 
   a_error_in_access_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> psel_i && penable_i && pready_o);

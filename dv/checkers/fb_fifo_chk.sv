@@ -20,9 +20,14 @@ module fb_fifo_chk #(
   assign push = in_valid_i && in_ready_o;
   assign pop  = out_valid_o && out_ready_i;
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // no transfer accepted in reset
   a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o && !out_valid_o);
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !in_ready_o && !out_valid_o);
 
   // occupancy
   a_count_range :

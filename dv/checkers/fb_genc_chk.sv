@@ -20,9 +20,14 @@ module fb_genc_chk #(
   `include "fb_defs.vh"
   `include "fb_sym.vh"
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // idle in reset
   a_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !genc_sym_ready_o && !genc_tok_valid_o);
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !genc_sym_ready_o && !genc_tok_valid_o);
 
   // symbol handshake, producer side
   a_sym_stable :

@@ -39,9 +39,14 @@ module fb_linebuf_chk #(
 
   assign word_taken = lb_word_valid_o && lb_word_ready_i;
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // nothing offered in reset
   a_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !lb_line_valid_o && !lb_word_valid_o &&
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !lb_line_valid_o && !lb_word_valid_o &&
                    !lb_rd_valid_o && !lb_rd_gnt_o);
 
   // word stream handshake

@@ -45,10 +45,15 @@ module fb_pack_chk #(
   assign token_take = genc_tok_valid_i && pack_tok_ready_o;
   assign line_take  = token_take && genc_tok_type_i == SYM_LINE;
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // idle in reset
   a_idle_in_reset :
   assert property (@(posedge clk_i)
-      !rst_ni |-> !pack_tok_ready_o && !pack_px_ready_o && !pack_half_free_o && !pack_tx_tvalid_o);
+      !rst_ni && reset_held |-> !pack_tok_ready_o && !pack_px_ready_o && !pack_half_free_o && !pack_tx_tvalid_o);
 
   // handshakes
   a_tok_stable :

@@ -32,9 +32,14 @@ module fb_rdma_chk #(
   assign ar_beat = axi_arvalid_o && axi_arready_i;
   assign r_last  = axi_rvalid_i && axi_rready_o && axi_rlast_i;
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // nothing is offered or accepted in reset
   a_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !axi_arvalid_o && !axi_rready_o &&
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !axi_arvalid_o && !axi_rready_o &&
                    rdma_alloc_o == '0 && rdma_wr_en_o == '0 && !rdma_frame_start_o &&
                    !evt_sync_err_o && !evt_cfg_err_o && !evt_rd_err_o);
 

@@ -21,9 +21,14 @@ module fb_rxparse_chk #(
   logic accept;
   assign accept = rx_tvalid_i && rx_tready_o;
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // stream handshake
   a_not_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rx_tready_o);
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !rx_tready_o);
 
   a_source_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

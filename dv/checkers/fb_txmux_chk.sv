@@ -15,9 +15,14 @@ module fb_txmux_chk #(
     input logic evt_enc_frame_o
 );
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // idle in reset
   a_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !tx_tvalid_o && txm_tx_tready_o == '0);
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !tx_tvalid_o && txm_tx_tready_o == '0);
 
   // transmit port rules
   a_tx_stable :

@@ -44,9 +44,14 @@ module fb_wdma_chk #(
   assign b_beat  = axi_bvalid_i && axi_bready_o;
   assign aw_new  = axi_awvalid_o && !aw_held_q;
 
+  // from the second edge of a reset, since a simulation from a random start state sees the
+  // asynchronous reset of the internal net only at the first clock edge
+  logic reset_held = 1'b0;
+  always @(posedge clk_i) reset_held <= !rst_ni;
+
   // nothing is offered or accepted in reset
   a_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !axi_awvalid_o && !axi_wvalid_o && !axi_bready_o &&
+  assert property (@(posedge clk_i) !rst_ni && reset_held |-> !axi_awvalid_o && !axi_wvalid_o && !axi_bready_o &&
                    wdma_rd_req_o == '0 && wdma_wb_done_o == '0 && !evt_dec_line_o &&
                    !evt_dec_frame_o && !evt_wr_err_o && !evt_conceal_o);
 
