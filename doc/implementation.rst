@@ -39,7 +39,7 @@ logic.
 Full design
 -----------
 
-``make synth`` reads the whole design at its default parameters in one run. The table gives three runs. Each
+``make synth`` reads the whole design at its default parameters in one run. The table gives four runs. Each
 column names the commit of this repository whose RTL was read.
 
 * Run A, commit bcc2eec: the design before the timing work described here.
@@ -47,23 +47,26 @@ column names the commit of this repository whose RTL was read.
   constant copies of the encoder's and the decoder's loops merged in.
 * Run C, commit ff81449: run B plus the later loop changes of both lanes (the encoder loop's offset formed from
   prepared residues, the decoder's window picked after the shifts) and the packer's coded room.
+* Run D, commit 85e3678: the RTL of this release. Run C plus the decoder's concealment (a line buffer of four
+  slots a lane, the write master's two-word read), its line sequencer, and the decoder's short window moves.
 
-=====================================  =============  =============  =============
-Figure                                 Run A          Run B          Run C
-=====================================  =============  =============  =============
-Cells                                  2,287,302      2,437,803      2,447,694
-Registers                              385,546        394,443        394,880
-Area, cells and macros (mm\ :sup:`2`)  52.17          53.91          53.93
-Slack, estimate of the layout (ns)     -3.83          -4.75          -4.15
-Worst slack, ideal clocks, unrepaired  -8.38          -9.87          -9.66
-Processor time (minutes)               16             18             22
-Wall time (minutes)                    15             36             32
-Peak memory (GB)                       7.3            7.9            8.2
-=====================================  =============  =============  =============
+=====================================  =============  =============  =============  =============
+Figure                                 Run A          Run B          Run C          Run D
+=====================================  =============  =============  =============  =============
+Cells                                  2,287,302      2,437,803      2,447,694      2,486,981
+Registers                              385,546        394,443        394,880        398,034
+Area, cells and macros (mm\ :sup:`2`)  52.17          53.91          53.93          57.47
+Slack, estimate of the layout (ns)     -3.83          -4.75          -4.15          -3.54
+Worst slack, ideal clocks, unrepaired  -8.38          -9.87          -9.66          -8.77
+Processor time (minutes)               16             18             22             25
+Wall time (minutes)                    15             36             32             16
+Peak memory (GB)                       7.3            7.9            8.2            9.0
+=====================================  =============  =============  =============  =============
 
-All three runs use 128 x 2P_256x32 (12.32 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros. The
-wall times of runs B and C were taken while the machine was shared with other jobs, so only the processor
-time compares between runs.
+Runs A to C use 128 x 2P_256x32 (12.32 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros. Run D
+uses 160 x 2P_256x32 (15.40 mm\ :sup:`2`), because every decoder lane's line buffer holds four reconstructed
+slots, and the same 64 x 2P_64x32. The wall times of runs B to D were taken while the machine was shared with
+other jobs, so only the processor time compares between runs.
 
 The clock is missed in every run, so the block does not yet meet its timing requirement. The worst paths are
 listed under `Worst paths`_.
@@ -76,11 +79,12 @@ macro.
 Units
 -----
 
-Each unit was synthesized alone by ``make syn-unit UNIT=name``. The rows of fb_rdma, fb_genc and fb_txmux
-were measured on the RTL of commit ff81449 (run C above). The rows of fb_pack, fb_ctx, fb_dlane, fb_enc_lane
-and fb_dec_lane were measured on commit f3f55f4, which differs from ff81449 only by a copy of one register in
-fb_pack. The other rows (fb_csr, fb_linebuf, fb_rate, fb_rxparse, fb_wdma) are from earlier runs and were not
-run again on that RTL. ``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are
+Each unit was synthesized alone by ``make syn-unit UNIT=name``. The rows of fb_dlane, fb_enc_lane and
+fb_dec_lane were measured on the RTL of this release (commit 85e3678, run D above). The rows of fb_rdma, fb_genc
+and fb_txmux were measured on the RTL of commit ff81449 (run C), and those of fb_pack and fb_ctx on commit
+f3f55f4, which differs from ff81449 only by a copy of one register in fb_pack. The other rows (fb_csr,
+fb_linebuf, fb_rate, fb_rxparse, fb_wdma) are from earlier runs and were not run again on the RTL of this
+release, in which fb_linebuf, fb_rxparse and fb_wdma have changed. ``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are
 one whole lane each. Ports of a unit carry the 2.5 ns delays of the block's own ports, so a path that enters or
 leaves a unit is timed more strictly than it is inside the block.
 
@@ -96,10 +100,10 @@ fb_pack       12,174                0.569  4 x 2P_256x32                      0.
 fb_rate        3,568                0.044  none                               1.25
 fb_txmux       1,152                0.017  none                               3.89
 fb_rxparse    19,789                3.402  32 x 2P_256x32                     0.49
-fb_dlane     157,900                2.397  none                              -0.05
+fb_dlane     163,370                2.445  none                               0.11
 fb_wdma       18,932                0.301  none                               0.60
-fb_enc_lane  142,949                3.448  8 x 2P_256x32, 8 x 2P_64x32        0.05
-fb_dec_lane  162,288                2.859  4 x 2P_256x32                     -0.09
+fb_enc_lane  142,689                3.441  8 x 2P_256x32, 8 x 2P_64x32        0.05
+fb_dec_lane  171,057                3.337  8 x 2P_256x32                      0.02
 ===========  =======  ===================  ===========================  ==========
 
 Worst paths
@@ -107,6 +111,14 @@ Worst paths
 
 Paths of the full design
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+In run D, on the RTL of this release, one group misses the clock: the encoder loop, from the update stage's
+copy of the range (``g_enc[3].u_enc_lane.u_ctx.u_loop.update_range_q``) through the forwarded context of the
+next pixel to the Ra register (``u_ctx.u_loop.ra_q``) and the reconstructed pixel (``u_ctx.px_data_q``), at
+-3.54 ns. Every other group of the run's list meets: the receive port path into the parser by 0.64 ns and the
+APB read data by 0.99 ns. With ideal clocks and before repair the worst endpoint is again the decoder lane's
+loop, from ``g_dec[2].u_dec_lane.u_dlane.d_rc_q`` (-8.77 ns). Synthesis reports 41 nets that drive many register
+pins, the largest the MAXVAL copy of a decoder candidate (706 pins).
 
 In run C the two lane loops limit the clock, by almost the same amount. Names are relative to the lane
 instance given in the first column, and the cells are those between the two registers or ports.
@@ -142,8 +154,10 @@ followed by the receive port path (-0.67 ns). In run A it was the encoder loop f
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
 
-Every unit meets the clock alone except fb_dlane and fb_dec_lane, which miss by 0.05 ns and 0.09 ns on
-commit f3f55f4. The paths under 0.3 ns of slack are these.
+Every unit meets the clock alone. On commit f3f55f4, before the decoder's last loop change, fb_dlane and
+fb_dec_lane missed by 0.05 ns and 0.09 ns; on the RTL of this release they meet by 0.11 ns and 0.02 ns, with
+``ra_q`` to ``u_fetch.tail_o`` and ``u_fwd.written_k_q`` to ``u_fwd.pend_below_q`` as their worst paths. The
+paths under 0.3 ns of slack on commit f3f55f4 are these.
 
 ===========  ===========================  ============================  ===================================================  =====
 Unit         From                         To                            Logic                                                Slack
