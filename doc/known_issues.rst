@@ -10,20 +10,18 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Item
      - Reason
    * - Full-design timing
-     - ``make synth`` misses 80 MHz at the slow corner on the synthesis estimate of the layout. The best figure of
-       the whole block is FULL_SLACK on the final RTL (*Frogbit-LS implementation*, section "Full design"). The
-       per-line constants of both loops are now held in copies beside their readers, the read DMA registers its
-       sideband, and every unit meets alone, but the whole block's longer wires leave the two lane loops short:
-       the residue of Rc in the encoder lane's first loop stage and the decoder lane's bit fetch after a run
-       symbol. Two whole-block attempts were made after the baseline of -3.83 ns (-4.75 ns and -4.15 ns); the
-       fix that would close the block, splitting those two paths over more cycles, is not made.
-   * - Unit timing margin of the decoder lane
-     - ``make syn-unit`` meets 80 MHz for fb_dlane and fb_dec_lane by hundredths of a nanosecond only, and both
-       miss a probe clock of 11.5 ns (by 0.44 ns and 0.38 ns), so the decoder loop has no margin for the wires of
-       the whole block. The same probe shows the encoder lane with more than 1 ns.
-   * - Receive port timing
-     - In the whole-block run the path from ``rx_tdata_i`` into the receive parser's descriptor register misses by
-       about 1 ns under the 2.5 ns input delay of the constraints.
+     - ``make synth`` misses 80 MHz at the slow corner by 3.54 ns on the synthesis estimate of the layout, on the
+       RTL of this release (*Frogbit-LS implementation*, section "Full design", run D). The per-line constants
+       of both loops are now held in copies beside their readers, the read DMA registers its sideband, and every
+       unit meets alone, but with the longer wires of the whole block the encoder loop still misses: the
+       forwarded context of the next pixel through the reconstruction to Ra. With ideal clocks the decoder loop
+       is as far out. Two whole-block attempts on merged changes (-4.75 ns and -4.15 ns) came before the release
+       run; the fix that would close the block, more of each loop's work moved ahead of it, is not made.
+   * - Unit timing margin of the loops
+     - ``make syn-unit`` meets 80 MHz for fb_dlane, fb_dec_lane, fb_ctx and fb_enc_lane by 0.11 ns or less.
+       Synthesis spends spare time on area, so a probe at 11.5 ns was run on the branches before the release:
+       the encoder lane met it, the decoder lane missed it by 0.38 ns, so the decoder loop has less than 1 ns
+       of margin for the wires of the whole block.
    * - Compression at RESTART_LINES 16
      - Measured by ``make compression`` at NEAR 0: the payload is above 105% of the JPEG-LS encoder's scan data
        on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%) and phantom (106.0%). With one
