@@ -47,9 +47,11 @@ fb_rate_monitor      Follows the APB writes and the transmit port and checks the
                      against the rate control rules, described in `Rate control checks`_.
 ===================  ======================================================================================
 
-The bound checker ``fb_rate_chk`` is compiled into the top-level testbench as well as into the rate
-controller's unit test, so its assertions run in every top-level test. The other bound checkers run in the unit
-tests only.
+Every bound checker in ``dv/checkers`` is compiled into the top-level testbench as well as into its unit's test
+(``dv/tb/tb_top.f``), so the assertions on every internal handshake, FIFO and invariant run in every top-level
+test. The checkers that require idle outputs in reset check them from the second clock edge of a reset,
+because Verilator, started from a random state, applies the asynchronous reset of the internal net only at the
+first edge.
 
 Source frames are written into memory in the container under test. Bits above BITS in a container and the
 bytes between the end of a line and the stride are filled with random values, which the block must ignore.
