@@ -5,4 +5,3 @@ fb_lines_pacer.sv
 fb_stream_sink.sv
 fb_stream_source.sv
 fb_watchdog.sv
-fb_rate_monitor.sv

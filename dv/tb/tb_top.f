@@ -1,4 +1,5 @@
 -F tb.f
+fb_rate_monitor.sv
 ../checkers/fb_csr_chk.sv
 ../checkers/fb_rdma_chk.sv
 ../checkers/fb_linebuf_chk.sv
