@@ -16,6 +16,7 @@ import random
 import re
 import subprocess
 import sys
+import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 GENERATOR = ROOT / "dv" / "tests" / "cases" / "gen_frames.py"
@@ -24,14 +25,17 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
-         drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), segments=None, stop_after=None,
+         drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), shorten=(), segments=None,
+         stop_after=None,
          write_errors=None, restart_after_stop=False, drawn=None, thresholds=(0, 0, 0), near_must_move=True, note="",
          sequence=None, rate=None, near_map=False, step=False, beats_cover=False):
     """One entry of the list.
 
     second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
     index in the stream: drop, flip (packet, beat, bit; beat -1 is the trailer), cut (packet, beats kept, the last
-    of them with tlast) and extend (packet, copies of the trailer sent after it, the last with tlast). segments
+    of them with tlast) and extend (packet, copies of the trailer sent after it, the last with tlast). shorten
+    (packet, bits) cuts a packet's payload to a whole number of beats, with LENGTH and the CRC made to match, so
+    it passes the receive checks but cannot be decoded; it is built into the stream of a decode_loss test. segments
     builds the stream of a decode_loss test from pieces of frames (see build_segments), stop_after ends its link
     before that packet index and then disables the decoder, restart_after_stop then enables it again for the whole
     clean stream, and write_errors names destination lines [first, end) whose writes are answered with SLVERR.
@@ -52,7 +56,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     return dict(name=name, kind=kind, lanes=lanes, max_bits=max_bits, seed=seed, frame=frame, near=near,
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
                 frames=frames, second=second, group=group, cut=list(cut), extend=list(extend), segments=segments,
-                stop_after=stop_after, write_errors=write_errors, restart_after_stop=restart_after_stop,
+                shorten=list(shorten), stop_after=stop_after, write_errors=write_errors,
+                restart_after_stop=restart_after_stop,
                 drawn=drawn, thresholds=tuple(thresholds), near_must_move=near_must_move, note=note,
                 sequence=sequence, rate=rate, near_map=near_map, step=step, beats_cover=beats_cover)
 
@@ -209,6 +214,9 @@ def test_list():
              drop=(5 * lane + 2, 9 * lane + 6), stop_after=11 * lane + 3),
         test("stop_and_restart", "decode_loss", seed=163, frame="overlay_black_s64_b8", restart=4,
              drop=(3 * lane + 4,), stop_after=7 * lane + 6, restart_after_stop=True),
+        # a payload cut short with a matching LENGTH and CRC passes the receive checks and cannot be decoded
+        test("malformed_payload", "decode_loss", seed=167, frame="noise_low_s960_b12", restart=4,
+             shorten=((2 * lane + 3, 128), (9 * lane + 6, 256))),
         test("conceal_meets_decode", "decode_loss", seed=160, frame="noise_full_s960_b12", restart=8,
              drop=tuple(2 * lane + s for s in range(6)) + tuple(10 * lane + s for s in range(2, 8)),
              plusargs=("+ready=20", "+lat_min=60", "+lat_max=120")),
@@ -414,6 +422,23 @@ def resolve_flips(packets, flip):
             raise RuntimeError(f"packet {packet} has no payload beat to flip")
         resolved.append((packet, len(packets[packet]) - 1 if beat < 0 else beat, bit))
     return resolved
+
+
+def shorten_packets(packets, shorten):
+    """Packets with their payload cut to the given bits, a multiple of 128, and LENGTH and the CRC made to match."""
+    packets = [list(packet) for packet in packets]
+    for packet, bits in shorten:
+        beats = [int(line[1:], 16) for line in packets[packet]]
+        length = (beats[0] >> 64) & 0x1FFF
+        raw = (beats[0] >> 55) & 1
+        if bits % 128 or not 0 < bits < length or raw:
+            raise RuntimeError(f"packet {packet} of LENGTH {length} (RAW {raw}) cannot be cut to {bits} bits")
+        header = (beats[0] & ~(0x1FFF << 64)) | bits << 64
+        kept = [header, beats[1]] + beats[2:2 + bits // 128]
+        crc = zlib.crc32(b"".join(beat.to_bytes(16, "little") for beat in kept))
+        lines = ["0" + format(beat, "032x") for beat in kept] + ["1" + format(crc, "032x")]
+        packets[packet] = lines
+    return packets
 
 
 def apply_faults(packets, drop, flip, cut, extend):
@@ -636,6 +661,7 @@ def prepare(entry, work, frames, model):
         if entry["kind"] == "decode_loss":
             if entry["segments"]:
                 packets = build_segments(model, work, entry, entry["segments"], pixels, width, height, bits)
+            packets = shorten_packets(packets, entry["shorten"])
             stop = entry["stop_after"]
             if stop is not None:
                 plusargs.append("+stop_delay=50")
