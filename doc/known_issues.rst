@@ -37,8 +37,8 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Concealment of a third run of lost lines
      - A decoder lane keeps two runs of owed lines. A loss that would start a third run waits until the oldest
        run is written, and while it waits the lane takes no packet, so reception can wait on concealment once
-       both receive buffers of that lane are full. No test makes three separate runs of losses faster than they
-       are written.
+       both receive buffers of that lane are full. ``loss_three_runs`` makes three runs meet and passes, but
+       whether the receive port then waited is not measured.
    * - Context store check at raw band ends
      - The store check compares no band whose last line is raw, since the encoder's store then holds the raw
        line's updates and both ends discard that state at the reset. Loopback tests in which every band ends on

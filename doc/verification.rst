@@ -382,6 +382,10 @@ Test or group                      Purpose
                                    beat
 ``packet_overrun``                 Packets that run one and three beats past the end that LENGTH
                                    implies, the extra beats copies of the trailer
+``malformed_payload``              Two payloads cut to one and two beats, with LENGTH and the CRC made
+                                   to match, so that they pass the receive checks but cannot be
+                                   decoded: each line is lost and concealed, and the lane waits for
+                                   the next band start
 ``frame_number_repeat``            Frame 7 cut in mid-frame, reception resumes at a lower line of frame
                                    263 (the same low 8 bits of the 16-bit FRAME), on four lanes at a band
                                    start. Those four finish the frame, the others are cut again, then
