@@ -850,15 +850,13 @@ finding.
 =============  ==============  ==============  ===========
 Measure        Hit             Total           Coverage
 =============  ==============  ==============  ===========
-Lines          2,697           2,718           99.2%
-Branches       1,560           1,583           98.5%
-Cover points   14              15              the other is waived
+Lines          3,037           3,058           99.3%
+Branches       1,742           1,761           98.9%
+Cover points   27              28              the other is waived
 =============  ==============  ==============  ===========
 
-The top-level tests alone reach 98.7% of lines and 97.2% of branches. The unit tests add the regular-pixel
-arms of the error unmapping, which the decoder uses only in run interruption, the saturation of the event
-counters, the encoder's skid buffer and several context-stage corners. The lines still missed are
-the decoder lane's error exits on a payload that passes its CRC but cannot be decoded, a header beat with
-TLAST, a frame start while the read sequencer is busy, and the defensive default arms of state registers.
-In the run that gave these figures the rdma unit test stopped in Verilator on the line buffer checker's
-output bound assertion, so its data is not counted and the target failed.
+These figures are from the ``make coverage`` step of the ``.ci/run`` that was run on this release. The lines
+still missed are the decoder lane's exits on a run or an interruption error out of range (``malformed_payload``
+reaches only the exhausted payload), two arms of the read sequencer (an encoder start while it is busy and one
+path of the configuration error), the virtual buffer's saturation at its top, a read of the context store in the cycle of
+a reset, and the default arms of state registers.
