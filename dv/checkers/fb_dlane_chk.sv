@@ -119,3 +119,10 @@ module fb_dlane_chk #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) lb_wr_en_o && (lb_wr_mask_o == 8'hff));
 
 endmodule
+
+bind fb_dlane fb_dlane_chk #(
+    .MAX_BITS  (MAX_BITS),
+    .PKT_DESC_W(PKT_DESC_W),
+    .PD_LEN_LSB(PD_LEN_LSB),
+    .PKT_LEN_W (PKT_LEN_W)
+) u_chk (.*);

@@ -987,14 +987,6 @@ module tb_top;
     end
   endfunction
 
-  // the decoder lane's checker takes the packet layout from the include files
-  bind fb_dlane fb_dlane_chk #(
-      .MAX_BITS  (MAX_BITS),
-      .PKT_DESC_W(PKT_DESC_W),
-      .PD_LEN_LSB(PD_LEN_LSB),
-      .PKT_LEN_W (PKT_LEN_W)
-  ) u_chk (.*);
-
   `include "tb_tests.svh"
 
   initial begin

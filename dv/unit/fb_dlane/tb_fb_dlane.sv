@@ -38,13 +38,6 @@ module tb_fb_dlane;
     end
   endgenerate
 
-  bind fb_dlane fb_dlane_chk #(
-      .MAX_BITS  (MAX_BITS),
-      .PKT_DESC_W(PKT_DESC_W),
-      .PD_LEN_LSB(PD_LEN_LSB),
-      .PKT_LEN_W (PKT_LEN_W)
-  ) u_chk (.*);
-
   // frame classes
   typedef enum int {
     FLAT,
