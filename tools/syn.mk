@@ -4,15 +4,19 @@ SYN_KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 SYN_SLOW_LIB := $(SYN_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_SRAM_SLOW_LIBS = $(wildcard $(SYN_KIT)/sg13g2_sram/lib/*_slow_1p08V_125C.lib)
 SYN_TOOL := gatesyn
+SYN_SDC ?= syn/fb.sdc
 
-# one unit alone at the slow corner, top file found in rtl/
+# one unit alone at the slow corner, top file found in rtl/; SYN_SDC and SYN_UNIT_OUT select a probe's
+# constraints and folder
+SYN_UNIT_OUT ?= build/syn/$(UNIT)
+
 syn-unit:
 	@test -n "$(UNIT)" || { echo "syn-unit: UNIT is not set"; exit 1; }
-	@mkdir -p build/syn/$(UNIT)
-	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/synth.tcl $(UNIT) rtl/$(UNIT).v build/syn/$(UNIT) syn/fb.sdc \
-	    $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > build/syn/$(UNIT)/synth.log 2>&1 \
-	    || { tail -40 build/syn/$(UNIT)/synth.log; exit 1; }
-	@grep -E 'FLOW-040|FLOW-042' build/syn/$(UNIT)/synth.log || { echo "syn-unit: no timing summary in the log"; exit 1; }
+	@mkdir -p $(SYN_UNIT_OUT)
+	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/synth.tcl $(UNIT) rtl/$(UNIT).v $(SYN_UNIT_OUT) $(SYN_SDC) \
+	    $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYN_UNIT_OUT)/synth.log 2>&1 \
+	    || { tail -40 $(SYN_UNIT_OUT)/synth.log; exit 1; }
+	@grep -E 'FLOW-040|FLOW-042' $(SYN_UNIT_OUT)/synth.log || { echo "syn-unit: no timing summary in the log"; exit 1; }
 
 # whole design read by synthesis: no latch, loop, undriven or multiply driven net
 SYN_MACRO_MODELS := $(shell cat dv/models/sram_models.f 2>/dev/null)
@@ -34,7 +38,7 @@ SYNTH_OUT := build/synth
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
-	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/synth.tcl fb_top $(RTL_F) $(SYNTH_OUT) syn/fb.sdc \
+	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/synth.tcl fb_top $(RTL_F) $(SYNTH_OUT) $(SYN_SDC) \
 	    $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYNTH_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(SYNTH_OUT)/synth.log; exit 1; }
 	@{ grep -E '^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ' $(SYNTH_OUT)/synth.log; \
