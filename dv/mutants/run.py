@@ -40,6 +40,21 @@ def read_notes(name):
     return notes
 
 
+def mutate(row, lines):
+    """Change the row's line in a list of lines; false when the line is gone."""
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # a line that moved is still the same line when its text is unique in the file
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    current = lines[index]
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[index] = indent + row["new"]
+    return True
+
+
 def prepare(row, build):
     folder = build / ("m%s" % row["id"])
     if folder.exists():
@@ -52,16 +67,8 @@ def prepare(row, build):
         (folder / name).symlink_to(ROOT / name)
     target = folder / row["file"]
     lines = target.read_text().split("\n")
-    index = row["line"] - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # a line that moved is still the same line when its text is unique in the file
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return None, "line gone"
-        index = matches[0]
-    current = lines[index]
-    indent = current[:len(current) - len(current.lstrip())]
-    lines[index] = indent + row["new"]
+    if not mutate(row, lines):
+        return None, "line gone"
     target.write_text("\n".join(lines))
     return folder, None
 

@@ -1,43 +1,89 @@
 #!/usr/bin/env bash
-# mutant 29 against the original fb_dlane_run: both copies expose their whole state, and a bounded check
-# from reset shows the states equal from the second cycle on, after which the copies cannot differ
+# mutant 29 against the design, as two whole decoder lanes: every output and every register of the mutant
+# must equal the design's in every cycle from reset, except the run unit's busy flag while reset is asserted
+# and in the first cycle after it; k-induction, so the proof is unbounded
+# usage: m29.sh [WORK [MUTANT]]; with another mutant of the lane in place of 29 the proof must fail
 set -euo pipefail
-root="$(cd "$(dirname "$0")/../../.." && pwd)"
-work="${1:-$root/build/mutants/equivalence/m29}"
-rm -rf "$work"
-mkdir -p "$work"
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../../.." && pwd)"
+work="$(mkdir -p "${1:-$root/build/mutants/equivalence/m29}" && cd "${1:-$root/build/mutants/equivalence/m29}" && pwd)"
+mutant="${2:-29}"
+find -P "$work" -mindepth 1 -delete
 
-expose() {
-    sed -e "s/^module fb_dlane_run (/module fb_dlane_run_$1 (/" \
-        -e 's/^    run_index_o$/    run_index_o,\n    state_o/' \
-        -e 's/^  output reg \[RUN_INDEX_W-1:0\] run_index_o;/&\n  output wire [2*TARGET_W+2:0] state_o;\n  assign state_o = {target_q, bits_done_q, end_of_line_q, left_q, index_busy_q};/' \
-        "$root/rtl/fb_dlane_run.v"
+# the changed line is found by its text in the reset branch, so moved lines do not matter
+anchor=""
+[ "$mutant" = 29 ] && anchor='if (!rst_ni) begin'
+changed="$(python3 "$here/lane_miter.py" mutate --id "$mutant" --after "$anchor" --out "$work/mutant.v")"
+file="${changed%%:*}"
+echo "mutant $mutant at $changed"
+[ "$(diff "$root/$file" "$work/mutant.v" | grep -c '^>')" -eq 1 ] || { echo "m$mutant: mutant not applied"; exit 1; }
+
+# the lane's RTL files, from the file list of its unit test
+mapfile -t sources < <(sed -n 's#^\.\./\.\./\.\./\(rtl/.*\.v\)$#\1#p' "$root/dv/unit/fb_dlane/files.f")
+printf '%s\n' "${sources[@]}" | grep -qx "$file" || { echo "m$mutant: $file is not part of the lane"; exit 1; }
+
+# each side flattened, its memories turned into registers, and every register cut into an output and an input
+side() {
+    local name="$1" files=()
+    for source in "${sources[@]}"; do
+        if [ "$name" = gate ] && [ "$source" = "$file" ]; then
+            files+=("$work/mutant.v")
+        else
+            files+=("$root/$source")
+        fi
+    done
+    yosys -q -l "$work/$name.log" -p "
+        read_verilog -I$root/rtl/include ${files[*]}
+        hierarchy -check -top fb_dlane
+        proc
+        flatten
+        memory -nomap
+        memory_map
+        opt_clean
+        expose -cut -dff
+        rename fb_dlane fb_dlane_$name
+        write_json $work/$name.json
+        write_rtlil $work/$name.il
+    " > /dev/null 2>&1 || { tail -5 "$work/$name.log"; echo "m$mutant: the $name side does not build"; exit 1; }
 }
-expose gold > "$work/gold.v"
-expose mutant | sed -e 's/^      index_busy_q <= 1'"'"'b0;$/      index_busy_q <= 1'"'"'b1;/;t done' -e b -e ':done' -e 'n;b done' > "$work/mutant.v"
-[ "$(diff "$work/gold.v" "$work/mutant.v" | grep -c '^>')" -eq 2 ] || { echo "m29: mutant not applied"; exit 1; }
-cp "$(dirname "$0")/m29_miter.sv" "$work/miter.sv"
+side gold
+side gate
+python3 "$here/lane_miter.py" miter --module fb_dlane --gold "$work/gold.json" --gate "$work/gate.json" \
+    --loose u_run.index_busy_q --out "$work/miter.sv"
+
+# cells that are identical on identical signals in both sides are merged before the proof, registers
+# included, which leaves the solver the busy flag's cone; no free-value cell may exist yet, or merging two of
+# them would tie values that are independent
 cat > "$work/m29.sby" <<SBY
 [options]
-mode bmc
-depth 12
+mode prove
+depth 3
 
 [engines]
 smtbmc yices
 
 [script]
-read_verilog -I$root/rtl/include $root/rtl/fb_jtab.v
-read_verilog -I$root/rtl/include gold.v
-read_verilog -I$root/rtl/include mutant.v
-read_verilog -formal -I$root/rtl/include miter.sv
-prep -top miter
+read_rtlil gold.il
+read_rtlil gate.il
+read_verilog -formal miter.sv
+prep -flatten -top miter
+select -assert-none t:\$anyseq t:\$anyconst t:\$anyinit t:\$allseq t:\$allconst
+opt_merge -share_all
+opt_expr -full
+opt_clean
+stat
 
 [files]
-$work/gold.v
-$work/mutant.v
+$work/gold.il
+$work/gate.il
 $work/miter.sv
 SBY
 cd "$work"
-sby -f m29.sby > m29.log 2>&1 || { tail -5 m29.log; echo "m29: not proved"; exit 1; }
-grep -q "DONE (PASS" m29.log || { echo "m29: not proved"; exit 1; }
-echo "m29: equivalent (states equal from the second cycle after reset, bounded check to 12 cycles)"
+status=0
+timeout 3000 sby -f m29.sby > m29.log 2>&1 || status=$?
+if [ "$status" -ne 0 ] || ! grep -q "DONE (PASS" m29.log; then
+    grep -E "Assert failed|summary|DONE|ERROR" m29.log | tail -5
+    echo "m$mutant: not proved equivalent"
+    exit 1
+fi
+echo "m$mutant: equivalent (two whole decoder lanes agree in every output and register from reset, induction proof)"
