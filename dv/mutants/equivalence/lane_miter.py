@@ -33,6 +33,10 @@ def mutate(args):
                  and anchors and number > anchors[0]]
         if len(anchors) != 1 or not found:
             sys.exit("mutant %s: line gone" % args.id)
+        # the mutant runner must change the same line
+        check = list(lines)
+        if not run.mutate(row, check) or check[found[0]] == lines[found[0]]:
+            sys.exit("mutant %s: the table's row changes another line than line %d" % (args.id, found[0] + 1))
         row = dict(row, line=found[0] + 1)
     if not run.mutate(row, lines):
         sys.exit("mutant %s: line gone" % args.id)
