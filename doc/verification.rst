@@ -815,6 +815,63 @@ Checker                   Bound into        Run with
 
 Not proved: the decoder lane's loop, and the update and prediction arithmetic themselves.
 
+Mutants
+-------
+
+Thirty deliberate test bugs of one changed line each are listed in ``dv/mutants/mutants.tsv``, with the
+line's old and new text and the test that must catch the bug. ``make mutants`` runs ``dv/mutants/run.py``,
+which applies each row, and the probe ``p1`` of ``dv/mutants/probes.tsv``, to a copy of the RTL and runs the
+row's unit or top-level test in that copy. A line that has moved is found by its text when that text is unique
+in its file. A mutant is caught when its test fails. A build error or a time-out is no catch, but the
+testbench's cycle watchdog is one. A mutant that its test does not catch passes only when it is proved
+equivalent by the script that ``dv/mutants/equivalent.txt`` names, or is waived in ``dv/mutants/waivers.txt``
+with its reason. At most two may be waived. The last line gives the two counts, ``N passed, N failed``.
+
+The last run, the command of ``make mutants`` with ``--jobs 3`` added, ended with ``31 passed, 0 failed`` after
+about nine minutes.
+
+================  ============================================  ====================================
+Mutants           Result                                        Record
+================  ============================================  ====================================
+28 of the 30      Caught by their tests                         Last column of the table
+Mutant 29         Proved equivalent to the design               ``dv/mutants/equivalence/m29.sh``
+Mutant 20         Not observable, waived                        ``dv/mutants/waivers.txt``
+Probe ``p1``      Caught, with the store checker's message      ``dv/mutants/probes.tsv``
+================  ============================================  ====================================
+
+Mutant 29 sets the reset value of the busy flag in the decoder lane's run unit (``index_busy_q`` of
+``fb_dlane_run``) to 1. The run's remaining length is 0 after reset, so the flag clears in the first cycle,
+and the lane reads it only in its done state, which it cannot be in during that cycle. Its proof builds two
+copies of the whole decoder lane (``fb_dlane`` at LANES 8 and MAX_BITS 16), one of them with the mutant line,
+which is found by its text in the reset branch. Yosys flattens each copy, turns its memories into registers
+and cuts every register into an output, its value, and an input, the value that its logic reads. The miter
+feeds the registers of the design's copy to the logic of both copies, except the busy flag, which each copy
+keeps. It asserts that every output and every register of the mutant's copy equals the design's in every
+cycle, the busy flag excepted while reset is asserted and in the first cycle after it. Reset is asserted in the
+first cycle and is free after that, and registers without a reset start from the same arbitrary value in both
+copies. Equal state is then an induction invariant, and SymbiYosys proves it by k-induction of depth 3, so the
+result is unbounded. Before the proof, cells that are identical on identical signals are merged, registers
+included, which leaves the solver little more than the busy flag's cone. The merge also joins two registers
+of one copy that load the same value every cycle, so these start equal as well. The proof takes about three
+minutes.
+
+The proof was seen to fail where the copies differ. The script takes another mutant of the lane as its second
+argument. Against mutant 28, in the same file and caught by the ``dlane`` test, the base case holds and the
+induction step fails, so the script reports the mutant as not proved and exits with 1. With the busy flag's
+exception taken out of the miter by hand, the proof of mutant 29 fails in the base case, where the two flags
+differ during reset. eqy was also run on the run unit alone, with its SymbiYosys strategy at depth 10, and it
+finds the partition of the busy flag not equivalent. It proves each partition for every value of the registers
+that it has matched between the copies, not from reset, so a change of a reset value alone cannot pass it.
+
+Mutant 20 widens the enable of the interruption pixel's x register (``ri_x_q`` of ``fb_ctx``) from an
+advancing cycle with a run verdict or a run scan to any cycle that advances or has either. The register is
+read only in the advancing cycle that ends the run unit's reconstruction of the interruption pixel, and every
+stop of a run, which starts that phase, loads it in both versions. During the phase the run scan is off and the
+loop's last stage is empty, so no verdict is seen, and every extra load is overwritten before a use or falls
+after it. The context unit test at seeds 1, 2 and 3, with random stalls on both outputs, does not catch it. No
+equivalence proof was made, because the induction would need invariants of the loop and the walker that are
+not written. The waiver gives the full reason and what was tried.
+
 Coverage
 --------
 
