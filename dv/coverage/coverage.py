@@ -3,10 +3,11 @@
 
 The second simulator builds the top-level testbench with line and user coverage counters (tools/coverage.mk),
 runs the chosen tests, each writing its own data file, and merges the files. Lines and branches are counted
-per RTL file and in total, after the exclusions in dv/coverage/exclusions.txt. The closing line is
-"coverage: lines N.N% branches N.N% cover points N/N (N waived)". The exit status is 0 only when lines and
-branches both reach the minimum, every cover point is reached or waived, and every run passed or is a known
-failure. A flow that cannot run exits 1.
+per RTL file and in total, after the exclusions in dv/coverage/exclusions.txt. The cover properties of the
+testbench and the bound checkers and the bins of the testbench's covergroups are counted as well. The closing
+line is "coverage: lines N.N% branches N.N% cover points N/N (N waived) covergroup bins N/N (N waived)". The
+exit status is 0 only when lines and branches both reach the minimum, every cover point and covergroup bin is
+reached or waived, and every run passed or is a known failure. A flow that cannot run exits 1.
 """
 
 import argparse
@@ -75,7 +76,7 @@ def run_all(args, build, tests, units):
 
     model_build = runs / "model"
     frames = runs / "frames"
-    setup = [run_tests.run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build}"])]
+    setup = run_tests.build_model(model_build)
     setup += run_tests.make_frames(tests, frames)
     configurations = sorted({(entry["lanes"], entry["max_bits"]) for entry in tests})
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configurations) or 1) as pool:
@@ -260,17 +261,23 @@ def function_lines(text, function):
 
 
 def measure(merged, exclusions):
-    """Per RTL file line and branch counts, and the user cover points of the whole testbench."""
+    """Per RTL file line and branch counts, the user cover points and the covergroup bins of the whole testbench."""
     rtl_files = [relative(line.strip()) for line in RTL_LIST.read_text().splitlines()
                  if line.strip().endswith(".v")]
     sources = {name: (ROOT / name).read_text().splitlines() for name in rtl_files if (ROOT / name).exists()}
     lines = {}
     arms = {}
     covers = {}
+    bins = {}
     for fields, count in read_points(merged):
         name = relative(fields.get("f", ""))
         kind = fields.get("page", "").split("/")[0]
         line = int(fields.get("l", "0"))
+        if kind == "v_covergroup":
+            # a bin is named group.coverpoint.bin, summed over instances and builds
+            key = (name, line, fields.get("h", fields.get("bin", "")))
+            bins[key] = bins.get(key, 0) + count
+            continue
         if kind == "v_user":
             key = (name, line, fields.get("n", ""))
             covers[key] = covers.get(key, 0) + count
@@ -302,7 +309,7 @@ def measure(merged, exclusions):
             continue
         table[name]["arms"] += 1
         table[name]["arms_hit"] += count > 0
-    return table, covers
+    return table, covers, bins
 
 
 def percent(hit, total):
@@ -320,7 +327,7 @@ def ranges(numbers):
     return ",".join(f"{low}-{high}" if high > low else str(low) for low, high in parts)
 
 
-def report(table, covers, exclusions, minimum, build):
+def report(table, covers, bins, exclusions, minimum, build):
     problems = []
     print(f"{'file':28} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excl':>5}")
     total = dict(lines=0, lines_hit=0, arms=0, arms_hit=0, excluded=0)
@@ -365,6 +372,22 @@ def report(table, covers, exclusions, minimum, build):
             print(f"cover point {name}:{line} never reached, waived: {entry['reason']}")
         else:
             problems.append(f"cover point {name}:{line} never reached")
+    bins_reached = sum(1 for count in bins.values() if count > 0)
+    bins_waived = 0
+    for (name, line, bin_name), count in sorted(bins.items()):
+        if count > 0:
+            continue
+        if name not in texts and (ROOT / name).exists():
+            texts[name] = (ROOT / name).read_text().splitlines()
+        entry = excluded(exclusions, name, line, texts)
+        if entry:
+            entry["used"] += 1
+            bins_waived += 1
+            print(f"covergroup bin {bin_name} ({name}:{line}) never reached, waived: {entry['reason']}")
+        else:
+            problems.append(f"covergroup bin {bin_name} ({name}:{line}) never reached")
+    if not bins:
+        problems.append("no covergroup bin in the coverage data")
     for entry in exclusions:
         if entry["used"] == 0:
             problems.append(f"exclusion on line {entry['number']} of the exclusion list matches nothing")
@@ -375,7 +398,8 @@ def report(table, covers, exclusions, minimum, build):
     for problem in problems:
         print(f"problem: {problem}")
     print(f"missed lines per file: {build / 'missed_lines.txt'}, annotated sources: {build / 'annotated'}")
-    print(f"coverage: lines {line_percent:.1f}% branches {arm_percent:.1f}% cover points {reached}/{len(covers)} ({waived} waived)")
+    print(f"coverage: lines {line_percent:.1f}% branches {arm_percent:.1f}% cover points {reached}/{len(covers)} "
+          f"({waived} waived) covergroup bins {bins_reached}/{len(bins)} ({bins_waived} waived)")
     return 1 if problems else 0
 
 
@@ -413,13 +437,13 @@ def main():
         if merge.returncode != 0:
             print(merge.stdout[-3000:])
             raise RuntimeError("the coverage data could not be merged")
-        table, covers = measure(build / "merged.dat", exclusions)
+        table, covers, bins = measure(build / "merged.dat", exclusions)
     except (RuntimeError, OSError, subprocess.SubprocessError) as error:
         print(f"problem: {error}")
         print("coverage: not measured")
         return 1
 
-    status = report(table, covers, exclusions, args.minimum, build)
+    status = report(table, covers, bins, exclusions, args.minimum, build)
     known = run_tests.known_failures()
     unexpected = 0
     for name, detail in sorted(failed):

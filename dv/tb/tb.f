@@ -5,3 +5,4 @@ fb_lines_pacer.sv
 fb_stream_sink.sv
 fb_stream_source.sv
 fb_watchdog.sv
+fb_stream_coverage.sv

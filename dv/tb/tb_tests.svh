@@ -89,6 +89,14 @@ task automatic check_loss_counters(input bit encoder_ran);
   int exp_concealed = required_plusarg("exp_concealed");
   int exp_near_max = required_plusarg("exp_near_max");
   int exp_dec_frames = required_plusarg("exp_dec_frames");
+  // the model writes owed lines at once, so a line dropped at a new frame is concealed and written in its counts
+  if (has_owed_lines()) begin
+    int unsigned dropped = owed_lines_dropped();
+    if (dropped == 0) fb_tb_pkg::fail("counters", "no owed line was left when its lane started a new frame");
+    fb_tb_pkg::note("counters", $sformatf("%0d owed stripe-lines left unwritten at a new frame", dropped));
+    exp_lines -= dropped;
+    exp_concealed -= dropped;
+  end
   monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
   if (lines_done != exp_lines)
     fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines));
@@ -104,6 +112,11 @@ task automatic check_loss_counters(input bit encoder_ran);
   check_counter(REG_LOST_LINES, exp_lost, "LOST_LINES");
   check_counter(REG_DEC_FRAMES, exp_dec_frames, "DEC_FRAMES");
   check_counter(REG_HDR_ERRORS, exp_hdr, "HDR_ERRORS");
+  if (u_coverage.header_errors() != exp_hdr || u_coverage.crc_errors() != exp_crc) begin
+    fb_tb_pkg::fail("coverage", $sformatf(
+                    "the receive classes give %0d header and %0d CRC errors, the model %0d and %0d",
+                    u_coverage.header_errors(), u_coverage.crc_errors(), exp_hdr, exp_crc));
+  end
   check_counter(REG_WR_ERRORS, u_mem.write_errors_injected, "WR_ERRORS");
   check_counter(REG_RD_ERRORS, u_mem.read_error_bursts, "RD_ERRORS");
   check_counter(REG_SYNC_ERRORS, 0, "SYNC_ERRORS");
@@ -233,6 +246,7 @@ bit final_decoder_rate = 1'b0;
 bit final_context_stores = 1'b0;
 
 task automatic final_checks();
+  string events_path;
   if (final_packets) check_packets();
   if (final_destination) check_destination(final_exact);
   if (capture_path != "") write_captured_packets(capture_path);
@@ -245,6 +259,15 @@ task automatic final_checks();
   end
   check_lengths_matched();
   u_rate_monitor.final_check(make_target);
+  if ($value$plusargs("coding_events=%s", events_path)) u_coverage.take_coding_events(events_path);
+  u_coverage.report();
+  if (u_source.beats_sent != 0) begin
+    $display("MEASURE rx_wait longest %0d cycles (ending at cycle %0d), %0d wait cycles in all, make %s",
+             rx_wait_longest, rx_wait_longest_end, rx_stall_cycles, make_target);
+    $display("MEASURE rx_wait_own longest %0d cycles not held by the memory, in a wait of %0d cycles with %0d write bursts, make %s",
+             dut.u_rx_wait_chk.longest_own, dut.u_rx_wait_chk.longest_own_total, dut.u_rx_wait_chk.longest_own_bursts,
+             make_target);
+  end
 endtask
 
 task automatic start_encoder_frame();
@@ -639,6 +662,28 @@ task automatic test_encoder_restart();
   report_counters();
 endtask
 
+// the enable cleared and set again in mid-frame: the frame goes on, and the next one starts at frame number 0
+task automatic test_encoder_reenable();
+  int period = line_period == 0 ? 1 : line_period;
+  start_encoder_frame();
+  set_enables(1'b1, 1'b0);
+  u_pacer.run_frame(height / 2, period);
+  set_enables(1'b0, 1'b0);
+  repeat (20) @(posedge clk);
+  set_enables(1'b1, 1'b0);
+  for (int y = height / 2; y < height; y++) begin
+    u_pacer.pulse(1'b0);
+    repeat (period) @(posedge clk);
+  end
+  u_pacer.run_frame(height, period);
+  wait_packets(expected_packets, 20000);
+  final_packets = 1'b1;
+  check_clean_counters();
+  check_counter(REG_ENC_FRAMES, 2, "ENC_FRAMES");
+  check_counter(REG_ENC_LINES, 2 * height * LANES, "ENC_LINES");
+  report_counters();
+endtask
+
 // rate control moves NEAR; the packets and the decode are checked against the model after the run
 task automatic test_rate();
   start_encoder_frame();
@@ -777,6 +822,7 @@ task automatic run_test(input string name);
     "sync_error": test_sync_error();
     "stop_quiet_source": test_stop_quiet_source();
     "encoder_restart": test_encoder_restart();
+    "encoder_reenable": test_encoder_reenable();
     "rate": test_rate();
     "monitor": test_monitor();
     "axi_errors": test_axi_errors();

@@ -14,6 +14,7 @@ fb_rate_monitor.sv
 ../checkers/fb_txmux_chk.sv
 ../checkers/fb_txmux_fv_chk.sv
 ../checkers/fb_rxparse_chk.sv
+../checkers/fb_rx_wait_chk.sv
 ../checkers/fb_dlane_chk.sv
 ../checkers/fb_dlane_fwd_chk.sv
 ../checkers/fb_dlane_kmem_chk.sv

@@ -236,6 +236,30 @@ module tb_top;
       .tready_i (tx_tready)
   );
 
+  // covergroups of the receive error classes and the coding corners of the requirements
+  fb_stream_coverage #(
+      .LANES   (LANES),
+      .MAX_BITS(MAX_BITS),
+      .NAME    ("coverage")
+  ) u_coverage (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .paddr_i    (paddr),
+      .psel_i     (psel),
+      .penable_i  (penable),
+      .pwrite_i   (pwrite),
+      .pwdata_i   (pwdata),
+      .pready_i   (pready),
+      .tx_tdata_i (tx_tdata),
+      .tx_tlast_i (tx_tlast),
+      .tx_tvalid_i(tx_tvalid),
+      .tx_tready_i(tx_tready),
+      .rx_tdata_i (rx_tdata),
+      .rx_tlast_i (rx_tlast),
+      .rx_tvalid_i(rx_tvalid),
+      .rx_tready_i(rx_tready)
+  );
+
   // the length each lane reports to rate control is the LENGTH of its packet, SW x BITS for a raw one
   int lengths_matched[LANES];
 
@@ -280,10 +304,21 @@ module tb_top;
   // receive stalls, for the tests in which the port must never hold a packet back
   longint unsigned rx_stall_cycles = 0;
   longint unsigned rx_first_stall = 0;
+  // the longest single wait, from the first cycle with TVALID high and TREADY low to the cycle the beat is taken
+  longint unsigned rx_wait = 0;
+  longint unsigned rx_wait_longest = 0;
+  longint unsigned rx_wait_longest_end = 0;
   always @(posedge clk) begin
     if (rst_n && rx_tvalid && !rx_tready) begin
       if (rx_stall_cycles == 0) rx_first_stall = u_source.cycle;
       rx_stall_cycles++;
+      rx_wait++;
+      if (rx_wait > rx_wait_longest) begin
+        rx_wait_longest = rx_wait;
+        rx_wait_longest_end = u_source.cycle;
+      end
+    end else begin
+      rx_wait = 0;
     end
   end
 
@@ -376,7 +411,8 @@ module tb_top;
   int cut_list[$];
   int extend_list[$];
   // state of each stripe-line of the destination after the run, from the model: 0 decoded in the last frame,
-  // 1 concealed, 2 decoded in an earlier frame, -1 never written
+  // 1 concealed, 2 decoded in an earlier frame, -1 never written, 3 owed when its lane started a new frame, so
+  // either concealed or never written
   int line_state[];
   // destination lines [first, end) whose writes are answered with an error, so memory keeps nothing there
   int error_line_first = 0;
@@ -535,7 +571,7 @@ module tb_top;
       return;
     end
     while ($fscanf(fd, "%d %d %d", line, stripe, state) == 3) begin
-      if (line < 0 || line >= height || stripe < 0 || stripe >= LANES || state < -1 || state > 2) begin
+      if (line < 0 || line >= height || stripe < 0 || stripe >= LANES || state < -1 || state > 3) begin
         fb_tb_pkg::fail("top", $sformatf("line state file: bad entry %0d %0d %0d", line, stripe, state));
         continue;
       end
@@ -763,6 +799,35 @@ module tb_top;
     end
   endfunction
 
+  // owed stripe-lines that were never written because their lane started a new frame first. Each is written
+  // whole or not at all, and a lane writes its owed lines in line order, so a dropped line is never followed
+  // by a written one of the same lane
+  function automatic int unsigned owed_lines_dropped();
+    int unsigned dropped = 0;
+    for (int stripe = 0; stripe < LANES; stripe++) begin
+      bit seen_dropped = 1'b0;
+      for (int y = 0; y < height; y++) begin
+        int touched = 0;
+        if (line_state.size() == 0 || line_state[y*LANES+stripe] != 3) continue;
+        for (int x = stripe * stripe_width; x < (stripe + 1) * stripe_width; x++) touched += destination_touched(x, y);
+        if (touched == 0) begin
+          dropped++;
+          seen_dropped = 1'b1;
+        end else if (touched != stripe_width) begin
+          fb_tb_pkg::fail("decode", $sformatf("owed line %0d of stripe %0d written in part", y, stripe));
+        end else if (seen_dropped) begin
+          fb_tb_pkg::fail("decode", $sformatf("owed line %0d of stripe %0d written after a line above it was dropped", y, stripe));
+        end
+      end
+    end
+    return dropped;
+  endfunction
+
+  function automatic bit has_owed_lines();
+    foreach (line_state[i]) if (line_state[i] == 3) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // NEAR of each stripe-line from the packets sent when the encoder ran, else from the expected packets
   function automatic void check_destination(input bit exact);
     int near_of[];
@@ -787,6 +852,7 @@ module tb_top;
           skipped++;
           continue;
         end
+        if (state == 3 && !destination_touched(x, y)) continue;
         if (state == -1) begin
           if (destination_touched(x, y)) begin
             kept_unwritten++;

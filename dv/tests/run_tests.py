@@ -27,7 +27,7 @@ SIM_MAKEFILE = "tools/sim.mk"
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
          drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), shorten=(), segments=None,
          stop_after=None,
-         write_errors=None, restart_after_stop=False, drawn=None, thresholds=(0, 0, 0), near_must_move=True, note="",
+         write_errors=None, owed_at_new_frame=None, restart_after_stop=False, drawn=None, thresholds=(0, 0, 0), near_must_move=True, note="",
          sequence=None, rate=None, near_map=False, step=False, beats_cover=False):
     """One entry of the list.
 
@@ -39,6 +39,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     builds the stream of a decode_loss test from pieces of frames (see build_segments), stop_after ends its link
     before that packet index and then disables the decoder, restart_after_stop then enables it again for the whole
     clean stream, and write_errors names destination lines [first, end) whose writes are answered with SLVERR.
+    owed_at_new_frame names destination lines [first, end) whose concealed lines may still be owed when their lane
+    starts a new frame, so each is either written whole or never written.
     drawn gives a frame of any size as (class, width, height, bits); thresholds are the T1 to T3 registers,
     given to the device and the model alike. sequence names different frames of one size that are sent one after
     the other (frame is the first), rate holds the BUDGET bits and the RATE and RATE_THRESH fields, near_map codes
@@ -57,6 +59,7 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
                 lock=lock, restart=restart, plusargs=list(plusargs), drop=list(drop), flip=list(flip),
                 frames=frames, second=second, group=group, cut=list(cut), extend=list(extend), segments=segments,
                 shorten=list(shorten), stop_after=stop_after, write_errors=write_errors,
+                owed_at_new_frame=owed_at_new_frame,
                 restart_after_stop=restart_after_stop,
                 drawn=drawn, thresholds=tuple(thresholds), near_must_move=near_must_move, note=note,
                 sequence=sequence, rate=rate, near_map=near_map, step=step, beats_cover=beats_cover)
@@ -126,6 +129,9 @@ def test_list():
         test("stop_quiet_source", "stop_quiet_source", seed=70, frame="overlay_ramp_s64_b8"),
         test("encoder_restart", "encoder_restart", seed=71, frame="phantom_s64_b12", frames=2,
              second=dict(near=4, lock=0x01, restart=8)),
+        # the second frame, the first after the re-enable, is coded by the model as frame number 0 again
+        test("encoder_reenable", "encoder_reenable", seed=78, frame="phantom_s64_b10",
+             second=dict(near=0, lock=0, restart=16), plusargs=("+period=200",)),
         test("reset_mid_encode", "reset_mid", seed=72, frame="noise_full_s64_b12",
              plusargs=("+side=encoder", "+reset_at=700") + STALLS),
         test("reset_mid_decode", "reset_mid", seed=73, frame="overlay_black_s64_b8",
@@ -214,6 +220,19 @@ def test_list():
              drop=(5 * lane + 2, 9 * lane + 6), stop_after=11 * lane + 3),
         test("stop_and_restart", "decode_loss", seed=163, frame="overlay_black_s64_b8", restart=4,
              drop=(3 * lane + 4,), stop_after=7 * lane + 6, restart_after_stop=True),
+        # lines 4 to 11 of frame 3 lost on every lane and found at line 12, then frame 4 follows at once through a
+        # slow memory, so the lanes start it while they still owe lines of frame 3
+        test("owed_at_new_frame", "decode_loss", seed=170, frame="phantom_s960_b12", restart=4,
+             segments=[dict(frame=3, image="frame", start=0, end=16), dict(frame=4, image="frame", start=0, end=4)],
+             drop=tuple(range(4 * lane, 12 * lane)), owed_at_new_frame=(4, 12),
+             plusargs=("+ready=15", "+lat_min=60", "+lat_max=160", "+period=150")),
+        # frame 5 at BITS 10 to line 7, then the same FRAME at BITS 12 from line 8: the geometry change starts a
+        # new frame, whose lines 0 to 7 are lost and concealed as zeros, and the old frame's lines 8 to 15 stay
+        # unwritten
+        test("geometry_change", "decode_loss", seed=169, frame="phantom_s64_b10", restart=4,
+             segments=[dict(frame=5, image="frame", start=0, end=8),
+                       dict(frame=5, image="frame", start=8, end=16, bits=12)],
+             plusargs=("+dst_fmt=3", "+period=300")),
         # a payload cut short with a matching LENGTH and CRC passes the receive checks and cannot be decoded
         test("malformed_payload", "decode_loss", seed=167, frame="noise_low_s960_b12", restart=4,
              shorten=((2 * lane + 3, 128), (9 * lane + 6, 256))),
@@ -223,6 +242,12 @@ def test_list():
         # lane 2 loses lines 1, 5 and 9, so three runs of owed lines meet while everything is queued at once
         test("loss_three_runs", "decode_loss", seed=162, frame="phantom_s128_b12", restart=4,
              drop=(1 * lane + 2, 5 * lane + 2, 9 * lane + 2, 9 * lane + 5), plusargs=("+ready=15",)),
+        # the longest wait of the receive port: every lane owes lines 1 to 39, lane 2 then loses lines 41 and 45,
+        # so the packet of line 46 would start its third run while both its receive buffers are full, and the
+        # oldest run is written behind the owed lines of the other lanes through a slow memory
+        test("rx_wait_third_run", "decode_loss", seed=168, frame="phantom_full_b12", restart=4,
+             drop=tuple(line * lane + s for line in range(1, 40) for s in range(lane)) + (41 * lane + 2, 45 * lane + 2),
+             plusargs=("+ready=15", "+lat_min=60", "+lat_max=160")),
         # the requirement's rate scaled to 64 lines: 20 owed lines a lane in the 40 line periods left
         test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=4, frames=2,
              drop=tuple(range(4 * lane, 24 * lane)),
@@ -504,12 +529,37 @@ def model_encode(model, work, tag, entry, settings, width, height, bits, frames_
     return packets, recon
 
 
+def coding_events(model, work, entry):
+    """The model's coding events of every packet of the first encoding, for the testbench's covergroups.
+
+    A decode_loss test leaves out the packets that the device never decodes whole.
+    """
+    events = work / "coding_events.txt"
+    command = [str(model.parent / "coding_events"), str(work / "model_a.cfg"), str(work / "frames.raw"), str(events)]
+    if run(command, log=work / "coding_events.log").returncode != 0:
+        raise RuntimeError("the model's coding events could not be written")
+    if entry["kind"] == "decode_loss":
+        skipped = set(entry["drop"]) | {packet for packet, _ in entry["shorten"]}
+        lines = [line for line in events.read_text().splitlines() if int(line.split()[0]) not in skipped]
+        events.write_text("".join(line + "\n" for line in lines))
+    return events
+
+
+def build_model(model_build):
+    """The reference model and the coding event helper that links its library."""
+    results = [run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build}"])]
+    if results[0].returncode == 0:
+        results.append(run(["cc", "-std=c99", "-O2", "-Wall", "-Wextra", "-Idv/model", "-o",
+                            str(model_build / "coding_events"), "dv/tests/coding_events.c", "dv/model/fbref.c"]))
+    return results
+
+
 def build_segments(model, work, entry, segments, pixels, width, height, bits):
     """A packet stream made of pieces of frames, each coded by the model with its own frame number.
 
     Each segment gives frame (the frame number), image ("frame" for the test's frame, "inverted" for it with
     every pixel inverted), start and end (its lines [start, end)) and optionally starts and ends, the same per
-    lane.
+    lane, and bits, a BITS at or above the frame's for the header and the coding, the pixels unchanged.
     """
     maxval = (1 << bits) - 1
     stream = []
@@ -518,8 +568,11 @@ def build_segments(model, work, entry, segments, pixels, width, height, bits):
         raw = work / f"segment{index}.raw"
         write_raw_frames(image, 1, raw)
         settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
-        packets_path, _ = model_encode(model, work, f"segment{index}", entry, settings, width, height, bits, raw,
-                                       segment["frame"])
+        segment_bits = segment.get("bits", bits)
+        if segment_bits < bits:
+            raise RuntimeError(f"segment {index} codes {bits}-bit pixels at BITS {segment_bits}")
+        packets_path, _ = model_encode(model, work, f"segment{index}", entry, settings, width, height, segment_bits,
+                                       raw, segment["frame"])
         packets = read_packets(packets_path)
         starts = segment.get("starts", [segment["start"]] * entry["lanes"])
         ends = segment.get("ends", [segment["end"]] * entry["lanes"])
@@ -599,6 +652,9 @@ def expected_destination(model, work, entry, runs, width, height, bits):
     for key, status in state.items():
         if status == 0 and source[key] != count - 1:
             state[key] = 2
+        if status == 1 and entry["owed_at_new_frame"] and entry["owed_at_new_frame"][0] <= key[0] < \
+                entry["owed_at_new_frame"][1]:
+            state[key] = 3
     recon_raw = work / "recon_expected.raw"
     write_raw_frames(values_out, 1, recon_raw)
     line_state = work / "line_state.txt"
@@ -640,6 +696,8 @@ def prepare(entry, work, frames, model):
         first["near_map"] = work / "near_map.txt"
         first["near_map"].write_text(" ".join(str(value) for value in near_pattern(entry, height, copies)) + "\n")
     packets, recon_raw = model_encode(model, work, "a", entry, first, width, height, bits, frames_raw, 0)
+    if not entry["near_map"] and not entry["segments"] and entry["kind"] != "rate":
+        plusargs.append(f"+coding_events={coding_events(model, work, entry)}")
     expected = work / "expected.hex"
     expected.write_text(packets.read_text())
     if entry["second"]:
@@ -994,7 +1052,7 @@ def main():
     (build / "measurements.txt").write_text("")
     model_build = build / "model"
     frames = build / "frames"
-    setup = [run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build.resolve()}"])]
+    setup = build_model(model_build.resolve())
     setup += make_frames(tests, frames)
     for entry in tests:
         if entry["note"]:
