@@ -117,6 +117,10 @@ def test_list():
         test("raw_then_coded", "loopback", seed=63, frame="rawmix_s64_b12", restart=8, near=2),
         test("run_to_edge", "loopback", seed=64, frame="runedge_s128_b8_l8", plusargs=STALLS),
         test("escape_16bit", "loopback", seed=65, frame="escape_s960_b16"),
+        # rows of a ramp, so the lines are coded, ending in runs that stop at the stripe edge or one pixel before
+        test("run_to_edge_smooth", "loopback", seed=79, frame="runedge_smooth_s128_b8_l8", plusargs=STALLS),
+        test("run_to_edge_smooth_b16", "loopback", seed=58, frame="runedge_smooth_s128_b16_l8", restart=4, near=2,
+             plusargs=STALLS),
         test("near_change", "rate", seed=66, frame="phantom_s64_b12", near=7, lock=0x18, restart=4,
              plusargs=("+budget=40", "+upper=32", "+lower=8")),
         test("rate_watermark", "rate", seed=77, frame="noise_low_s960_b12", near=5, lock=0x02, restart=8,

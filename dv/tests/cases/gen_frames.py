@@ -189,6 +189,26 @@ def run_to_edge(width, height, bits, lanes, rng):
     return image
 
 
+def run_to_edge_smooth(width, height, bits, lanes, rng):
+    """Rows of a ramp that end in a run of one value a stripe, so the lines are coded and run mode is reached."""
+    maxval = (1 << bits) - 1
+    stripe = width // lanes
+    image = ramp(width, height, bits, False)
+    for s in range(lanes):
+        left = s * stripe
+        value = int(rng.integers(0, maxval + 1))
+        for y in range(height):
+            start = left + int(rng.integers(1, max(2, stripe // 2)))
+            image[y, start:left + stripe] = value
+            if y % 3 == 1:
+                # run interrupted on the last pixel of the stripe
+                image[y, left + stripe - 1] = (value + maxval // 2) % (maxval + 1)
+            elif y % 3 == 2:
+                # the whole stripe-line is one run
+                image[y, left:left + stripe] = value
+    return image
+
+
 def escape_limit(width, height, bits, rng):
     """Quiet texture that keeps k small, with sparse spikes whose codes need the escape."""
     maxval = (1 << bits) - 1
@@ -251,6 +271,10 @@ def catalogue():
                 frames.append((f"runedge_{tag}_b{bits}_l{lanes}", width, height, bits,
                                builder("runedge", width, height, bits, lanes)))
         frames.append((f"escape_{tag}_b16", width, height, 16, builder("escape", width, height, 16)))
+        if tag == "s128":
+            # kept out of the classes, so that the random draws stay as they were
+            frames += [(f"runedge_smooth_{tag}_b{bits}_l8", width, height, bits,
+                        lambda rng, w=width, h=height, b=bits: run_to_edge_smooth(w, h, b, 8, rng)) for bits in (8, 16)]
     return frames
 
 
