@@ -104,10 +104,12 @@ valid when all of these hold:
 
 A ``frame_start_i`` pulse that arrives before the current frame's HEIGHT pulses is a sync error. It increments
 SYNC_ERRORS and sets IRQ_STATUS.SYNC_ERR. The current frame is finished with its missing lines taken as ready,
-so no line of it is skipped. Every pulse that arrives before the last line of the current frame has been
-fetched is discarded, and the encoder starts again at the first ``frame_start_i`` pulse after that. A source
-that restarts while the encoder is still behind therefore never makes the encoder fetch lines of a frame that
-has already been overwritten.
+so no line of it is skipped. From the sync error on, every pulse that arrives before the last line of the
+current frame has been fetched is discarded, the early frame start included, and the encoder starts again at
+the first ``frame_start_i`` pulse after that. A source that restarts while the encoder is still behind therefore
+never makes the encoder fetch lines of a frame that has already been overwritten. Without a sync error, the
+pulses of the next frame that arrive while the current frame is still being fetched are credited like any
+other.
 
 The encoder frame number starts at 0 at each enable and increments with every frame that the encoder starts.
 It is carried in every packet header, modulo 65,536.
@@ -274,14 +276,34 @@ counted. While it is enabled, ``rx_tready_o`` falls after header beat 0 of a pac
 receive buffers in use, and stays low until one of them is free. It never falls for any other reason, and
 in particular never while a lane conceals lines.
 
+A lane frees a receive buffer when it has finished the packet in it. A wait therefore lasts while the lane
+decodes, or, when the packet it holds would start a third run of owed lines (see `Concealment`_), until the
+oldest run has been written behind the decoded lines and the other lanes' concealed lines that the write master
+takes first. The memory sets the pace of those writes, so the bound leaves out every cycle in which the memory
+holds the write port back: ``axi_awvalid_o`` or ``axi_wvalid_o`` high and not taken, or 8 write bursts waiting
+for their responses. Counted in the other cycles, a wait of the receive port lasts at most 2,048 cycles plus 48
+cycles for every write burst that the block issues during the wait.
+
+The 2,048 cycles cover two stripe-lines of 480 pixels decoded at two cycles a pixel, the line in progress and
+the one the lane holds, and 128 cycles for their starts. The 48 cycles a burst cover 16 beats read at two cycles
+a beat, which is the slowest case (32 pixels of the 8-bit container at 16 pixels a cycle), and 16 cycles for the
+start of a line and the handshakes. A wait that needs more than this holds the receive port back while the
+block's own work has stalled.
+
 Frames and lines
 ~~~~~~~~~~~~~~~~
 
-Every decoder lane tracks its current frame number and the next line it expects. An intact packet starts a new
-frame for its lane when its FRAME differs from the lane's current frame, or when its LINE is below the line
-the lane expects. Duplicated and reordered packets are outside the link's fault model, so a lower line number
-can only mean a restarted encoder. A packet whose LINE is above the expected line means that the lines between
-were lost: each of them increments LOST_LINES and sets IRQ_STATUS.LOST. After a lost line, the lane decodes
+Every decoder lane tracks its current frame number, the geometry of that frame and the next line it expects.
+An intact packet starts a new frame for its lane when any of these hold:
+
+* its FRAME differs from the lane's current frame,
+* its WIDTH, HEIGHT or BITS differ from those of the lane's current frame, whatever its FRAME and LINE,
+* its LINE is below the line the lane expects.
+
+Duplicated and reordered packets are outside the link's fault model, so a lower line number or another
+geometry can only mean a restarted encoder. An intact packet always carries the build's LANES (see `Receive
+checks`_), so LANES cannot change. A lane that starts a new frame expects its line 0. A packet whose LINE is
+above the expected line means that the lines between were lost: each of them increments LOST_LINES and sets IRQ_STATUS.LOST. After a lost line, the lane decodes
 again from the next packet with BAND set, because the contexts of the lines in between are unknown. When the
 packet that reveals the loss has BAND set, decoding resumes with that packet. Packets of that lane up to the
 band start are taken and dropped, and each of their lines counts in LOST_LINES.
@@ -410,30 +432,61 @@ Registers
 Where requests meet
 -------------------
 
-================================================  ================================================================
-Case                                              Outcome
-================================================  ================================================================
-Counter event in the same cycle as a write to     The counter is cleared and the event is lost
-that counter
-IRQ event in the same cycle as a write of one     The bit stays set
-to its IRQ_STATUS bit
-Register write in the cycle of a frame start      The new value is applied to the copy
-Configuration error in the cycle of a CTRL write  The error wins: CTRL.ENC_EN ends at 0 and STATUS.ENC_CFG_ERR is set
-``lines_ready_i`` pulse while in reset            Lost
-``lines_ready_i`` pulse with ``frame_start_i``    Discarded when it arrives before the current frame's last line
-before the current frame's last line is fetched   has been fetched (see `Source sideband`_)
-CTRL.ENC_EN cleared and set again in mid-frame    The current frame continues; the next frame after the
-                                                  re-enable starts at frame number 0
-Several lanes finish lines in the same cycle      Order of their writes to memory is free; each line is complete
-                                                  when its last write response returns
-Encoder and decoder access the same memory        The block does not order reads against writes; software keeps
-                                                  source and destination frames apart
-Packets for one stripe arrive back to back        Taken in arrival order; the second waits in the other receive
-                                                  buffer
-Decoded and concealed lines ready together        The decoded line is written first (see `Write-back order`_)
-A lane starts a new frame while a concealed line  That line is completed; the rest of the old frame's owed lines
-of the old frame is being written                 are not written and count in LOST_LINES only
-================================================  ================================================================
+Each case names the test that shows its outcome, as *Frogbit-LS verification* lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Case
+     - Outcome
+     - Test
+   * - Counter event in the same cycle as a write to that counter
+     - The counter is cleared and the event is lost
+     - unit test ``csr``
+   * - IRQ event in the same cycle as a write of one to its IRQ_STATUS bit
+     - The bit stays set
+     - unit test ``csr``
+   * - Register write in the cycle of a frame start
+     - The new value is applied to the copy
+     - unit test ``csr``
+   * - Configuration error in the cycle of a CTRL write
+     - The error wins. CTRL.ENC_EN ends at 0 and STATUS.ENC_CFG_ERR is set
+     - unit test ``csr``
+   * - ``lines_ready_i`` pulse while in reset
+     - Lost
+     - ``pulse_lost_in_reset``
+   * - ``frame_start_i`` pulse before the current frame's HEIGHT pulses
+     - A sync error (see `Source sideband`_). The current frame is finished with its missing lines taken as
+       ready, and this pulse and every later one are discarded until the current frame's last line has been
+       fetched
+     - ``early_frame_start``, ``missing_pulse``, unit test ``rdma``
+   * - ``frame_start_i`` pulse after the current frame's HEIGHT pulses, before its last line is fetched
+     - Credited like any pulse, so the next frame starts when the current one has been fetched
+     - ``loopback_overlay_ramp_s64_b8`` (two frames, every line ready at once)
+   * - CTRL.ENC_EN cleared and set again in mid-frame
+     - The current frame continues, and the next frame after the re-enable starts at frame number 0
+     - ``encoder_reenable``
+   * - Several lanes finish lines in the same cycle
+     - The order of their writes to memory is free, and each line is complete when its last write response
+       returns
+     - ``decode_*``, every line checked pixel by pixel
+   * - Encoder and decoder access the same memory
+     - The block does not order reads against writes, so software keeps source and destination frames apart
+     - ``loopback_*``, which keep them apart
+   * - Packets for one stripe arrive back to back
+     - Taken in arrival order, and the second waits in the other receive buffer
+     - ``decode_*`` (every packet queued at once)
+   * - A packet that would start a lane's third run of owed lines, with both receive buffers of that lane in use
+     - The receive port waits until the oldest run has been written, within the bound of `Receive checks`_
+     - ``rx_wait_third_run``, ``loss_three_runs``
+   * - Decoded and concealed lines ready together
+     - The decoded line is written first (see `Write-back order`_)
+     - ``conceal_meets_decode``
+   * - A lane starts a new frame while a concealed line of the old frame is being written
+     - That line is completed. The rest of the old frame's owed lines are not written and count in LOST_LINES
+       only
+     - ``owed_at_new_frame``
 
 Context store
 -------------
