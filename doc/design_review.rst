@@ -81,7 +81,9 @@ that the architecture took and the test or run that covers it. Tests are named a
      - A run that reaches the end of a stripe-line is not coded, the decoder extends a run to the line end when
        the payload is exhausted, and the row above a band's first line is that line's first pixel, carried in
        the header.
-     - ``compression`` (per frame at RESTART_LINES 16 and 0), ``run_to_edge``
+     - ``compression`` (per frame at RESTART_LINES 16 and 0), ``run_to_edge_smooth`` and
+       ``encode_flat_zero_s64_b8``, whose runs to the line end the covergroup bins ``run_to_edge`` and
+       ``whole_line_run`` count
    * - DR10
      - A link outage of 130 lines on every lane: each lane writes 130 concealed lines before taking the next
        packet, so the receive port stalls for tens of line periods.
@@ -90,7 +92,9 @@ that the architecture took and the test or run that covers it. Tests are named a
        its last good line and writes the lines it owes from it in the background, while it decodes again from
        the band start that revealed the loss.
      - ``outage_half_frame`` (the receive port never holds a beat back, every owed line is written before the
-       next frame, decoded lines keep their latency), ``outage_all_lanes``, ``loss_three_runs``
+       next frame, decoded lines keep their latency), ``outage_all_lanes``, ``loss_three_runs``, and
+       ``rx_wait_third_run`` for the one case in which reception waits, a third run of owed lines, within the
+       bound that ``fb_rx_wait_chk`` asserts
    * - R1
      - An outage of exactly 256 frames resumes at a frame with the same 8-bit number, and a line below the
        expected one was dropped as old, so the lanes decode new lines with old contexts and show no error.

@@ -325,6 +325,29 @@ each of them must meet the target. Memory latency is drawn from 20 to 100 cycles
 ``latency_noise16`` and
 ``latency_checker12``, and the stream ports run without backpressure in these tests.
 
+Receive waits
+~~~~~~~~~~~~~
+
+Every test that sends packets to the receive port prints the longest wait of the port (TVALID high and TREADY
+low, in cycles) as a ``MEASURE rx_wait`` line, and the cycles of the longest wait that the memory did not hold
+back, with the write bursts issued meanwhile, as ``MEASURE rx_wait_own``. The bound checker
+``fb_rx_wait_chk``, bound into ``fb_top`` in every top-level test, asserts the bound of *Frogbit-LS interface
+specification*, section "Receive checks", on every wait: at most 2,048 cycles plus 48 a write burst, counting
+only the cycles in which the memory does not hold the write port back. The figures below are from the run of
+the quick group (``make test-top``).
+
+=====================  ==============  ================  ============  ==========
+Test                   Longest wait    Not held back     Bursts        Bound
+=====================  ==============  ================  ============  ==========
+``loss_three_runs``    555             23                42            4,064
+``rx_wait_third_run``  50,894          7,074             698           35,552
+=====================  ==============  ================  ============  ==========
+
+In ``rx_wait_third_run`` the wait is the third run of owed lines: with the same stream but without the two later
+losses of lane 2 (a probe run once, not in the test list), the longest wait was 228 cycles. Almost all of the
+long wait is the memory at a ready rate of 15%, and the rest is the write master writing the owed lines of
+every lane, 10 cycles a burst against the 48 allowed.
+
 Tests
 -----
 
@@ -340,7 +363,12 @@ Test or group                      Purpose
 ``overlay_near0``, ``_near3``      White text on black through the loopback, stripes 3 and 4 locked
 ``checkerboard_raw``               Every line raw, bands of 4 lines
 ``raw_then_coded``                 Coded lines that reuse contexts after raw lines, at NEAR 2
-``run_to_edge``                    Runs that end exactly at the stripe edge and one pixel before it
+``run_to_edge``                    Rows over noise whose runs end at the stripe edge or one pixel before
+                                   it. At NEAR 0 most of its lines are sent raw, so the coded runs to
+                                   the edge are reached by the next two tests
+``run_to_edge_smooth``, ``_b16``   Rows of a ramp ending in a run of one value a stripe, at the stripe
+                                   edge, one pixel before it or over the whole line, at 8 bits and NEAR
+                                   0, and at 16 bits, NEAR 2 and bands of 4 lines
 ``escape_16bit``                   Length-limited escapes at 16 bits
 ``near_change``                    Rate control moves NEAR inside a band, checked against the model
 ``rate_watermark``                 Rate control with a low watermark and transmit backpressure, so the
@@ -386,6 +414,14 @@ Test or group                      Purpose
                                    to match, so that they pass the receive checks but cannot be
                                    decoded: each line is lost and concealed, and the lane waits for
                                    the next band start
+``geometry_change``                Frame 5 at 10 bits up to line 7, then the same FRAME at 12 bits from
+                                   line 8: the lanes start a new frame, whose lines 0 to 7 are lost and
+                                   concealed as zeros, and the old frame's lines 8 to 15 stay unwritten
+``owed_at_new_frame``              Lines 4 to 11 of a frame lost on every lane, then a new frame at once
+                                   through a slow memory. Every owed line is written whole or not at
+                                   all, in line order, and the lines left unwritten are taken off the
+                                   model's CONCEALED_LINES and DEC_LINES. The test fails when no owed
+                                   line is left at the new frame
 ``frame_number_repeat``            Frame 7 cut in mid-frame, reception resumes at a lower line of frame
                                    263 (the same low 8 bits of the 16-bit FRAME), on four lanes at a band
                                    start. Those four finish the frame, the others are cut again, then
@@ -401,6 +437,10 @@ Test or group                      Purpose
                                    enabled again for a whole frame, which every lane takes as new
 ``loss_three_runs``                Three separate losses on one lane with everything queued at once and
                                    write backpressure, so that three runs of owed lines meet
+``rx_wait_third_run``              The longest receive wait: every lane owes lines 1 to 39 of a 3840 x 64
+                                   frame, and lane 2 then loses lines 41 and 45, so the packet of line 46
+                                   would start its third run while both its receive buffers are full,
+                                   with AWREADY and WREADY at 15% (see `Receive waits`_)
 ``conceal_meets_decode``           Losses on six lanes followed at once by raw lines queued back to
                                    back, under write backpressure, so that concealment writes and
                                    decoded lines meet on the decoder line buffer's read port
@@ -418,6 +458,8 @@ Test or group                      Purpose
 ``early_frame_start``              A frame start in mid-frame, the old frame finishes, the next is skipped
 ``stop_quiet_source``              ENC_EN cleared in mid-frame with no further pulses, the frame completes
 ``encoder_restart``                The encoder restarts at frame 0 with new settings, the decoder follows
+``encoder_reenable``               ENC_EN cleared and set again in mid-frame: the frame goes on, and the
+                                   next one is sent as frame number 0 again
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
@@ -455,6 +497,63 @@ Reset with transfers outstanding                    ``reset_mid_*``
 The model's self-tests show which coding corners its round trips reach. Line and branch coverage of the RTL
 is taken from the Verilator runs.
 
+Covergroups
+~~~~~~~~~~~
+
+The testbench model ``fb_stream_coverage`` holds two covergroups for the corner cases of the requirements and
+the error classes of the receive path. They are sampled from what the testbench sees: the packet headers on
+both stream ports, the packets taken at the receive port while software has the decoder enabled, and the
+reference model's coding of every packet. ``make coverage`` counts every bin and fails, naming the bin, when
+no run reached it.
+
+The coding corners come from ``dv/tests/coding_events.c``, which links the model's library, codes the test's
+frames as ``fbref encode`` does and reads the model's trace of every coding step. For each packet it writes the
+runs that end at the stripe edge, the runs interrupted on the last pixel, whether the line is one run, and the
+length-limited escapes, all zero for a raw line. ``run_tests.py`` passes the file to the simulation, leaving out
+the packets that a ``decode_loss`` test drops or cuts short, and the testbench samples it at the end of the
+test. Since every packet of a passing test equals the model's, or was decoded to the model's pixels, the device
+coded or decoded each event. Rate tests and tests whose stream is built from pieces are not sampled, because
+the model codes them with other NEAR values or frame numbers.
+
+The receive classes follow the receive checks of *Frogbit-LS interface specification*. The testbench takes
+each packet whole, checks the header fields, LENGTH, the beat that carries TLAST and the CRC in that order, and
+for an intact packet follows the frame and next line of its lane. In every test with link faults, the count of
+CRC failures must equal the model's CRC_ERRORS and the sum of the other classes its HDR_ERRORS.
+
+=====================================  ===================================================  ========================
+Bin                                    Sampled when                                         Reached in
+=====================================  ===================================================  ========================
+``cg_corner_cases.run_to_edge``        A coded line has a run that starts after its first   ``run_to_edge_smooth``,
+                                       pixel and ends on its last                           ``overlay_near0``
+``run_interrupted_at_last``            A run is interrupted on the stripe's last pixel      ``run_to_edge_smooth``
+``whole_line_run``                     A coded line is one run to its end (LENGTH 0)        ``encode_flat_zero_*``
+``escape_16_bits``                     A coded line at BITS 16 holds a length-limited       ``escape_16bit``
+                                       escape
+``near_change_above``                  A packet without BAND has another NEAR than the      ``near_change``,
+                                       packet of the line above it in the same frame        ``monitor_end``
+``all_raw_frame``                      Every packet of a frame on the transmit port is RAW  ``checkerboard_raw``
+``cg_receive_errors.crc``              Only the CRC fails                                   ``flip_each_beat``
+``header``                             SYNC, VERSION, STRIPE, LANES, BITS, WIDTH or LINE    ``flip_header_checks``
+                                       fails
+``length``                             LENGTH is above SW x BITS, or not SW x BITS with     ``flip_header_checks``
+                                       RAW set
+``early_tlast``                        TLAST comes before the beat that LENGTH implies      ``packet_cut_short``
+``late_tlast``                         TLAST is missing on that beat                        ``packet_overrun``
+``frame_order``                        An intact packet has another FRAME than its lane     ``frame_number_repeat``
+                                       inside a frame, or starts a frame above line 0
+``line_order``                         An intact packet of the lane's frame has another     ``loopback_drop``,
+                                       LINE than the one expected                           ``loss_three_runs``
+=====================================  ===================================================  ========================
+
+A context halving in the cycle that the context is forwarded is reached inside the loop, where no port shows
+it. It is a cover property of the encoder loop's bound checker ``fb_ctx_chk`` (a forwarded hit from the update
+stage whose count has reached the halving value), and ``make coverage`` counts it with the other cover points.
+
+The one waived cover point, read data stalled by the block (``rvalid_o && !rready_i`` in ``fb_axi_mem``), stays
+waived. The interface specification keeps ``axi_rready_o`` high whenever the block is out of reset, the
+testbench asserts that in every test, and a read master that stalls read data would break that rule, so no
+test can reach the point without showing a fault.
+
 An outage of half a frame on every lane must be written within the following frame while decoding goes on at
 full rate. At full size that is 1,080 owed lines a lane written within 2,160 line periods, half an owed line
 per line period. Because a lane writes nothing more for a frame once its next frame has started, the owed
@@ -482,11 +581,11 @@ builds the frame numbers of an outage of 256 and of 65,536 frames into the strea
 frames.
 
 The loss tests run on the default build (LANES 8, MAX_BITS 16), and two of them at LANES 2. The reference model
-has no timing, so the loss tests leave a lane time to write its owed lines before its next frame starts. A new frame that
-arrives while a lane still owes lines, whose count then depends on timing, is not tested. A frame whose
-header changes WIDTH, HEIGHT, BITS or LANES without a new frame number and without a lower line is not
-tested either, because the interface specification does not say whether it starts a new frame (the model
-starts one). The decoder is stopped only with the link quiet, not while packets still arrive.
+has no timing, so most loss tests leave a lane time to write its owed lines before its next frame starts.
+``owed_at_new_frame`` is the exception, and it checks the owed lines only as written whole or not at all.
+``geometry_change`` changes BITS with the same FRAME. A change of WIDTH or HEIGHT alone is not sent, because the
+testbench checks one destination geometry, and a change of LANES fails the receive checks. The decoder is
+stopped only with the link quiet, not while packets still arrive.
 
 Reference model
 ---------------
@@ -828,19 +927,22 @@ target.
 The counts cover every file of the RTL file list and no testbench or model file. They are summed over all
 instances and both builds.
 
-=============  ======================================================================================
-Measure        What is counted
-=============  ======================================================================================
-Line           Every line inside a procedural block, if or case arm, or conditional operator. A line
-               is hit when any counter that spans it is non-zero. Continuous assignments without a
-               conditional operator and instance connections carry no counter.
-Branch         Every arm of an if (the implied else of an if without one included), every case item
-               and default, and both arms of every conditional operator. An implied case default is
-               not counted.
-Cover point    Every cover property of the testbench models and bound checkers in the runs.
-=============  ======================================================================================
+==============  ======================================================================================
+Measure         What is counted
+==============  ======================================================================================
+Line            Every line inside a procedural block, if or case arm, or conditional operator. A line
+                is hit when any counter that spans it is non-zero. Continuous assignments without a
+                conditional operator and instance connections carry no counter.
+Branch          Every arm of an if (the implied else of an if without one included), every case item
+                and default, and both arms of every conditional operator. An implied case default is
+                not counted.
+Cover point     Every cover property of the testbench models and bound checkers in the runs.
+Covergroup bin  Every bin of the testbench's covergroups (see `Covergroups`_), read from the coverage
+                data because the second simulator's ``get_coverage()`` returns 0.
+==============  ======================================================================================
 
-Lines and branches must each reach 90%, and every cover point must be reached. Exclusions are listed in
+Lines and branches must each reach 90%, and every cover point and covergroup bin must be reached. The closing
+line gives both counts. Exclusions are listed in
 ``dv/coverage/exclusions.txt`` by file and line range, pattern or function name, each with its reason. An
 exclusion that matches nothing fails the target. The two constant functions that size the CRC and the
 near-lossless range tables are excluded, because they run only at elaboration. The cover property on stalled
