@@ -480,9 +480,11 @@ Cover points
 Cover point                                        Where it is reached
 =================================================  ===================================================
 Raw line, raw line followed by a coded line         ``checkerboard_raw``, ``raw_then_coded``
-End-of-line run, payload of zero bits               ``run_to_edge``, flat fills
-Run interrupted on a stripe's last pixel            ``run_to_edge``
-Escape code at 16 bits                              ``escape_16bit``
+End-of-line run, payload of zero bits               ``run_to_edge_smooth``, flat fills (covergroup bins
+                                                    ``run_to_edge`` and ``whole_line_run``)
+Run interrupted on a stripe's last pixel            ``run_to_edge_smooth`` (bin
+                                                    ``run_interrupted_at_last``)
+Escape code at 16 bits                              ``escape_16bit`` (bin ``escape_16_bits``)
 NEAR change inside a band                           ``near_change`` (fails when NEAR never moves)
 NEAR up on the beats waiting alone, NEAR down       ``rate_watermark`` (fails when either is missing,
                                                     from the counts of ``fb_rate_chk``)
