@@ -344,7 +344,9 @@ Test                   Longest wait    Not held back     Bursts        Bound
 =====================  ==============  ================  ============  ==========
 
 In ``rx_wait_third_run`` the wait is the third run of owed lines: with the same stream but without the two later
-losses of lane 2 (a probe run once, not in the test list), the longest wait was 228 cycles. Almost all of the
+losses of lane 2 (a probe run once, not in the test list), the longest wait was 228 cycles. Of the waits in which
+a lane only decodes, the longest in the quick group was that of ``random_3``, 618 cycles, 578 of them not held
+back, with one write burst. Almost all of the
 long wait is the memory at a ready rate of 15%, and the rest is the write master writing the owed lines of
 every lane, 10 cycles a burst against the 48 allowed.
 
