@@ -26,8 +26,8 @@ SIM_MAKEFILE = "tools/sim.mk"
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
          drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), shorten=(), segments=None,
-         stop_after=None,
-         write_errors=None, owed_at_new_frame=None, restart_after_stop=False, drawn=None, thresholds=(0, 0, 0), near_must_move=True, note="",
+         stop_after=None, write_errors=None, owed_at_new_frame=None, restart_after_stop=False, drawn=None,
+         thresholds=(0, 0, 0), near_must_move=True, note="",
          sequence=None, rate=None, near_map=False, step=False, beats_cover=False):
     """One entry of the list.
 
@@ -250,7 +250,8 @@ def test_list():
         # so the packet of line 46 would start its third run while both its receive buffers are full, and the
         # oldest run is written behind the owed lines of the other lanes through a slow memory
         test("rx_wait_third_run", "decode_loss", seed=168, frame="phantom_full_b12", restart=4,
-             drop=tuple(line * lane + s for line in range(1, 40) for s in range(lane)) + (41 * lane + 2, 45 * lane + 2),
+             drop=tuple(line * lane + s for line in range(1, 40) for s in range(lane)) + (41 * lane + 2,
+                                                                                          45 * lane + 2),
              plusargs=("+ready=15", "+lat_min=60", "+lat_max=160")),
         # the requirement's rate scaled to 64 lines: 20 owed lines a lane in the 40 line periods left
         test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=4, frames=2,
