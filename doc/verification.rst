@@ -953,15 +953,17 @@ near-lossless range tables are excluded, because they run only at elaboration. T
 read data in the memory model is waived, because the read master never stalls read data and a hit would be a
 finding.
 
-=============  ==============  ==============  ===========
-Measure        Hit             Total           Coverage
-=============  ==============  ==============  ===========
-Lines          3,037           3,058           99.3%
-Branches       1,742           1,761           98.9%
-Cover points   27              28              the other is waived
-=============  ==============  ==============  ===========
+===============  ==============  ==============  ===========
+Measure          Hit             Total           Coverage
+===============  ==============  ==============  ===========
+Lines            3,038           3,058           99.3%
+Branches         1,743           1,761           99.0%
+Cover points     27              28              the other is waived
+Covergroup bins  13              13              all
+===============  ==============  ==============  ===========
 
-These figures are from the ``make coverage`` step of the ``.ci/run`` that was run on this release. The lines
+These figures are from a run of the script of ``make coverage`` on this release, with three simulations at a
+time. The lines
 still missed are the decoder lane's exits on a run or an interruption error out of range (``malformed_payload``
 reaches only the exhausted payload), two arms of the read sequencer (an encoder start while it is busy and one
 path of the configuration error), the virtual buffer's saturation at its top, a read of the context store in the cycle of
