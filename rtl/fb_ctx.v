@@ -256,6 +256,8 @@ module fb_ctx #(
   wire run_word_valid;
   wire [WORD_W-1:0] run_src;
   wire [WORD_W-1:0] run_above;
+  wire [PX_PER_WORD*MOD_W-1:0] run_src_res;
+  wire [PX_PER_WORD*MOD_W-1:0] run_above_res;
   wire word_is_last;
   wire [POS_W-1:0] pos;
   wire run_resume;
@@ -315,6 +317,8 @@ module fb_ctx #(
       .run_word_valid_o(run_word_valid),
       .run_src_o(run_src),
       .run_above_o(run_above),
+      .run_src_res_o(run_src_res),
+      .run_above_res_o(run_above_res),
       .word_last_o(word_is_last),
       .pos_o(pos),
       .run_resume_i(run_resume),
@@ -427,6 +431,8 @@ module fb_ctx #(
       .word_valid_i(run_word_valid),
       .word_src_i(run_src),
       .word_above_i(run_above),
+      .word_src_res_i(run_src_res),
+      .word_above_res_i(run_above_res),
       .word_last_i(word_is_last),
       .pos_i(pos),
       .run_index_i(run_index),

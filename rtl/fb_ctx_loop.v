@@ -63,8 +63,15 @@ module fb_ctx_loop #(
   localparam integer ROW_CTX_W = CTX_BANKS * CTX_W;
   localparam integer THR_W = CTX_B_W + 3;
   localparam integer Q_W = 4;
-  localparam integer SUM_W = PX_W + 2;
-  localparam [CTX_BANK_W-1:0] CENTER_BANK = 4;
+  localparam integer BOUNDS = 8;
+  localparam integer LEVELS = BOUNDS + 1;
+  localparam integer CENTER = 4;
+  localparam integer VARIANTS = 3;
+  localparam integer CANDIDATES = CTX_BANKS + 1 + VARIANTS;
+  localparam integer CAND_W = CTX_BANKS;
+  localparam integer CAND_U_DOWN = CTX_BANKS + 1;
+  localparam integer CAND_U_KEEP = CTX_BANKS + 2;
+  localparam integer CAND_U_UP = CTX_BANKS + 3;
   localparam integer POS_BITS = 3;
 
   input wire clk_i;
@@ -149,12 +156,8 @@ module fb_ctx_loop #(
 
   // residue arithmetic modulo 2 * NEAR + 1
   wire [MOD_W-1:0] bound_modulus;
-  wire [MOD_W-1:0] modulus;
-  wire [MOD_W-1:0] update_modulus;
 
   assign bound_modulus = {bound_near_q, 1'b1};
-  assign modulus = {loop_near_q, 1'b1};
-  assign update_modulus = {update_near_q, 1'b1};
 
   function [MOD_W-1:0] mod_add;
     input [MOD_W-1:0] left;
@@ -248,6 +251,7 @@ module fb_ctx_loop #(
   reg [PX_W-1:0] l_ix_q;
   reg [PX_W-1:0] l_rb_q;
   reg [PX_W-1:0] l_rc_q;
+  reg [PX_W-1:0] l_bc_diff_q;
   reg [PX_X_W-1:0] l_x_q;
   reg l_first_q;
   reg l_zero_q;
@@ -259,8 +263,6 @@ module fb_ctx_loop #(
   reg [BOUNDS_W-1:0] l_bounds_q;
   reg [ROW_CTX_W-1:0] l_ctx_q;
   reg [CTX_BANKS*MOD_W-1:0] l_c_res_q;
-  reg [PX_W-1:0] ra_q;
-  reg [MOD_W-1:0] ra_res_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,6 +277,7 @@ module fb_ctx_loop #(
       l_ix_q <= p1_ix_q;
       l_rb_q <= p1_rb_q;
       l_rc_q <= p1_rc_q;
+      l_bc_diff_q <= p1_rb_q - p1_rc_q;
       l_x_q <= p1_x_q;
       l_first_q <= p1_first_q;
       l_zero_q <= p1_zero_q;
@@ -289,51 +292,83 @@ module fb_ctx_loop #(
     end
   end
 
+  // Ra has three copies that load together: one for the q3 compares, one for the
+  // reconstruction and one for the run unit, so that none of them drives all three
+  reg [PX_W-1:0] ra_q;
+  reg [MOD_W-1:0] ra_res_q;
+  (* keep *) reg [PX_W-1:0] ra_bound_q;
+  (* keep *) reg [PX_W-1:0] ra_run_q;
   wire [PX_W-1:0] ra_now;
+  wire [PX_W-1:0] ra_bound_now;
+  wire [PX_W-1:0] ra_run_now;
   wire [MOD_W-1:0] ra_res_now;
-  wire [Q_W-1:0] q3;
-  wire q3_zero;
-  wire q3_negative;
-  wire [Q_W-1:0] q3_magnitude;
-  wire negative;
-  wire [CTX_BANK_W-1:0] bank;
-  wire run_start;
 
   // x = 0 takes Ra from the row above
   assign ra_now = l_first_q ? l_rb_q : ra_q;
+  assign ra_bound_now = l_first_q ? l_rb_q : ra_bound_q;
+  assign ra_run_now = l_first_q ? l_rb_q : ra_run_q;
   assign ra_res_now = l_first_q ? l_rb_res_q : ra_res_q;
+
+  // q3 as a one-hot level from the compares, then the bank one-hot after sign merging:
+  // (q1, q2) decided the sign ahead unless both are zero
+  wire [BOUNDS-1:0] reached;
+  wire [Q_W-1:0] unused_q3;
+  reg [LEVELS-1:0] level;
+  reg level_seen;
+  reg [CTX_BANKS-1:0] bank_hot;
+  wire q3_negative;
+  wire negative;
+  wire run_start;
+  integer level_index;
 
   fb_gradq_sel #(
       .MAX_BITS(MAX_BITS)
   ) u_q3 (
-      .value_i(ra_now),
+      .value_i(ra_bound_now),
       .bounds_i(l_bounds_q),
-      .q_o(q3)
+      .reached_o(reached),
+      .q_o(unused_q3)
   );
 
-  // sign merging: (q1, q2) decided the sign ahead unless both are zero
-  assign q3_zero = (q3 == {Q_W{1'b0}});
-  assign q3_negative = q3[Q_W-1];
-  assign q3_magnitude = q3_negative ? (~q3 + 1'b1) : q3;
-  assign negative = l_zero_q ? q3_negative : l_negative_q;
-  assign bank = (l_zero_q || (negative == q3_negative)) ? (CENTER_BANK + q3_magnitude) :
-      (CENTER_BANK - q3_magnitude);
-  assign run_start = l_zero_q && q3_zero;
-
-  // negated residues of the candidates' C, from registers and off the loop
-  wire [CTX_BANKS*MOD_W-1:0] l_c_neg_res;
-
-  generate
-    for (bank_index = 0; bank_index < CTX_BANKS; bank_index = bank_index + 1) begin : g_c_neg
-      assign l_c_neg_res[bank_index*MOD_W+:MOD_W] = mod_neg(
-          l_c_res_q[bank_index*MOD_W+:MOD_W], modulus
-      );
+  always @(*) begin
+    level_seen = 1'b0;
+    for (level_index = 0; level_index < BOUNDS; level_index = level_index + 1) begin
+      level[level_index] = reached[level_index] && !level_seen;
+      level_seen = level_seen || reached[level_index];
     end
-  endgenerate
+    level[BOUNDS] = !level_seen;
+    for (level_index = 0; level_index < CTX_BANKS; level_index = level_index + 1) begin
+      if (l_zero_q) begin
+        bank_hot[level_index] = (level_index < CENTER) ? 1'b0 : (level[level_index] ||
+            level[2*CENTER-level_index]);
+      end else if (l_negative_q) begin
+        bank_hot[level_index] = level[2*CENTER-level_index];
+      end else begin
+        bank_hot[level_index] = level[level_index];
+      end
+    end
+  end
 
-  // stage U and write registers, declared here for forwarding
+  assign q3_negative = |level[CENTER-1:0];
+  assign negative = l_zero_q ? q3_negative : l_negative_q;
+  assign run_start = l_zero_q && level[CENTER];
+
+  // binary bank for the store and the checkers
+  reg [CTX_BANK_W-1:0] bank;
+
+  always @(*) begin
+    bank = {CTX_BANK_W{1'b0}};
+    for (level_index = 0; level_index < CTX_BANKS; level_index = level_index + 1) begin
+      if (bank_hot[level_index]) begin
+        bank = bank | level_index[CTX_BANK_W-1:0];
+      end
+    end
+  end
+
+  // stage U and write registers, declared here for forwarding; the banks are kept one-hot too
   reg u_valid_q;
   reg [CTX_BANK_W-1:0] u_bank_q;
+  reg [CTX_BANKS-1:0] u_bank_hot_q;
   reg [CTX_ROW_W-1:0] u_row_q;
   reg [CTX_W-1:0] u_ctx_q;
   reg [MOD_W-1:0] u_c_res_q;
@@ -342,261 +377,113 @@ module fb_ctx_loop #(
   reg [SCALED_W-1:0] u_err_scaled_q;
   reg w_valid_q;
   reg [CTX_BANK_W-1:0] w_bank_q;
+  reg [CTX_BANKS-1:0] w_bank_hot_q;
   reg [CTX_ROW_W-1:0] w_row_q;
   reg [CTX_W-1:0] w_ctx_q;
   reg [MOD_W-1:0] w_c_res_q;
 
-  wire [SCALED_W-1:0] u_err_reduced;
-  wire [CTX_C_W-1:0] u_c_fast;
+  wire [ERR_W-1:0] u_err;
+  wire [CTX_W-1:0] u_ctx_new;
+  wire [MOD_W-1:0] u_c_res_new;
   wire u_step_down;
   wire u_step_up;
-  wire [CTX_W-1:0] u_ctx_new;
+  wire [VARIANTS*CTX_C_W-1:0] u_variant_c;
+  wire [VARIANTS*MOD_W-1:0] u_variant_c_res;
 
-  fb_modred #(
-      .WIDTH(SCALED_W)
-  ) u_modred (
-      .err_i  (u_err_scaled_q),
-      .range_i(update_range_q[SCALED_W-2:0]),
-      .half_i (update_half_q[SCALED_W-2:0]),
-      .err_o  (u_err_reduced)
-  );
-
-  // C of the previous pixel's context by two compares, for the loop
-  fb_ctxbias #(
+  fb_ctx_fwd #(
       .MAX_BITS(MAX_BITS)
-  ) u_bias (
+  ) u_fwd (
       .err_scaled_i(u_err_scaled_q),
       .range_scaled_i(update_range_q),
       .half_scaled_i(update_half_q),
+      .inverse_i(update_inverse_q),
+      .near_i(update_near_q),
+      .ctx_i(u_ctx_q),
+      .c_res_i(u_c_res_q),
       .dec_thr_i(u_dec_thr_q),
       .inc_thr_i(u_inc_thr_q),
-      .c_i(u_ctx_q[CTX_C_LSB+:CTX_C_W]),
-      .c_o(u_c_fast),
+      .err_o(u_err),
+      .ctx_o(u_ctx_new),
+      .c_res_o(u_c_res_new),
       .step_down_o(u_step_down),
-      .step_up_o(u_step_up)
+      .step_up_o(u_step_up),
+      .variant_c_o(u_variant_c),
+      .variant_c_res_o(u_variant_c_res)
   );
 
-  wire [MOD_W-1:0] u_c_res_down;
-  wire [MOD_W-1:0] u_c_res_up;
-  wire [MOD_W-1:0] u_c_res_new;
-  wire [MOD_W-1:0] one_res;
-
-  assign one_res = (update_near_q == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
-  assign u_c_res_down = mod_add(u_c_res_q, mod_neg(one_res, update_modulus), update_modulus);
-  assign u_c_res_up = mod_add(u_c_res_q, one_res, update_modulus);
-  assign u_c_res_new = u_step_down ? u_c_res_down : (u_step_up ? u_c_res_up : u_c_res_q);
-
-  // candidate context: previous pixel, then the write in flight, then the row
+  // candidate context: previous pixel, then the write in flight, then the row. The row
+  // matches come from registers, so only the bank is late, and the previous pixel's C is
+  // one of three values picked by its two compares
   wire hit_u;
   wire hit_w;
+  wire [CANDIDATES-1:0] select;
   reg [CTX_W-1:0] row_choice;
-  reg [MOD_W-1:0] row_c_res;
-  reg [MOD_W-1:0] row_c_neg_res;
-  wire [CTX_C_W-1:0] c_now;
-  wire [MOD_W-1:0] c_signed_res;
   wire [CTX_W-1:0] ctx_now;
-  wire [MOD_W-1:0] c_res_now;
-
-  // row matches come from registers, so only the bank is late
-  wire u_row_match;
-  wire w_row_match;
-
-  assign u_row_match = u_valid_q && (u_row_q == l_row_q);
-  assign w_row_match = w_valid_q && (w_row_q == l_row_q);
-  assign hit_u = u_row_match && (u_bank_q == bank);
-  assign hit_w = w_row_match && (w_bank_q == bank);
-
+  wire [CANDIDATES*CTX_C_W-1:0] cand_c;
+  wire [CANDIDATES*MOD_W-1:0] cand_c_res;
   integer candidate;
-  always @(*) begin
-    row_choice = l_ctx_q[0+:CTX_W];
-    row_c_res = l_c_res_q[0+:MOD_W];
-    row_c_neg_res = l_c_neg_res[0+:MOD_W];
-    for (candidate = 1; candidate < CTX_BANKS; candidate = candidate + 1) begin
-      if (bank == candidate[CTX_BANK_W-1:0]) begin
-        row_choice = l_ctx_q[candidate*CTX_W+:CTX_W];
-        row_c_res = l_c_res_q[candidate*MOD_W+:MOD_W];
-        row_c_neg_res = l_c_neg_res[candidate*MOD_W+:MOD_W];
-      end
-    end
-  end
 
-  assign c_now = hit_u ? u_c_fast : (hit_w ? w_ctx_q[CTX_C_LSB+:CTX_C_W] :
-      row_choice[CTX_C_LSB+:CTX_C_W]);
-  assign c_signed_res = hit_u ? (negative ? mod_neg(
-      u_c_res_new, modulus
-  ) : u_c_res_new) : (hit_w ? (negative ? mod_neg(
-      w_c_res_q, modulus
-  ) : w_c_res_q) : (negative ? row_c_neg_res : row_c_res));
-  assign ctx_now = hit_u ? u_ctx_new : (hit_w ? w_ctx_q : row_choice);
-  assign c_res_now = hit_u ? u_c_res_new : (hit_w ? w_c_res_q : row_c_res);
-
-  // prediction and its residue
-  wire [PX_W-1:0] med;
-  reg [MOD_W-1:0] med_res;
-  wire signed [SUM_W-1:0] corrected;
-  wire signed [SUM_W-1:0] c_wide;
-  wire below;
-  wire above;
-  wire [PX_W-1:0] px;
-  wire [MOD_W-1:0] px_res;
-
-  fb_med #(
-      .MAX_BITS(MAX_BITS)
-  ) u_med (
-      .ra_i(ra_now),
-      .rb_i(l_rb_q),
-      .rc_i(l_rc_q),
-      .px_o(med)
-  );
-
-  // mirrors the cases of the predictor
-  always @(*) begin
-    if (l_rb_q >= l_rc_q) begin
-      if (ra_now <= l_rc_q) begin
-        med_res = mod_add(ra_res_now, l_bc_res_q, modulus);
-      end else begin
-        med_res = (ra_now >= l_rb_q) ? ra_res_now : l_rb_res_q;
-      end
-    end else begin
-      if (ra_now >= l_rc_q) begin
-        med_res = mod_add(ra_res_now, l_bc_res_q, modulus);
-      end else begin
-        med_res = (ra_now >= l_rb_q) ? l_rb_res_q : ra_res_now;
-      end
-    end
-  end
-
-  assign c_wide = {{(SUM_W - CTX_C_W) {c_now[CTX_C_W-1]}}, c_now};
-  assign corrected = negative ? ($signed({2'b00, med}) - c_wide) : ($signed({2'b00, med}) + c_wide);
-  assign below = corrected < 0;
-  assign above = corrected > $signed({2'b00, loop_maxval_q});
-  assign px = below ? {PX_W{1'b0}} : (above ? loop_maxval_q : corrected[PX_W-1:0]);
-  assign px_res = below ? {MOD_W{1'b0}} : (above ? loop_maxval_res_q : mod_add(
-      med_res, c_signed_res, modulus
-  ));
-
-  // reconstruction within NEAR, congruent to the prediction. Its offset from Ix is found from
-  // (Ix - Px) mod 2 NEAR + 1, which is formed for every candidate C and both signs beside q3,
-  // then for the three cases of the predictor, so only selects follow the clamp of Px
-  localparam integer RES_W = MOD_W + 1;
-  localparam integer CANDIDATES = CTX_BANKS + 2;
-
-  function signed [RES_W-1:0] offset_of;
-    input [MOD_W-1:0] difference;
-    input [NEAR_W-1:0] near;
-    input [MOD_W-1:0] base;
-    begin
-      offset_of = ({1'b0, difference} > {2'b00, near}) ? ({1'b0, difference} - {1'b0, base}) :
-          {1'b0, difference};
-    end
-  endfunction
-
-  wire [CANDIDATES*MOD_W-1:0] candidate_res;
-  wire [CANDIDATES*MOD_W-1:0] ix_less_c;
-  wire [CANDIDATES*MOD_W-1:0] ix_plus_c;
-  reg [MOD_W-1:0] row_less_c;
-  reg [MOD_W-1:0] row_plus_c;
-  wire [MOD_W-1:0] chosen_less_c;
-  wire [MOD_W-1:0] chosen_plus_c;
-  wire [MOD_W-1:0] ix_less_signed_c;
-  wire [MOD_W-1:0] med_sum_res;
-  wire signed [RES_W-1:0] offset_sum;
-  wire signed [RES_W-1:0] offset_ra;
-  wire signed [RES_W-1:0] offset_rb;
-  reg signed [RES_W-1:0] offset_med;
-  wire signed [RES_W-1:0] offset_below;
-  wire signed [RES_W-1:0] offset_above;
-  wire signed [RES_W-1:0] offset;
-
-  assign candidate_res = {w_c_res_q, u_c_res_new, l_c_res_q};
+  assign hit_u = u_valid_q && (u_row_q == l_row_q) && |(u_bank_hot_q & bank_hot);
+  assign hit_w = w_valid_q && (w_row_q == l_row_q) && |(w_bank_hot_q & bank_hot);
+  assign select[CTX_BANKS-1:0] = (hit_u || hit_w) ? {CTX_BANKS{1'b0}} : bank_hot;
+  assign select[CAND_W] = hit_w && !hit_u;
+  assign select[CAND_U_DOWN] = hit_u && u_step_down;
+  assign select[CAND_U_KEEP] = hit_u && !u_step_down && !u_step_up;
+  assign select[CAND_U_UP] = hit_u && u_step_up;
 
   generate
-    for (bank_index = 0; bank_index < CANDIDATES; bank_index = bank_index + 1) begin : g_ix_c
-      assign ix_less_c[bank_index*MOD_W+:MOD_W] = mod_add(
-          l_ix_res_q, mod_neg(candidate_res[bank_index*MOD_W+:MOD_W], modulus), modulus
-      );
-      assign ix_plus_c[bank_index*MOD_W+:MOD_W] = mod_add(
-          l_ix_res_q, candidate_res[bank_index*MOD_W+:MOD_W], modulus
-      );
+    for (bank_index = 0; bank_index < CTX_BANKS; bank_index = bank_index + 1) begin : g_cand
+      assign cand_c[bank_index*CTX_C_W+:CTX_C_W] = l_ctx_q[bank_index*CTX_W+CTX_C_LSB+:CTX_C_W];
     end
   endgenerate
 
+  assign cand_c[CTX_BANKS*CTX_C_W+:CTX_C_W] = w_ctx_q[CTX_C_LSB+:CTX_C_W];
+  assign cand_c[CAND_U_DOWN*CTX_C_W+:VARIANTS*CTX_C_W] = u_variant_c;
+  assign cand_c_res = {u_variant_c_res, w_c_res_q, l_c_res_q};
+
   always @(*) begin
-    row_less_c = ix_less_c[0+:MOD_W];
-    row_plus_c = ix_plus_c[0+:MOD_W];
-    for (candidate = 1; candidate < CTX_BANKS; candidate = candidate + 1) begin
-      if (bank == candidate[CTX_BANK_W-1:0]) begin
-        row_less_c = ix_less_c[candidate*MOD_W+:MOD_W];
-        row_plus_c = ix_plus_c[candidate*MOD_W+:MOD_W];
+    row_choice = {CTX_W{1'b0}};
+    for (candidate = 0; candidate < CTX_BANKS; candidate = candidate + 1) begin
+      if (bank_hot[candidate]) begin
+        row_choice = row_choice | l_ctx_q[candidate*CTX_W+:CTX_W];
       end
     end
   end
 
-  assign chosen_less_c = hit_u ? ix_less_c[CTX_BANKS*MOD_W+:MOD_W] :
-      (hit_w ? ix_less_c[(CTX_BANKS+1)*MOD_W+:MOD_W] : row_less_c);
-  assign chosen_plus_c = hit_u ? ix_plus_c[CTX_BANKS*MOD_W+:MOD_W] :
-      (hit_w ? ix_plus_c[(CTX_BANKS+1)*MOD_W+:MOD_W] : row_plus_c);
-  assign ix_less_signed_c = negative ? chosen_plus_c : chosen_less_c;
+  assign ctx_now = hit_u ? u_ctx_new : (hit_w ? w_ctx_q : row_choice);
 
-  assign med_sum_res = mod_add(ra_res_now, l_bc_res_q, modulus);
-  assign offset_sum = offset_of(
-      mod_add(ix_less_signed_c, mod_neg(med_sum_res, modulus), modulus), loop_near_q, modulus
-  );
-  assign offset_ra = offset_of(
-      mod_add(ix_less_signed_c, mod_neg(ra_res_now, modulus), modulus), loop_near_q, modulus
-  );
-  assign offset_rb = offset_of(
-      mod_add(ix_less_signed_c, mod_neg(l_rb_res_q, modulus), modulus), loop_near_q, modulus
-  );
-
-  // the cases of the predictor once more
-  always @(*) begin
-    if (l_rb_q >= l_rc_q) begin
-      if (ra_now <= l_rc_q) begin
-        offset_med = offset_sum;
-      end else begin
-        offset_med = (ra_now >= l_rb_q) ? offset_ra : offset_rb;
-      end
-    end else begin
-      if (ra_now >= l_rc_q) begin
-        offset_med = offset_sum;
-      end else begin
-        offset_med = (ra_now >= l_rb_q) ? offset_rb : offset_ra;
-      end
-    end
-  end
-
-  assign offset_below = offset_of(l_ix_res_q, loop_near_q, modulus);
-  assign offset_above = offset_of(
-      mod_add(l_ix_res_q, mod_neg(loop_maxval_res_q, modulus), modulus), loop_near_q, modulus
-  );
-  assign offset = below ? offset_below : (above ? offset_above : offset_med);
-
+  // prediction, reconstruction and the scaled error
   wire [PX_W-1:0] rx;
   wire [MOD_W-1:0] rx_res;
   wire [SCALED_W-1:0] err_scaled;
-  wire signed [SCALED_W-1:0] offset_wide;
-  wire signed [SCALED_W-1:0] ix_wide;
-  wire signed [SCALED_W-1:0] px_wide;
-  wire signed [SCALED_W-1:0] rx_raw;
-  wire signed [SCALED_W-1:0] error_step;
-  wire signed [SCALED_W-1:0] error_step_negated;
-  wire rx_below;
-  wire rx_above;
+  wire [CTX_C_W-1:0] c_now;
+  wire [MOD_W-1:0] c_res_now;
 
-  assign offset_wide = {{(SCALED_W - RES_W) {offset[RES_W-1]}}, offset};
-  assign ix_wide = {2'b00, l_ix_q};
-  assign px_wide = {2'b00, px};
-  assign rx_raw = ix_wide - offset_wide;
-  assign rx_below = rx_raw < 0;
-  assign rx_above = rx_raw > $signed({2'b00, loop_maxval_q});
-  assign rx = rx_below ? {PX_W{1'b0}} : (rx_above ? loop_maxval_q : rx_raw[PX_W-1:0]);
-  assign rx_res = rx_below ? {MOD_W{1'b0}} : (rx_above ? loop_maxval_res_q : px_res);
-
-  // quantized error times 2 * NEAR + 1, sign applied, before modulo reduction
-  assign error_step = ix_wide - px_wide - offset_wide;
-  assign error_step_negated = px_wide + offset_wide - ix_wide;
-  assign err_scaled = negative ? error_step_negated : error_step;
+  fb_ctx_recon #(
+      .MAX_BITS(MAX_BITS)
+  ) u_recon (
+      .ra_i(ra_now),
+      .ra_res_i(ra_res_now),
+      .ix_i(l_ix_q),
+      .rb_i(l_rb_q),
+      .rc_i(l_rc_q),
+      .bc_diff_i(l_bc_diff_q),
+      .ix_res_i(l_ix_res_q),
+      .rb_res_i(l_rb_res_q),
+      .bc_res_i(l_bc_res_q),
+      .near_i(loop_near_q),
+      .maxval_i(loop_maxval_q),
+      .maxval_res_i(loop_maxval_res_q),
+      .cand_c_i(cand_c),
+      .cand_c_res_i(cand_c_res),
+      .select_i(select),
+      .negative_i(negative),
+      .rx_o(rx),
+      .rx_res_o(rx_res),
+      .err_scaled_o(err_scaled),
+      .c_o(c_now),
+      .c_res_o(c_res_now)
+  );
 
   wire l_regular;
   assign l_regular = l_valid_q && !run_start;
@@ -604,15 +491,23 @@ module fb_ctx_loop #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ra_q <= {PX_W{1'b0}};
+      ra_bound_q <= {PX_W{1'b0}};
+      ra_run_q <= {PX_W{1'b0}};
       ra_res_q <= {MOD_W{1'b0}};
     end else if (ra_load_i) begin
       ra_q <= ra_value_i;
+      ra_bound_q <= ra_value_i;
+      ra_run_q <= ra_value_i;
       ra_res_q <= ra_res_i;
     end else if (advance_i && l_regular) begin
       ra_q <= rx;
+      ra_bound_q <= rx;
+      ra_run_q <= rx;
       ra_res_q <= rx_res;
     end else if (advance_i && fast_i) begin
       ra_q <= l_ix_q;
+      ra_bound_q <= l_ix_q;
+      ra_run_q <= l_ix_q;
       ra_res_q <= l_ix_res_q;
     end
   end
@@ -631,8 +526,8 @@ module fb_ctx_loop #(
   assign verdict_o = l_valid_q && l_zero_q;
   assign verdict_run_o = run_start;
   // found beside q3, so that a run stopping at its first pixel is known as early as the run
-  assign verdict_differs_o = (l_ix_q != ra_now);
-  assign run_value_o = ra_now;
+  assign verdict_differs_o = (l_ix_q != ra_run_now);
+  assign run_value_o = ra_run_now;
   assign run_res_o = ra_res_now;
   // a run that stops at its first pixel at NEAR 0 reconstructs it as its source value here
   assign recon_valid_o = l_regular || fast_i;
@@ -651,37 +546,16 @@ module fb_ctx_loop #(
   always @(posedge clk_i) begin
     if (advance_i && l_regular) begin
       u_bank_q <= bank;
+      u_bank_hot_q <= bank_hot;
       u_row_q <= l_row_q;
       u_ctx_q <= ctx_now;
+      u_ctx_q[CTX_C_LSB+:CTX_C_W] <= c_now;
       u_c_res_q <= c_res_now;
       u_dec_thr_q <= dec_thr;
       u_inc_thr_q <= inc_thr;
       u_err_scaled_q <= err_scaled;
     end
   end
-
-  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
-  wire [SCALED_W-1:0] quotient;
-  wire [ERR_W-1:0] u_err;
-
-  assign quotient = u_err_reduced * update_inverse_q;
-
-  generate
-    if (ERR_W > SCALED_W) begin : g_error_extend
-      assign u_err = {{(ERR_W - SCALED_W) {quotient[SCALED_W-1]}}, quotient};
-    end else begin : g_error_cut
-      assign u_err = quotient[ERR_W-1:0];
-    end
-  endgenerate
-
-  fb_ctxupd #(
-      .MAX_BITS(MAX_BITS)
-  ) u_update (
-      .ctx_i(u_ctx_q),
-      .err_i(u_err),
-      .err_scaled_i(u_err_reduced),
-      .ctx_o(u_ctx_new)
-  );
 
   assign sym_valid_o = u_valid_q;
   assign sym_o[SYM_TYPE_LSB+:SYM_TYPE_W] = SYM_REGULAR;
@@ -702,9 +576,10 @@ module fb_ctx_loop #(
 
   always @(posedge clk_i) begin
     if (advance_i && u_valid_q) begin
-      w_bank_q  <= u_bank_q;
-      w_row_q   <= u_row_q;
-      w_ctx_q   <= u_ctx_new;
+      w_bank_q <= u_bank_q;
+      w_bank_hot_q <= u_bank_hot_q;
+      w_row_q <= u_row_q;
+      w_ctx_q <= u_ctx_new;
       w_c_res_q <= u_c_res_new;
     end
   end

@@ -48,6 +48,8 @@ module fb_ctx_walk #(
     run_word_valid_o,
     run_src_o,
     run_above_o,
+    run_src_res_o,
+    run_above_res_o,
     word_last_o,
     pos_o,
     run_resume_i,
@@ -67,6 +69,7 @@ module fb_ctx_walk #(
   localparam integer POS_W = 3;
   localparam integer STEP_W = 4;
   localparam integer Q_W = 4;
+  localparam integer RES_WORD_W = PX_PER_WORD * MOD_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -115,6 +118,8 @@ module fb_ctx_walk #(
   output wire run_word_valid_o;
   output wire [WORD_W-1:0] run_src_o;
   output wire [WORD_W-1:0] run_above_o;
+  output wire [RES_WORD_W-1:0] run_src_res_o;
+  output wire [RES_WORD_W-1:0] run_above_res_o;
   output wire word_last_o;
   output wire [POS_W-1:0] pos_o;
   input wire run_resume_i;
@@ -130,6 +135,7 @@ module fb_ctx_walk #(
   // copies of the line constants beside their readers, loaded from the line registers during
   // the line head; kept apart so that no register drives every residue unit of the lane
   (* keep *) reg [NEAR_W-1:0] res_near_q;
+  (* keep *) reg [NEAR_W-1:0] push_near_q;
   (* keep *) reg [NEAR_W-1:0] grad_near_q;
   (* keep *) reg [THRESH_W-1:0] grad_t1_q;
   (* keep *) reg [THRESH_W-1:0] grad_t2_q;
@@ -138,6 +144,7 @@ module fb_ctx_walk #(
 
   always @(posedge clk_i) begin
     res_near_q  <= near_i;
+    push_near_q <= near_i;
     grad_near_q <= near_i;
     grad_t1_q   <= t1_i;
     grad_t2_q   <= t2_i;
@@ -157,9 +164,15 @@ module fb_ctx_walk #(
   (* keep *) reg [POS_W-1:0] pos_above_q;
   reg [1:0] window_count_q;
   reg [WORDS_W-1:0] words_in_q;
+  reg stage_valid_q;
+  reg [WORD_W-1:0] stage_src_q;
+  reg [WORD_W-1:0] stage_above_q;
   reg [WORD_W-1:0] window_src_q[0:1];
   reg [WORD_W-1:0] window_above_q[0:1];
   reg [PX_W-1:0] left_above_q;
+  reg [RES_WORD_W-1:0] window_src_res_q[0:1];
+  reg [RES_WORD_W-1:0] window_above_res_q[0:1];
+  reg [MOD_W-1:0] left_res_q;
   wire line_walked;
 
   assign line_walked = (word_q == words_i);
@@ -176,6 +189,7 @@ module fb_ctx_walk #(
   wire release_word;
   wire pop;
   wire [1:0] pop_count;
+  wire take;
   wire push;
   wire [WORD_W-1:0] current_src;
   wire [WORD_W-1:0] current_above;
@@ -186,9 +200,11 @@ module fb_ctx_walk #(
       ((window_count_q == 2'd2) && (pos_q != {POS_W{1'b1}})) :
       ((window_count_q != 2'd0) &&
       ((pos_q != {POS_W{1'b1}}) || word_is_last || (window_count_q == 2'd2))));
+  // a word waits one cycle in the stage, where its residues are formed, before the window
+  assign push = stage_valid_q && (window_count_q != 2'd2);
   assign lb_word_ready_o = (head_i || code_i) && !lb_line_start_i &&
-      (words_in_q != words_i) && (window_count_q != 2'd2);
-  assign push = lb_word_valid_i && lb_word_ready_o;
+      (words_in_q != words_i) && (!stage_valid_q || push);
+  assign take = lb_word_valid_i && lb_word_ready_o;
   assign pos_sum = {1'b0, pos_q} + step;
   assign word_cross = pos_sum[POS_W];
   assign current_src = ahead_src_q ? window_src_q[1] : window_src_q[0];
@@ -202,10 +218,13 @@ module fb_ctx_walk #(
     end
   endfunction
 
-  // residues of the current word, for the loop and for a run's interruption pixel
-  wire [PX_PER_WORD*MOD_W-1:0] src_res;
-  wire [PX_PER_WORD*MOD_W-1:0] above_line_res;
-  wire [PX_PER_WORD*MOD_W-1:0] above_res;
+  // residues of each word in the stage, so that the pixel selects and the run's interruption
+  // pixel only pick registered residues
+  wire [RES_WORD_W-1:0] push_src_res;
+  wire [RES_WORD_W-1:0] push_above_res;
+  wire [RES_WORD_W-1:0] src_res;
+  wire [RES_WORD_W-1:0] above_line_res;
+  wire [RES_WORD_W-1:0] above_res;
   wire [PX_W-1:0] left_above;
   wire [MOD_W-1:0] left_res;
   wire [MOD_W-1:0] p0_res;
@@ -216,30 +235,25 @@ module fb_ctx_walk #(
       fb_resid #(
           .VALUE_W(PX_W)
       ) u_src_res (
-          .value_i(current_src[pixel_index*PX_W+:PX_W]),
-          .near_i (res_near_q),
-          .res_o  (src_res[pixel_index*MOD_W+:MOD_W])
+          .value_i(stage_src_q[pixel_index*PX_W+:PX_W]),
+          .near_i (push_near_q),
+          .res_o  (push_src_res[pixel_index*MOD_W+:MOD_W])
       );
 
       fb_resid #(
           .VALUE_W(PX_W)
       ) u_above_res (
-          .value_i(current_above[pixel_index*PX_W+:PX_W]),
-          .near_i (res_near_q),
-          .res_o  (above_line_res[pixel_index*MOD_W+:MOD_W])
+          .value_i(stage_above_q[pixel_index*PX_W+:PX_W]),
+          .near_i (push_near_q),
+          .res_o  (push_above_res[pixel_index*MOD_W+:MOD_W])
       );
     end
   endgenerate
 
+  assign src_res = ahead_src_q ? window_src_res_q[1] : window_src_res_q[0];
+  assign above_line_res = ahead_above_q ? window_above_res_q[1] : window_above_res_q[0];
   assign left_above = ahead_above_q ? pixel_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
-
-  fb_resid #(
-      .VALUE_W(PX_W)
-  ) u_left_res (
-      .value_i(left_above),
-      .near_i (res_near_q),
-      .res_o  (left_res)
-  );
+  assign left_res = ahead_above_q ? window_above_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W] : left_res_q;
 
   fb_resid #(
       .VALUE_W(PX_W)
@@ -420,7 +434,7 @@ module fb_ctx_walk #(
       ahead_src_q <= 1'b0;
       ahead_above_q <= 1'b0;
     end else begin
-      if (push) begin
+      if (take) begin
         words_in_q <= words_in_q + 1'b1;
       end
       if (advance_i && run_slow) begin
@@ -454,25 +468,54 @@ module fb_ctx_walk #(
     end
   end
 
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (line_start_i) begin
+      stage_valid_q <= 1'b0;
+    end else if (take) begin
+      stage_valid_q <= 1'b1;
+    end else if (push) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (take) begin
+      stage_src_q   <= lb_word_src_i;
+      stage_above_q <= lb_word_above_i;
+    end
+  end
+
   // two words leave at once only when the run's word was the second and the run left it
   always @(posedge clk_i) begin
     if (pop_count == 2'd2) begin
       left_above_q <= pixel_of(window_above_q[1], {POS_W{1'b1}});
+      left_res_q <= window_above_res_q[1][(PX_PER_WORD-1)*MOD_W+:MOD_W];
     end else if (pop_count == 2'd1) begin
       left_above_q <= pixel_of(window_above_q[0], {POS_W{1'b1}});
+      left_res_q <= window_above_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W];
       window_src_q[0] <= window_src_q[1];
       window_above_q[0] <= window_above_q[1];
+      window_src_res_q[0] <= window_src_res_q[1];
+      window_above_res_q[0] <= window_above_res_q[1];
       if (push && (window_count_q == 2'd1)) begin
-        window_src_q[0]   <= lb_word_src_i;
-        window_above_q[0] <= lb_word_above_i;
+        window_src_q[0] <= stage_src_q;
+        window_above_q[0] <= stage_above_q;
+        window_src_res_q[0] <= push_src_res;
+        window_above_res_q[0] <= push_above_res;
       end
     end else if (push) begin
       if (window_count_q == 2'd0) begin
-        window_src_q[0]   <= lb_word_src_i;
-        window_above_q[0] <= lb_word_above_i;
+        window_src_q[0] <= stage_src_q;
+        window_above_q[0] <= stage_above_q;
+        window_src_res_q[0] <= push_src_res;
+        window_above_res_q[0] <= push_above_res;
       end else begin
-        window_src_q[1]   <= lb_word_src_i;
-        window_above_q[1] <= lb_word_above_i;
+        window_src_q[1] <= stage_src_q;
+        window_above_q[1] <= stage_above_q;
+        window_src_res_q[1] <= push_src_res;
+        window_above_res_q[1] <= push_above_res;
       end
     end
   end
@@ -501,6 +544,9 @@ module fb_ctx_walk #(
   assign run_src_o = run_second ? window_src_q[1] : window_src_q[0];
   assign run_above_o = band_i ? {PX_PER_WORD{p0_i}} :
       (run_second ? window_above_q[1] : window_above_q[0]);
+  assign run_src_res_o = run_second ? window_src_res_q[1] : window_src_res_q[0];
+  assign run_above_res_o = band_i ? {PX_PER_WORD{p0_res}} :
+      (run_second ? window_above_res_q[1] : window_above_res_q[0]);
   assign word_last_o = word_is_last;
   assign pos_o = pos_q;
 

@@ -7,7 +7,6 @@ module fb_ctxbias #(
     dec_thr_i,
     inc_thr_i,
     c_i,
-    c_o,
     step_down_o,
     step_up_o
 );
@@ -26,7 +25,6 @@ module fb_ctxbias #(
   input wire [THR_W-1:0] dec_thr_i;
   input wire [THR_W-1:0] inc_thr_i;
   input wire [CTX_C_W-1:0] c_i;
-  output reg [CTX_C_W-1:0] c_o;
   output wire step_down_o;
   output wire step_up_o;
 
@@ -55,18 +53,8 @@ module fb_ctxbias #(
   assign rises = wraps_up ? (error >= inc_thr - range_value) :
       (wraps_down ? (error >= inc_thr + range_value) : (error >= inc_thr));
 
-  // C saturates at its range
+  // C saturates at its range, so the next C is C - 1, C or C + 1 as these say
   assign step_down_o = falls && ($signed(c_i) != C_MIN);
   assign step_up_o = !falls && rises && ($signed(c_i) != C_MAX);
-
-  always @(*) begin
-    if (step_down_o) begin
-      c_o = c_i - 1'b1;
-    end else if (step_up_o) begin
-      c_o = c_i + 1'b1;
-    end else begin
-      c_o = c_i;
-    end
-  end
 
 endmodule

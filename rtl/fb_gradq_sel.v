@@ -3,6 +3,7 @@ module fb_gradq_sel #(
 ) (
     value_i,
     bounds_i,
+    reached_o,
     q_o
 );
 
@@ -15,6 +16,7 @@ module fb_gradq_sel #(
 
   input wire [PX_W-1:0] value_i;
   input wire [BOUNDS*CMP_W-1:0] bounds_i;
+  output wire [BOUNDS-1:0] reached_o;
   output reg [Q_W-1:0] q_o;
 
   wire signed [CMP_W-1:0] value;
@@ -28,6 +30,8 @@ module fb_gradq_sel #(
       assign reached[bound_index] = value >= $signed(bounds_i[bound_index*CMP_W+:CMP_W]);
     end
   endgenerate
+
+  assign reached_o = reached;
 
   // quantized (ref - value) from the first bound reached
   always @(*) begin

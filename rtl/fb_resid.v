@@ -70,9 +70,11 @@ module fb_resid #(
 
   reg [SUM_W-1:0] sum;
   reg [MOD_W-1:0] below;
+  reg [MULTIPLES:0] reached;
   integer index;
 
-  // the sum of weights is below VALUE_W times the modulus: all multiples are compared at once
+  // the sum of weights is below VALUE_W times the modulus: all multiples are compared at once,
+  // and the compares form a thermometer, so the largest multiple reached is picked one-hot
   always @(*) begin
     sum = {SUM_W{1'b0}};
     for (index = 0; index < VALUE_W; index = index + 1) begin
@@ -80,10 +82,14 @@ module fb_resid #(
         sum = sum + {{(SUM_W - MOD_W) {1'b0}}, weights[index*MOD_W+:MOD_W]};
       end
     end
+    reached = {(MULTIPLES + 1) {1'b0}};
+    for (index = 1; index < MULTIPLES; index = index + 1) begin
+      reached[index] = (sum >= multiples[index*SUM_W+:SUM_W]);
+    end
     below = {MOD_W{1'b0}};
     for (index = 1; index < MULTIPLES; index = index + 1) begin
-      if (sum >= multiples[index*SUM_W+:SUM_W]) begin
-        below = multiples[index*SUM_W+:MOD_W];
+      if (reached[index] && !reached[index+1]) begin
+        below = below | multiples[index*SUM_W+:MOD_W];
       end
     end
   end

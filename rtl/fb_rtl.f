@@ -30,6 +30,8 @@ rtl/fb_rdma_burst.v
 rtl/fb_rdma.v
 rtl/fb_linebuf.v
 rtl/fb_run.v
+rtl/fb_ctx_recon.v
+rtl/fb_ctx_fwd.v
 rtl/fb_ctx_loop.v
 rtl/fb_ctx_seq.v
 rtl/fb_ctx_walk.v

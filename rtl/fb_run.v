@@ -20,6 +20,8 @@ module fb_run #(
     word_valid_i,
     word_src_i,
     word_above_i,
+    word_src_res_i,
+    word_above_res_i,
     word_last_i,
     pos_i,
     run_index_i,
@@ -89,6 +91,8 @@ module fb_run #(
   input wire word_valid_i;
   input wire [PX_PER_WORD*PX_W-1:0] word_src_i;
   input wire [PX_PER_WORD*PX_W-1:0] word_above_i;
+  input wire [PX_PER_WORD*MOD_W-1:0] word_src_res_i;
+  input wire [PX_PER_WORD*MOD_W-1:0] word_above_res_i;
   input wire word_last_i;
   input wire [POS_W-1:0] pos_i;
   input wire [RUN_INDEX_W-1:0] run_index_i;
@@ -319,30 +323,14 @@ module fb_run #(
   assign ri_type = within_near(value_now, stop_rb, scan_near_q);
   assign ri_negative = !ri_type && (value_now > stop_rb);
 
-  // residues of the interruption pixel, formed from registers in its reconstruction cycle
-  wire [MOD_W-1:0] ri_ix_res;
-  wire [MOD_W-1:0] ri_rb_res;
+  // residues of the interruption pixel, picked beside it from the residues of the window
+  reg [MOD_W-1:0] ri_ix_res_q;
+  reg [MOD_W-1:0] ri_rb_res_q;
   wire [ PX_W-1:0] ri_px;
   wire [MOD_W-1:0] ri_px_res;
 
-  fb_resid #(
-      .VALUE_W(PX_W)
-  ) u_ix_res (
-      .value_i(ri_ix_q),
-      .near_i (ri_near_q),
-      .res_o  (ri_ix_res)
-  );
-
-  fb_resid #(
-      .VALUE_W(PX_W)
-  ) u_rb_res (
-      .value_i(ri_rb_q),
-      .near_i (ri_near_q),
-      .res_o  (ri_rb_res)
-  );
-
   assign ri_px = ri_type_q ? value_q : ri_rb_q;
-  assign ri_px_res = ri_type_q ? value_res_q : ri_rb_res;
+  assign ri_px_res = ri_type_q ? value_res_q : ri_rb_res_q;
 
   wire [PX_W-1:0] ri_rx;
   wire [MOD_W-1:0] ri_rx_res;
@@ -356,7 +344,7 @@ module fb_run #(
       .MAX_BITS(MAX_BITS)
   ) u_nearq (
       .ix_i(ri_ix_q),
-      .ix_res_i(ri_ix_res),
+      .ix_res_i(ri_ix_res_q),
       .px_i(ri_px),
       .px_res_i(ri_px_res),
       .negative_i(ri_negative_q),
@@ -589,6 +577,8 @@ module fb_run #(
     if (advance_i && stepping && stopped) begin
       ri_ix_q <= stop_ix;
       ri_rb_q <= stop_rb;
+      ri_ix_res_q <= word_src_res_i[stop_pos*MOD_W+:MOD_W];
+      ri_rb_res_q <= word_above_res_i[stop_pos*MOD_W+:MOD_W];
       ri_type_q <= ri_type;
       ri_negative_q <= ri_negative;
     end

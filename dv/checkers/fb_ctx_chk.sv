@@ -42,6 +42,8 @@ module fb_ctx_chk #(
     input logic [MAX_BITS-1:0] line_maxval,
     input logic [4:0] line_maxval_res,
     input logic [3:0] walk_res_near,
+    input logic walk_push,
+    input logic [3:0] walk_push_near,
     input logic [3:0] walk_grad_near,
     input logic [15:0] walk_t1_copy,
     input logic p1_valid,
@@ -164,6 +166,8 @@ module fb_ctx_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> walk_res_near == line_near && walk_grad_near == line_near && walk_t1_copy == line_t1)
   else $error("ctx: constant copy of the walker read before it settled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_push |-> walk_push_near == line_near)
+  else $error("ctx: word residues of the walker formed before its copy of NEAR settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p1_valid |-> loop_res_near == line_near && loop_bound_near == line_near)
   else $error("ctx: constant copy of the loop's first stage read before it settled");
@@ -186,11 +190,18 @@ module fb_ctx_loop_chk #(
     input logic advance_i,
     input logic [3:0] near_i,
     input logic u_valid_q,
-    input logic [7:0] u_c_fast,
+    input logic u_step_down,
+    input logic u_step_up,
     input logic [43:0] u_ctx_new,
     input logic [43:0] u_ctx_q,
     input logic [4:0] u_c_res_q,
     input logic l_regular,
+    input logic l_valid_q,
+    input logic [12:0] select,
+    input logic [8:0] level,
+    input logic [MAX_BITS-1:0] ra_q,
+    input logic [MAX_BITS-1:0] ra_bound_q,
+    input logic [MAX_BITS-1:0] ra_run_q,
     input logic [MAX_BITS-1:0] l_ix_q,
     input logic [MAX_BITS-1:0] rx,
     input logic [4:0] rx_res,
@@ -204,9 +215,21 @@ module fb_ctx_loop_chk #(
   endfunction
 
   // the compare-only C seen by the next pixel equals the full update
+  logic [7:0] u_c_fast;
+  assign u_c_fast = u_step_down ? u_ctx_q[36:29] - 8'd1 :
+      (u_step_up ? u_ctx_q[36:29] + 8'd1 : u_ctx_q[36:29]);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_valid_q |-> u_c_fast == u_ctx_new[36:29])
+      u_valid_q |-> u_c_fast == u_ctx_new[36:29] && !(u_step_down && u_step_up))
   else $error("ctx loop: forwarded C differs from the update");
+
+  // one candidate context and one q3 level, and the copies of Ra move together
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_valid_q |-> $onehot(select))
+  else $error("ctx loop: candidate select is not one-hot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_valid_q |-> $onehot(level))
+  else $error("ctx loop: q3 level is not one-hot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ra_bound_q == ra_q && ra_run_q == ra_q)
+  else $error("ctx loop: copy of Ra differs from it");
 
   // residues carried through the loop
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_valid_q |-> int'(u_c_res_q) == residue(
@@ -237,6 +260,8 @@ bind fb_ctx fb_ctx_chk #(
     .run_second(u_walk.run_second),
     .window_count_q(u_walk.window_count_q),
     .walk_res_near(u_walk.res_near_q),
+    .walk_push(u_walk.push),
+    .walk_push_near(u_walk.push_near_q),
     .walk_grad_near(u_walk.grad_near_q),
     .walk_t1_copy(u_walk.grad_t1_q),
     .p1_valid(u_loop.p1_valid_q),

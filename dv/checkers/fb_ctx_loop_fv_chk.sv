@@ -132,5 +132,5 @@ bind fb_ctx fb_ctx_loop_fv_chk #(
     .u_ctx_i(u_loop.u_ctx_q),
     .u_c_res_i(u_loop.u_c_res_q),
     .u_err_i(u_loop.u_err),
-    .u_err_scaled_i(u_loop.u_err_reduced)
+    .u_err_scaled_i(u_loop.u_fwd.err_reduced)
 );

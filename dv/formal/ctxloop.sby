@@ -12,10 +12,10 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -I rtl/include fb_range.v fb_resid.v fb_gradq_bound.v fb_gradq_sel.v fb_med.v fb_nearq.v fb_modred.v fb_ctxbias.v fb_ctxthr.v fb_ctxupd.v fb_ctx_loop.v fb_ctxloop_fv.sv --top fb_ctxloop_fv -G MAX_BITS=8
+read_slang -I rtl/include fb_range.v fb_resid.v fb_gradq_bound.v fb_gradq_sel.v fb_med.v fb_nearq.v fb_modred.v fb_ctxbias.v fb_ctxthr.v fb_ctxupd.v fb_ctx_recon.v fb_ctx_fwd.v fb_ctx_loop.v fb_ctxloop_fv.sv --top fb_ctxloop_fv -G MAX_BITS=8
 prep -top fb_ctxloop_fv
 flatten
-cutpoint w:u_loop.err_scaled w:u_loop.rx w:u_loop.rx_res w:u_loop.quotient
+cutpoint w:u_loop.err_scaled w:u_loop.rx w:u_loop.rx_res w:u_loop.u_fwd.quotient
 opt_clean
 setundef -undriven -anyseq
 setundef -anyseq
@@ -38,5 +38,7 @@ rtl/include/fb_widths.vh ../../rtl/include/fb_widths.vh
 ../../rtl/fb_ctxbias.v
 ../../rtl/fb_ctxthr.v
 ../../rtl/fb_ctxupd.v
+../../rtl/fb_ctx_recon.v
+../../rtl/fb_ctx_fwd.v
 ../../rtl/fb_ctx_loop.v
 fb_ctxloop_fv.sv

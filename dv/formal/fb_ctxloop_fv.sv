@@ -243,7 +243,7 @@ module fb_ctxloop_fv #(
   ) u_reference_update (
       .ctx_i(reference),
       .err_i(u_loop.u_err),
-      .err_scaled_i(u_loop.u_err_reduced),
+      .err_scaled_i(u_loop.u_fwd.err_reduced),
       .ctx_o(reference_next)
   );
 
@@ -368,6 +368,8 @@ module fb_ctxloop_fv #(
         assert (l_ctx_watched == (w_watched ? w_input : reference));
       end
       if (u_loop.p1_valid_q) assert (view_row == u_loop.p1_row_q);
+      if (u_loop.u_valid_q) assert (u_loop.u_bank_hot_q == BANKS'(1) << u_loop.u_bank_q);
+      if (u_loop.w_valid_q) assert (u_loop.w_bank_hot_q == BANKS'(1) << u_loop.w_bank_q);
       if (w_watched) assert (u_loop.w_c_res_q == w_c_res_expected);
       if (u_loop.l_valid_q && u_loop.l_row_q == watch_row)
         assert (l_c_res_watched == l_c_res_expected);

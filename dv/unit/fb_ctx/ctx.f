@@ -20,6 +20,8 @@ fb_ctx_model.sv
 ../../../rtl/fb_ram_tile.v
 ../../../rtl/fb_ram_1r1w.v
 ../../../rtl/fb_ctxmem.v
+../../../rtl/fb_ctx_recon.v
+../../../rtl/fb_ctx_fwd.v
 ../../../rtl/fb_ctx_loop.v
 ../../../rtl/fb_run.v
 ../../../rtl/fb_ctx_seq.v

@@ -700,7 +700,7 @@ module tb_fb_ctx;
       if (u_dut.u_loop.l_regular && u_dut.u_loop.hit_u && u_dut.u_loop.u_ctx_q[43:37] == 7'd64)
         seen_halving_forward++;
       if (u_dut.u_loop.l_regular && u_dut.u_loop.hit_w && !u_dut.u_loop.hit_u) seen_write_forward++;
-      if (u_dut.u_loop.u_valid_q && u_dut.u_loop.u_err_scaled_q != u_dut.u_loop.u_err_reduced)
+      if (u_dut.u_loop.u_valid_q && u_dut.u_loop.u_err_scaled_q != u_dut.u_loop.u_fwd.err_reduced)
         seen_reduction++;
       if (u_dut.u_run.emit_interrupt && !u_dut.u_run.emit_merged && u_dut.u_run.ri_error_low &&
           !u_dut.u_run.ri_lifted_high)

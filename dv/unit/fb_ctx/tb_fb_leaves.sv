@@ -296,6 +296,9 @@ module tb_fb_leaves;
   logic [7:0] c_fast;
   logic step_down, step_up;
 
+  // the next C as the two compares give it
+  assign c_fast = step_down ? ctx_in[36:29] - 8'd1 : (step_up ? ctx_in[36:29] + 8'd1 : ctx_in[36:29]);
+
   fb_ctxupd #(
       .MAX_BITS(MAX_BITS)
   ) u_ctxupd (
@@ -321,7 +324,6 @@ module tb_fb_leaves;
       .dec_thr_i(dec_thr),
       .inc_thr_i(inc_thr),
       .c_i(ctx_in[36:29]),
-      .c_o(c_fast),
       .step_down_o(step_down),
       .step_up_o(step_up)
   );

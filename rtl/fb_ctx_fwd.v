@@ -1,0 +1,136 @@
+module fb_ctx_fwd #(
+    parameter integer MAX_BITS = 16
+) (
+    err_scaled_i,
+    range_scaled_i,
+    half_scaled_i,
+    inverse_i,
+    near_i,
+    ctx_i,
+    c_res_i,
+    dec_thr_i,
+    inc_thr_i,
+    err_o,
+    ctx_o,
+    c_res_o,
+    step_down_o,
+    step_up_o,
+    variant_c_o,
+    variant_c_res_o
+);
+
+  `include "fb_defs.vh"
+
+  localparam integer MOD_W = NEAR_W + 1;
+  localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer THR_W = CTX_B_W + 3;
+  localparam integer VARIANTS = 3;
+
+  input wire [SCALED_W-1:0] err_scaled_i;
+  input wire [SCALED_W-1:0] range_scaled_i;
+  input wire [SCALED_W-1:0] half_scaled_i;
+  input wire [SCALED_W-1:0] inverse_i;
+  input wire [NEAR_W-1:0] near_i;
+  input wire [CTX_W-1:0] ctx_i;
+  input wire [MOD_W-1:0] c_res_i;
+  input wire [THR_W-1:0] dec_thr_i;
+  input wire [THR_W-1:0] inc_thr_i;
+  output wire [ERR_W-1:0] err_o;
+  output wire [CTX_W-1:0] ctx_o;
+  output wire [MOD_W-1:0] c_res_o;
+  output wire step_down_o;
+  output wire step_up_o;
+  output wire [VARIANTS*CTX_C_W-1:0] variant_c_o;
+  output wire [VARIANTS*MOD_W-1:0] variant_c_res_o;
+
+  wire [MOD_W-1:0] modulus;
+
+  assign modulus = {near_i, 1'b1};
+
+  function [MOD_W-1:0] mod_add;
+    input [MOD_W-1:0] left;
+    input [MOD_W-1:0] right;
+    input [MOD_W-1:0] base;
+    reg [  MOD_W:0] sum;
+    reg [MOD_W-1:0] wrapped;
+    begin
+      sum = {1'b0, left} + {1'b0, right};
+      wrapped = sum[MOD_W-1:0] - base;
+      mod_add = (sum >= {1'b0, base}) ? wrapped : sum[MOD_W-1:0];
+    end
+  endfunction
+
+  function [MOD_W-1:0] mod_neg;
+    input [MOD_W-1:0] value;
+    input [MOD_W-1:0] base;
+    begin
+      mod_neg = (value == {MOD_W{1'b0}}) ? {MOD_W{1'b0}} : (base - value);
+    end
+  endfunction
+
+  // C of the next use of this context by two compares
+  fb_ctxbias #(
+      .MAX_BITS(MAX_BITS)
+  ) u_bias (
+      .err_scaled_i(err_scaled_i),
+      .range_scaled_i(range_scaled_i),
+      .half_scaled_i(half_scaled_i),
+      .dec_thr_i(dec_thr_i),
+      .inc_thr_i(inc_thr_i),
+      .c_i(ctx_i[CTX_C_LSB+:CTX_C_W]),
+      .step_down_o(step_down_o),
+      .step_up_o(step_up_o)
+  );
+
+  // the three values C can take, with their residues, known from registers alone
+  wire [CTX_C_W-1:0] c_old;
+  wire [MOD_W-1:0] one_res;
+  wire [MOD_W-1:0] c_res_down;
+  wire [MOD_W-1:0] c_res_up;
+
+  assign c_old = ctx_i[CTX_C_LSB+:CTX_C_W];
+  assign one_res = (near_i == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
+  assign c_res_down = mod_add(c_res_i, mod_neg(one_res, modulus), modulus);
+  assign c_res_up = mod_add(c_res_i, one_res, modulus);
+  assign c_res_o = step_down_o ? c_res_down : (step_up_o ? c_res_up : c_res_i);
+  assign variant_c_o = {c_old + 1'b1, c_old, c_old - 1'b1};
+  assign variant_c_res_o = {c_res_up, c_res_i, c_res_down};
+
+  // full update
+  wire [SCALED_W-1:0] err_reduced;
+  wire [SCALED_W-1:0] quotient;
+
+  fb_modred #(
+      .WIDTH(SCALED_W)
+  ) u_modred (
+      .err_i  (err_scaled_i),
+      .range_i(range_scaled_i[SCALED_W-2:0]),
+      .half_i (half_scaled_i[SCALED_W-2:0]),
+      .err_o  (err_reduced)
+  );
+
+  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
+  assign quotient = err_reduced * inverse_i;
+
+  generate
+    if (ERR_W > SCALED_W) begin : g_error_extend
+      assign err_o = {{(ERR_W - SCALED_W) {quotient[SCALED_W-1]}}, quotient};
+    end else if (ERR_W == SCALED_W) begin : g_error_same
+      assign err_o = quotient;
+    end else begin : g_error_cut
+      wire [SCALED_W-ERR_W-1:0] unused_quotient_top;
+      assign unused_quotient_top = quotient[SCALED_W-1:ERR_W];
+      assign err_o = quotient[ERR_W-1:0];
+    end
+  endgenerate
+
+  fb_ctxupd #(
+      .MAX_BITS(MAX_BITS)
+  ) u_update (
+      .ctx_i(ctx_i),
+      .err_i(err_o),
+      .err_scaled_i(err_reduced),
+      .ctx_o(ctx_o)
+  );
+
+endmodule
