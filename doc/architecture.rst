@@ -69,22 +69,35 @@ Loop unit
 fb_ctx joins the units of the lane and holds its symbol and pixel output registers, which stall the lane
 together. fb_ctx_seq sequences the lane. It starts a line when the line buffer has one, the packer has a free
 packet half and fb_rate has answered with the line's NEAR, and emits the line symbol. fb_ctx_walk holds the
-window of two 8-pixel words, forms the residues and gradients of the next pixel and decides which pixel is
-issued. fb_ctx_loop codes one regular pixel a cycle. The gradients q1 and q2 depend only on the row above, so the row of 9 candidate contexts for the next
-pixel is read from fb_ctxmem ahead of time. Ra, once known, selects q3 by comparing it against bounds that
-were computed from Rc ahead of the loop. The context update of pixel i reaches pixel i+1 through the store's
-forwarding, including the halving step. In near-lossless mode the reconstruction is formed from residues
-modulo 2 x NEAR + 1, so the loop has no divider. The residue of Ix less the signed C is formed for all 9
-candidates, both forwarded contexts and both signs while q3 is found, and the offset of the reconstruction
-from Ix for each case of the predictor, so that only selects follow the clamp of the prediction.
+window of two 8-pixel words, forms the gradients of the next pixel and decides which pixel is issued. A word
+from the line buffer waits one cycle in a stage in front of the window, where the residues modulo
+2 x NEAR + 1 of its 8 source pixels and its 8 pixels above are formed. The window carries them beside the
+pixels, so the pixel issued and the run's interruption pixel only pick registered residues.
+
+fb_ctx_loop codes one regular pixel a cycle in four stages: the row read, the loop stage, the update stage and
+the write. The gradients q1 and q2 depend only on the row above, so the row of 9 candidate contexts for the
+next pixel is read from fb_ctxmem ahead of time, and the residue of every candidate's C is formed as the row
+arrives. In the loop stage Ra is compared against bounds that were computed from Rc ahead of the loop. The
+compares give q3 as a one-hot level, and with the sign of (q1, q2) a one-hot bank. The context used is one
+of 13 candidates: the 9 banks of the row, the write in flight, and the three values that C can take after the
+update of the previous pixel (C - 1, C and C + 1). When the previous pixel used the same context, its update
+stage picks one of the three by two compares of its error against thresholds formed from the old B and N, so
+the forwarding path is a compare and not an add. Everything that does not depend on Ra is formed for every
+candidate and both signs ahead of the select: the bias, its residue, and the offset of the reconstruction
+from Ix modulo 2 x NEAR + 1 for the case of the predictor. Ra then only selects. The clamp of the prediction
+is decided on its low byte, because the bias moves it by at most 128, and Ix less the offset is added on its
+five low bits, because the offset is at most 15. fb_ctx_recon holds this arithmetic and fb_ctx_fwd the update
+stage, whose full update reaches the next pixel's register and, through the store's forwarding, the rows
+read later, including the halving step. Ra is kept in three copies that load together, one for the q3
+compares, one for the reconstruction and one for the run unit.
 
 The line constants (NEAR, the modulus, MAXVAL and its residue, the range and its scaled forms, the inverse of
 2 x NEAR + 1 and T1 to T3) are registered by fb_ctx_seq at the line start or in the cycle after. Every group
-of readers then loads its own copy of them in the next cycle: the residue units and the gradient quantizers
+of readers then loads its own copy of them in the next cycle: the word residues and the gradient quantizers
 of fb_ctx_walk, the bounds and residues of fb_ctx_loop's first stage, its loop stage, its update stage, and
 the scan and the interruption pixel of fb_run. The copies are marked ``keep``, so synthesis does not merge
 them, and no single register drives the residue units of the whole lane. A copy follows its source one
-cycle later. The first pixel of a line is issued four cycles after the line start at the earliest, when every
+cycle later. The first pixel of a line is issued five cycles after the line start at the earliest, when every
 copy read at the issue has settled, and it reaches the loop stage two cycles after its issue, when the copies
 of MAXVAL and its residue have settled too. The lane's checker asserts that every copy equals its source
 where it is read. fb_ctx_walk keeps two further copies of its pixel pointer and of its ahead flag, one for the

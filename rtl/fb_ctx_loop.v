@@ -73,6 +73,9 @@ module fb_ctx_loop #(
   localparam integer CAND_U_KEEP = CTX_BANKS + 2;
   localparam integer CAND_U_UP = CTX_BANKS + 3;
   localparam integer POS_BITS = 3;
+  localparam integer C_STEPS = $clog2(CTX_C_W);
+  localparam integer C_WEIGHTS_W = CTX_C_W * (NEAR_W + 1);
+  localparam integer C_MULTIPLES_W = ((1 << C_STEPS) - 1) * (NEAR_W + 1 + C_STEPS + 1);
 
   input wire clk_i;
   input wire rst_ni;
@@ -124,9 +127,23 @@ module fb_ctx_loop #(
   input wire [PX_X_W-POS_BITS-1:0] word_i;
   output wire busy_o;
 
+  // weights of the bits of C and multiples of 2 * NEAR + 1 for the residues of the row's C
+  wire [C_WEIGHTS_W-1:0] line_c_weights;
+  wire [C_MULTIPLES_W-1:0] line_c_multiples;
+
+  fb_resid_table #(
+      .VALUE_W(CTX_C_W),
+      .SIGNED (1)
+  ) u_c_table (
+      .near_i(near_i),
+      .weights_o(line_c_weights),
+      .multiples_o(line_c_multiples)
+  );
+
   // copies of the line constants for each stage, loaded from the line registers during the
   // line head and kept apart, so that no register drives the whole loop from afar
-  (* keep *) reg [NEAR_W-1:0] res_near_q;
+  (* keep *) reg [C_WEIGHTS_W-1:0] res_weights_q;
+  (* keep *) reg [C_MULTIPLES_W-1:0] res_multiples_q;
   (* keep *) reg [NEAR_W-1:0] bound_near_q;
   (* keep *) reg [THRESH_W-1:0] bound_t1_q;
   (* keep *) reg [THRESH_W-1:0] bound_t2_q;
@@ -140,7 +157,8 @@ module fb_ctx_loop #(
   (* keep *) reg [SCALED_W-1:0] update_inverse_q;
 
   always @(posedge clk_i) begin
-    res_near_q <= near_i;
+    res_weights_q <= line_c_weights;
+    res_multiples_q <= line_c_multiples;
     bound_near_q <= near_i;
     bound_t1_q <= t1_i;
     bound_t2_q <= t2_i;
@@ -235,13 +253,13 @@ module fb_ctx_loop #(
   genvar bank_index;
   generate
     for (bank_index = 0; bank_index < CTX_BANKS; bank_index = bank_index + 1) begin : g_c_res
-      fb_resid #(
-          .VALUE_W(CTX_C_W),
-          .SIGNED (1)
+      fb_resid_sum #(
+          .VALUE_W(CTX_C_W)
       ) u_c_res (
           .value_i(row_ctx_i[bank_index*CTX_W+CTX_C_LSB+:CTX_C_W]),
-          .near_i (res_near_q),
-          .res_o  (p1_c_res[bank_index*MOD_W+:MOD_W])
+          .weights_i(res_weights_q),
+          .multiples_i(res_multiples_q),
+          .res_o(p1_c_res[bank_index*MOD_W+:MOD_W])
       );
     end
   endgenerate

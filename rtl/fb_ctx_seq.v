@@ -63,6 +63,9 @@ module fb_ctx_seq #(
   localparam integer POS_W = 3;
   localparam integer LANE_SHIFT = (LANES > 1) ? $clog2(LANES) : 0;
   localparam integer FACTOR_W = 5;
+  localparam integer RES_STEPS = $clog2(MAX_BITS);
+  localparam integer MAXVAL_WEIGHTS_W = MAX_BITS * MOD_W;
+  localparam integer MAXVAL_MULTIPLES_W = ((1 << RES_STEPS) - 1) * (MOD_W + RES_STEPS + 1);
 
   input wire clk_i;
   input wire rst_ni;
@@ -297,7 +300,7 @@ module fb_ctx_seq #(
   end
 
   // line constants, registered, so they settle during the line head; the residue of MAXVAL
-  // reads its own copy of NEAR, away from the copies of the loop
+  // reads the weights and multiples of the line's NEAR from its own registers
   wire [PX_W-1:0] maxval_now;
   wire [MOD_W-1:0] unused_mod;
   wire [RANGE_W-1:0] range_now;
@@ -309,7 +312,10 @@ module fb_ctx_seq #(
   wire [CTX_A_W-1:0] unused_init_a;
   wire [SCALED_W-1:0] inverse_now;
   wire [MOD_W-1:0] maxval_res_now;
-  (* keep *) reg [NEAR_W-1:0] res_near_q;
+  (* keep *) reg [MAXVAL_WEIGHTS_W-1:0] maxval_weights_q;
+  (* keep *) reg [MAXVAL_MULTIPLES_W-1:0] maxval_multiples_q;
+  wire [MAXVAL_WEIGHTS_W-1:0] maxval_weights;
+  wire [MAXVAL_MULTIPLES_W-1:0] maxval_multiples;
   reg [PX_W-1:0] maxval_q;
   reg [MOD_W-1:0] maxval_res_q;
   reg [SCALED_W-1:0] range_scaled_q;
@@ -334,16 +340,26 @@ module fb_ctx_seq #(
       .inverse_o(inverse_now)
   );
 
-  fb_resid #(
+  fb_resid_table #(
+      .VALUE_W(PX_W)
+  ) u_maxval_table (
+      .near_i(near_q),
+      .weights_o(maxval_weights),
+      .multiples_o(maxval_multiples)
+  );
+
+  fb_resid_sum #(
       .VALUE_W(PX_W)
   ) u_maxval_res (
       .value_i(maxval_q),
-      .near_i (res_near_q),
-      .res_o  (maxval_res_now)
+      .weights_i(maxval_weights_q),
+      .multiples_i(maxval_multiples_q),
+      .res_o(maxval_res_now)
   );
 
   always @(posedge clk_i) begin
-    res_near_q <= near_q;
+    maxval_weights_q <= maxval_weights;
+    maxval_multiples_q <= maxval_multiples;
     maxval_q <= maxval_now;
     maxval_res_q <= maxval_res_now;
     range_scaled_q <= range_scaled_now;

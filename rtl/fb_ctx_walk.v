@@ -70,6 +70,10 @@ module fb_ctx_walk #(
   localparam integer STEP_W = 4;
   localparam integer Q_W = 4;
   localparam integer RES_WORD_W = PX_PER_WORD * MOD_W;
+  localparam integer RES_STEPS = $clog2(PX_W);
+  localparam integer RES_SUM_W = MOD_W + RES_STEPS + 1;
+  localparam integer WEIGHTS_W = PX_W * MOD_W;
+  localparam integer MULTIPLES_W = ((1 << RES_STEPS) - 1) * RES_SUM_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -135,7 +139,23 @@ module fb_ctx_walk #(
   // copies of the line constants beside their readers, loaded from the line registers during
   // the line head; kept apart so that no register drives every residue unit of the lane
   (* keep *) reg [NEAR_W-1:0] res_near_q;
-  (* keep *) reg [NEAR_W-1:0] push_near_q;
+  // the word residues read the weights of each bit and the multiples of 2 * NEAR + 1 from
+  // registers, one set for the source and one for the row above, instead of decoding NEAR
+  // in every unit
+  (* keep *) reg [WEIGHTS_W-1:0] src_weights_q;
+  (* keep *) reg [MULTIPLES_W-1:0] src_multiples_q;
+  (* keep *) reg [WEIGHTS_W-1:0] above_weights_q;
+  (* keep *) reg [MULTIPLES_W-1:0] above_multiples_q;
+  wire [WEIGHTS_W-1:0] line_weights;
+  wire [MULTIPLES_W-1:0] line_multiples;
+
+  fb_resid_table #(
+      .VALUE_W(PX_W)
+  ) u_table (
+      .near_i(near_i),
+      .weights_o(line_weights),
+      .multiples_o(line_multiples)
+  );
   (* keep *) reg [NEAR_W-1:0] grad_near_q;
   (* keep *) reg [THRESH_W-1:0] grad_t1_q;
   (* keep *) reg [THRESH_W-1:0] grad_t2_q;
@@ -144,7 +164,10 @@ module fb_ctx_walk #(
 
   always @(posedge clk_i) begin
     res_near_q  <= near_i;
-    push_near_q <= near_i;
+    src_weights_q <= line_weights;
+    src_multiples_q <= line_multiples;
+    above_weights_q <= line_weights;
+    above_multiples_q <= line_multiples;
     grad_near_q <= near_i;
     grad_t1_q   <= t1_i;
     grad_t2_q   <= t2_i;
@@ -167,6 +190,8 @@ module fb_ctx_walk #(
   reg stage_valid_q;
   reg [WORD_W-1:0] stage_src_q;
   reg [WORD_W-1:0] stage_above_q;
+  reg [PX_PER_WORD*RES_SUM_W-1:0] stage_src_sum_q;
+  reg [PX_PER_WORD*RES_SUM_W-1:0] stage_above_sum_q;
   reg [WORD_W-1:0] window_src_q[0:1];
   reg [WORD_W-1:0] window_above_q[0:1];
   reg [PX_W-1:0] left_above_q;
@@ -218,8 +243,11 @@ module fb_ctx_walk #(
     end
   endfunction
 
-  // residues of each word in the stage, so that the pixel selects and the run's interruption
-  // pixel only pick registered residues
+  // residues of each word, in two steps: the weights of its set bits are summed as it enters
+  // the stage, and the sums are reduced as it leaves for the window, so that the pixel selects
+  // and the run's interruption pixel only pick registered residues
+  wire [PX_PER_WORD*RES_SUM_W-1:0] take_src_sum;
+  wire [PX_PER_WORD*RES_SUM_W-1:0] take_above_sum;
   wire [RES_WORD_W-1:0] push_src_res;
   wire [RES_WORD_W-1:0] push_above_res;
   wire [RES_WORD_W-1:0] src_res;
@@ -232,20 +260,36 @@ module fb_ctx_walk #(
   genvar pixel_index;
   generate
     for (pixel_index = 0; pixel_index < PX_PER_WORD; pixel_index = pixel_index + 1) begin : g_res
-      fb_resid #(
+      fb_resid_weigh #(
           .VALUE_W(PX_W)
-      ) u_src_res (
-          .value_i(stage_src_q[pixel_index*PX_W+:PX_W]),
-          .near_i (push_near_q),
-          .res_o  (push_src_res[pixel_index*MOD_W+:MOD_W])
+      ) u_src_sum (
+          .value_i(lb_word_src_i[pixel_index*PX_W+:PX_W]),
+          .weights_i(src_weights_q),
+          .sum_o(take_src_sum[pixel_index*RES_SUM_W+:RES_SUM_W])
       );
 
-      fb_resid #(
+      fb_resid_weigh #(
+          .VALUE_W(PX_W)
+      ) u_above_sum (
+          .value_i(lb_word_above_i[pixel_index*PX_W+:PX_W]),
+          .weights_i(above_weights_q),
+          .sum_o(take_above_sum[pixel_index*RES_SUM_W+:RES_SUM_W])
+      );
+
+      fb_resid_reduce #(
+          .VALUE_W(PX_W)
+      ) u_src_res (
+          .sum_i(stage_src_sum_q[pixel_index*RES_SUM_W+:RES_SUM_W]),
+          .multiples_i(src_multiples_q),
+          .res_o(push_src_res[pixel_index*MOD_W+:MOD_W])
+      );
+
+      fb_resid_reduce #(
           .VALUE_W(PX_W)
       ) u_above_res (
-          .value_i(stage_above_q[pixel_index*PX_W+:PX_W]),
-          .near_i (push_near_q),
-          .res_o  (push_above_res[pixel_index*MOD_W+:MOD_W])
+          .sum_i(stage_above_sum_q[pixel_index*RES_SUM_W+:RES_SUM_W]),
+          .multiples_i(above_multiples_q),
+          .res_o(push_above_res[pixel_index*MOD_W+:MOD_W])
       );
     end
   endgenerate
@@ -482,8 +526,10 @@ module fb_ctx_walk #(
 
   always @(posedge clk_i) begin
     if (take) begin
-      stage_src_q   <= lb_word_src_i;
+      stage_src_q <= lb_word_src_i;
       stage_above_q <= lb_word_above_i;
+      stage_src_sum_q <= take_src_sum;
+      stage_above_sum_q <= take_above_sum;
     end
   end
 

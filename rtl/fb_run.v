@@ -320,8 +320,20 @@ module fb_run #(
   assign stop_ix = word_src_i[stop_pos*PX_W+:PX_W];
   assign stop_rb = word_above_i[stop_pos*PX_W+:PX_W];
 
-  assign ri_type = within_near(value_now, stop_rb, scan_near_q);
-  assign ri_negative = !ri_type && (value_now > stop_rb);
+  // the run value is compared with every pixel above ahead of the stop position, which only
+  // picks the result
+  reg [PX_PER_WORD-1:0] near_above;
+  reg [PX_PER_WORD-1:0] over_above;
+
+  always @(*) begin
+    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
+      near_above[pixel] = within_near(value_now, word_above_i[pixel*PX_W+:PX_W], scan_near_q);
+      over_above[pixel] = value_now > word_above_i[pixel*PX_W+:PX_W];
+    end
+  end
+
+  assign ri_type = near_above[stop_pos];
+  assign ri_negative = !ri_type && over_above[stop_pos];
 
   // residues of the interruption pixel, picked beside it from the residues of the window
   reg [MOD_W-1:0] ri_ix_res_q;

@@ -1,5 +1,8 @@
 module fb_ctx_chk #(
-    parameter int MAX_BITS = 16
+    parameter int MAX_BITS = 16,
+    localparam int PX_STEPS = $clog2(MAX_BITS),
+    localparam int PX_WEIGHTS_W = MAX_BITS * 5,
+    localparam int PX_MULTIPLES_W = ((1 << PX_STEPS) - 1) * (5 + PX_STEPS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,12 +45,17 @@ module fb_ctx_chk #(
     input logic [MAX_BITS-1:0] line_maxval,
     input logic [4:0] line_maxval_res,
     input logic [3:0] walk_res_near,
+    input logic walk_take,
     input logic walk_push,
-    input logic [3:0] walk_push_near,
+    input logic [PX_WEIGHTS_W-1:0] walk_src_weights,
+    input logic [PX_MULTIPLES_W-1:0] walk_src_multiples,
+    input logic [PX_WEIGHTS_W-1:0] walk_above_weights,
+    input logic [PX_MULTIPLES_W-1:0] walk_above_multiples,
     input logic [3:0] walk_grad_near,
     input logic [15:0] walk_t1_copy,
     input logic p1_valid,
-    input logic [3:0] loop_res_near,
+    input logic [39:0] loop_c_weights,
+    input logic [62:0] loop_c_multiples,
     input logic [3:0] loop_bound_near,
     input logic l_valid,
     input logic [3:0] loop_near_copy,
@@ -166,10 +174,36 @@ module fb_ctx_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> walk_res_near == line_near && walk_grad_near == line_near && walk_t1_copy == line_t1)
   else $error("ctx: constant copy of the walker read before it settled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_push |-> walk_push_near == line_near)
-  else $error("ctx: word residues of the walker formed before its copy of NEAR settled");
+  // tables of the residue units, against the tables of the line's NEAR
+  logic [PX_WEIGHTS_W-1:0] px_weights;
+  logic [PX_MULTIPLES_W-1:0] px_multiples;
+  logic [39:0] c_weights;
+  logic [62:0] c_multiples;
+
+  fb_resid_table #(
+      .VALUE_W(MAX_BITS)
+  ) u_px_table (
+      .near_i(line_near),
+      .weights_o(px_weights),
+      .multiples_o(px_multiples)
+  );
+
+  fb_resid_table #(
+      .VALUE_W(8),
+      .SIGNED (1)
+  ) u_c_table (
+      .near_i(line_near),
+      .weights_o(c_weights),
+      .multiples_o(c_multiples)
+  );
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p1_valid |-> loop_res_near == line_near && loop_bound_near == line_near)
+      walk_take || walk_push |-> walk_src_weights == px_weights && walk_src_multiples == px_multiples &&
+      walk_above_weights == px_weights && walk_above_multiples == px_multiples)
+  else $error("ctx: word residues of the walker formed before their tables settled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p1_valid |-> loop_c_weights == c_weights && loop_c_multiples == c_multiples &&
+      loop_bound_near == line_near)
   else $error("ctx: constant copy of the loop's first stage read before it settled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       l_valid |-> loop_near_copy == line_near && loop_maxval_copy == line_maxval &&
@@ -247,9 +281,12 @@ module fb_ctx_loop_chk #(
       (int'(l_ix_q) - int'(rx) <= int'(near_i)))
   else $error("ctx loop: reconstruction outside NEAR");
 
-  // forwarding cases that the tests must reach
+  // forwarding cases that the tests must reach: a context halving in the update stage on the
+  // cycle it is forwarded to the next pixel, and a hit on the write in flight
+  c_halving_forwarded :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       advance_i && l_regular && hit_u && u_ctx_q[43:37] == 7'd64);
+  c_write_forwarded :
   cover property (@(posedge clk_i) disable iff (!rst_ni) advance_i && l_regular && hit_w);
 
 endmodule
@@ -260,12 +297,17 @@ bind fb_ctx fb_ctx_chk #(
     .run_second(u_walk.run_second),
     .window_count_q(u_walk.window_count_q),
     .walk_res_near(u_walk.res_near_q),
+    .walk_take(u_walk.take),
     .walk_push(u_walk.push),
-    .walk_push_near(u_walk.push_near_q),
+    .walk_src_weights(u_walk.src_weights_q),
+    .walk_src_multiples(u_walk.src_multiples_q),
+    .walk_above_weights(u_walk.above_weights_q),
+    .walk_above_multiples(u_walk.above_multiples_q),
     .walk_grad_near(u_walk.grad_near_q),
     .walk_t1_copy(u_walk.grad_t1_q),
     .p1_valid(u_loop.p1_valid_q),
-    .loop_res_near(u_loop.res_near_q),
+    .loop_c_weights(u_loop.res_weights_q),
+    .loop_c_multiples(u_loop.res_multiples_q),
     .loop_bound_near(u_loop.bound_near_q),
     .l_valid(u_loop.l_valid_q),
     .loop_near_copy(u_loop.loop_near_q),

@@ -8,6 +8,10 @@ fb_ctx_model.sv
 ../../../rtl/fb_med.v
 ../../../rtl/fb_ksel.v
 ../../../rtl/fb_jtab.v
+../../../rtl/fb_resid_table.v
+../../../rtl/fb_resid_weigh.v
+../../../rtl/fb_resid_reduce.v
+../../../rtl/fb_resid_sum.v
 ../../../rtl/fb_resid.v
 ../../../rtl/fb_nearq.v
 ../../../rtl/fb_modred.v

@@ -7,6 +7,10 @@
 ../../../rtl/fb_med.v
 ../../../rtl/fb_ksel.v
 ../../../rtl/fb_jtab.v
+../../../rtl/fb_resid_table.v
+../../../rtl/fb_resid_weigh.v
+../../../rtl/fb_resid_reduce.v
+../../../rtl/fb_resid_sum.v
 ../../../rtl/fb_resid.v
 ../../../rtl/fb_nearq.v
 ../../../rtl/fb_nearrec.v
