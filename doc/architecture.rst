@@ -70,9 +70,12 @@ fb_ctx joins the units of the lane and holds its symbol and pixel output registe
 together. fb_ctx_seq sequences the lane. It starts a line when the line buffer has one, the packer has a free
 packet half and fb_rate has answered with the line's NEAR, and emits the line symbol. fb_ctx_walk holds the
 window of two 8-pixel words, forms the gradients of the next pixel and decides which pixel is issued. A word
-from the line buffer waits one cycle in a stage in front of the window, where the residues modulo
-2 x NEAR + 1 of its 8 source pixels and its 8 pixels above are formed. The window carries them beside the
-pixels, so the pixel issued and the run's interruption pixel only pick registered residues.
+from the line buffer waits one cycle in a stage in front of the window. The residues modulo 2 x NEAR + 1 of
+its 8 source pixels and its 8 pixels above are formed on the way, the sums of the bit weights as the word
+enters the stage and their reduction as it leaves. The window carries them beside the pixels, so the pixel
+issued and the run's interruption pixel only pick registered residues. These units, the residues of the
+row's C in fb_ctx_loop and the residue of MAXVAL read the bit weights and the multiples of 2 x NEAR + 1 from
+registers of their own group, loaded with the line constants, so they do not decode NEAR themselves.
 
 fb_ctx_loop codes one regular pixel a cycle in four stages: the row read, the loop stage, the update stage and
 the write. The gradients q1 and q2 depend only on the row above, so the row of 9 candidate contexts for the

@@ -9,6 +9,7 @@ module fb_ctx_loop #(
     maxval_res_i,
     range_scaled_i,
     half_scaled_i,
+    range_i,
     inverse_i,
     t1_i,
     t2_i,
@@ -58,10 +59,10 @@ module fb_ctx_loop #(
   localparam integer PX_W = MAX_BITS;
   localparam integer MOD_W = NEAR_W + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
+  localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
   localparam integer BOUNDS_W = 8 * CMP_W;
   localparam integer ROW_CTX_W = CTX_BANKS * CTX_W;
-  localparam integer THR_W = CTX_B_W + 3;
   localparam integer Q_W = 4;
   localparam integer BOUNDS = 8;
   localparam integer LEVELS = BOUNDS + 1;
@@ -85,6 +86,7 @@ module fb_ctx_loop #(
   input wire [MOD_W-1:0] maxval_res_i;
   input wire [SCALED_W-1:0] range_scaled_i;
   input wire [SCALED_W-1:0] half_scaled_i;
+  input wire [RANGE_W-1:0] range_i;
   input wire [SCALED_W-1:0] inverse_i;
   input wire [THRESH_W-1:0] t1_i;
   input wire [THRESH_W-1:0] t2_i;
@@ -154,6 +156,7 @@ module fb_ctx_loop #(
   (* keep *) reg [NEAR_W-1:0] update_near_q;
   (* keep *) reg [SCALED_W-1:0] update_range_q;
   (* keep *) reg [SCALED_W-1:0] update_half_q;
+  (* keep *) reg [RANGE_W-1:0] update_plain_range_q;
   (* keep *) reg [SCALED_W-1:0] update_inverse_q;
 
   always @(posedge clk_i) begin
@@ -169,6 +172,7 @@ module fb_ctx_loop #(
     update_near_q <= near_i;
     update_range_q <= range_scaled_i;
     update_half_q <= half_scaled_i;
+    update_plain_range_q <= range_i;
     update_inverse_q <= inverse_i;
   end
 
@@ -271,7 +275,6 @@ module fb_ctx_loop #(
   reg [PX_W-1:0] l_rc_q;
   reg [PX_W-1:0] l_bc_diff_q;
   reg [PX_X_W-1:0] l_x_q;
-  reg l_first_q;
   reg l_zero_q;
   reg l_negative_q;
   reg [CTX_ROW_W-1:0] l_row_q;
@@ -297,7 +300,6 @@ module fb_ctx_loop #(
       l_rc_q <= p1_rc_q;
       l_bc_diff_q <= p1_rb_q - p1_rc_q;
       l_x_q <= p1_x_q;
-      l_first_q <= p1_first_q;
       l_zero_q <= p1_zero_q;
       l_negative_q <= p1_negative_q;
       l_row_q <= p1_row_q;
@@ -311,7 +313,9 @@ module fb_ctx_loop #(
   end
 
   // Ra has three copies that load together: one for the q3 compares, one for the
-  // reconstruction and one for the run unit, so that none of them drives all three
+  // reconstruction and one for the run unit, so that none of them drives all three. The first
+  // pixel of a line takes Ra from the row above, loaded as it enters the loop stage: lines never
+  // overlap in the loop, so no other pixel writes Ra then
   reg [PX_W-1:0] ra_q;
   reg [MOD_W-1:0] ra_res_q;
   (* keep *) reg [PX_W-1:0] ra_bound_q;
@@ -321,11 +325,10 @@ module fb_ctx_loop #(
   wire [PX_W-1:0] ra_run_now;
   wire [MOD_W-1:0] ra_res_now;
 
-  // x = 0 takes Ra from the row above
-  assign ra_now = l_first_q ? l_rb_q : ra_q;
-  assign ra_bound_now = l_first_q ? l_rb_q : ra_bound_q;
-  assign ra_run_now = l_first_q ? l_rb_q : ra_run_q;
-  assign ra_res_now = l_first_q ? l_rb_res_q : ra_res_q;
+  assign ra_now = ra_q;
+  assign ra_bound_now = ra_bound_q;
+  assign ra_run_now = ra_run_q;
+  assign ra_res_now = ra_res_q;
 
   // q3 as a one-hot level from the compares, then the bank one-hot after sign merging:
   // (q1, q2) decided the sign ahead unless both are zero
@@ -390,8 +393,6 @@ module fb_ctx_loop #(
   reg [CTX_ROW_W-1:0] u_row_q;
   reg [CTX_W-1:0] u_ctx_q;
   reg [MOD_W-1:0] u_c_res_q;
-  reg [THR_W-1:0] u_dec_thr_q;
-  reg [THR_W-1:0] u_inc_thr_q;
   reg [SCALED_W-1:0] u_err_scaled_q;
   reg w_valid_q;
   reg [CTX_BANK_W-1:0] w_bank_q;
@@ -414,12 +415,11 @@ module fb_ctx_loop #(
       .err_scaled_i(u_err_scaled_q),
       .range_scaled_i(update_range_q),
       .half_scaled_i(update_half_q),
+      .range_i(update_plain_range_q),
       .inverse_i(update_inverse_q),
       .near_i(update_near_q),
       .ctx_i(u_ctx_q),
       .c_res_i(u_c_res_q),
-      .dec_thr_i(u_dec_thr_q),
-      .inc_thr_i(u_inc_thr_q),
       .err_o(u_err),
       .ctx_o(u_ctx_new),
       .c_res_o(u_c_res_new),
@@ -512,6 +512,11 @@ module fb_ctx_loop #(
       ra_bound_q <= {PX_W{1'b0}};
       ra_run_q <= {PX_W{1'b0}};
       ra_res_q <= {MOD_W{1'b0}};
+    end else if (advance_i && p1_valid_q && p1_first_q) begin
+      ra_q <= p1_rb_q;
+      ra_bound_q <= p1_rb_q;
+      ra_run_q <= p1_rb_q;
+      ra_res_q <= p1_rb_res_q;
     end else if (ra_load_i) begin
       ra_q <= ra_value_i;
       ra_bound_q <= ra_value_i;
@@ -530,16 +535,6 @@ module fb_ctx_loop #(
     end
   end
 
-  // thresholds of the resolved context for the next pixel's fast C
-  wire [THR_W-1:0] dec_thr;
-  wire [THR_W-1:0] inc_thr;
-
-  fb_ctxthr u_thr (
-      .b_i(ctx_now[CTX_B_LSB+:CTX_B_W]),
-      .n_i(ctx_now[CTX_N_LSB+:CTX_N_W]),
-      .dec_thr_o(dec_thr),
-      .inc_thr_o(inc_thr)
-  );
 
   assign verdict_o = l_valid_q && l_zero_q;
   assign verdict_run_o = run_start;
@@ -569,8 +564,6 @@ module fb_ctx_loop #(
       u_ctx_q <= ctx_now;
       u_ctx_q[CTX_C_LSB+:CTX_C_W] <= c_now;
       u_c_res_q <= c_res_now;
-      u_dec_thr_q <= dec_thr;
-      u_inc_thr_q <= inc_thr;
       u_err_scaled_q <= err_scaled;
     end
   end

@@ -11,6 +11,7 @@ module fb_ctx_walk #(
     near_i,
     band_i,
     p0_i,
+    p0_load_i,
     t1_i,
     t2_i,
     t3_i,
@@ -85,6 +86,7 @@ module fb_ctx_walk #(
   input wire [NEAR_W-1:0] near_i;
   input wire band_i;
   input wire [PX_W-1:0] p0_i;
+  input wire p0_load_i;
   input wire [THRESH_W-1:0] t1_i;
   input wire [THRESH_W-1:0] t2_i;
   input wire [THRESH_W-1:0] t3_i;
@@ -138,7 +140,6 @@ module fb_ctx_walk #(
 
   // copies of the line constants beside their readers, loaded from the line registers during
   // the line head; kept apart so that no register drives every residue unit of the lane
-  (* keep *) reg [NEAR_W-1:0] res_near_q;
   // the word residues read the weights of each bit and the multiples of 2 * NEAR + 1 from
   // registers, one set for the source and one for the row above, instead of decoding NEAR
   // in every unit
@@ -163,7 +164,6 @@ module fb_ctx_walk #(
   (* keep *) reg lossless_q;
 
   always @(posedge clk_i) begin
-    res_near_q  <= near_i;
     src_weights_q <= line_weights;
     src_multiples_q <= line_multiples;
     above_weights_q <= line_weights;
@@ -255,7 +255,7 @@ module fb_ctx_walk #(
   wire [RES_WORD_W-1:0] above_res;
   wire [PX_W-1:0] left_above;
   wire [MOD_W-1:0] left_res;
-  wire [MOD_W-1:0] p0_res;
+  reg [MOD_W-1:0] p0_res_q;
 
   genvar pixel_index;
   generate
@@ -299,15 +299,15 @@ module fb_ctx_walk #(
   assign left_above = ahead_above_q ? pixel_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
   assign left_res = ahead_above_q ? window_above_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W] : left_res_q;
 
-  fb_resid #(
-      .VALUE_W(PX_W)
-  ) u_p0_res (
-      .value_i(p0_i),
-      .near_i (res_near_q),
-      .res_o  (p0_res)
-  );
+  // the constant row above a band's first line is its first source pixel, whose residue the
+  // window already holds when the sequencer takes the pixel
+  always @(posedge clk_i) begin
+    if (p0_load_i) begin
+      p0_res_q <= window_src_res_q[0][0+:MOD_W];
+    end
+  end
 
-  assign above_res = band_i ? {PX_PER_WORD{p0_res}} : above_line_res;
+  assign above_res = band_i ? {PX_PER_WORD{p0_res_q}} : above_line_res;
 
   // rows above a band's first line are the constant P0
   wire [PX_W-1:0] ix;
@@ -342,7 +342,7 @@ module fb_ctx_walk #(
 
   assign ix_res = src_res[pos_src_q*MOD_W+:MOD_W];
   assign rb_res = above_res[pos_above_q*MOD_W+:MOD_W];
-  assign rc_res = band_i ? p0_res : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
+  assign rc_res = band_i ? p0_res_q : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
       ((pos_above_q != {POS_W{1'b0}}) ? above_res[pos_left*MOD_W+:MOD_W] : left_res));
 
   // gradients known ahead: q1, q2, sign and the context row
@@ -591,7 +591,7 @@ module fb_ctx_walk #(
   assign run_above_o = band_i ? {PX_PER_WORD{p0_i}} :
       (run_second ? window_above_q[1] : window_above_q[0]);
   assign run_src_res_o = run_second ? window_src_res_q[1] : window_src_res_q[0];
-  assign run_above_res_o = band_i ? {PX_PER_WORD{p0_res}} :
+  assign run_above_res_o = band_i ? {PX_PER_WORD{p0_res_q}} :
       (run_second ? window_above_res_q[1] : window_above_res_q[0]);
   assign word_last_o = word_is_last;
   assign pos_o = pos_q;

@@ -44,7 +44,9 @@ module fb_ctx_chk #(
     input logic [15:0] line_t1,
     input logic [MAX_BITS-1:0] line_maxval,
     input logic [4:0] line_maxval_res,
-    input logic [3:0] walk_res_near,
+    input logic line_band,
+    input logic [MAX_BITS-1:0] line_p0,
+    input logic [4:0] walk_p0_res,
     input logic walk_take,
     input logic walk_push,
     input logic [PX_WEIGHTS_W-1:0] walk_src_weights,
@@ -172,8 +174,13 @@ module fb_ctx_chk #(
 
   // the copies of the line constants have settled wherever they are read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue |-> walk_res_near == line_near && walk_grad_near == line_near && walk_t1_copy == line_t1)
+      issue |-> walk_grad_near == line_near && walk_t1_copy == line_t1)
   else $error("ctx: constant copy of the walker read before it settled");
+  // residue of the constant row above a band's first line
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && line_band |-> int'(walk_p0_res) == int'(line_p0) % (2 * int'(line_near) + 1))
+  else $error("ctx: residue of the first pixel taken as the row above is wrong");
+
   // tables of the residue units, against the tables of the line's NEAR
   logic [PX_WEIGHTS_W-1:0] px_weights;
   logic [PX_MULTIPLES_W-1:0] px_multiples;
@@ -231,6 +238,10 @@ module fb_ctx_loop_chk #(
     input logic [4:0] u_c_res_q,
     input logic l_regular,
     input logic l_valid_q,
+    input logic p1_valid_q,
+    input logic p1_first_q,
+    input logic ra_load_i,
+    input logic fast_i,
     input logic [12:0] select,
     input logic [8:0] level,
     input logic [MAX_BITS-1:0] ra_q,
@@ -264,6 +275,10 @@ module fb_ctx_loop_chk #(
   else $error("ctx loop: q3 level is not one-hot");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ra_bound_q == ra_q && ra_run_q == ra_q)
   else $error("ctx loop: copy of Ra differs from it");
+  // the first pixel of a line loads Ra from the row above with nothing else writing it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && p1_valid_q && p1_first_q |-> !l_valid_q && !ra_load_i && !fast_i)
+  else $error("ctx loop: first pixel of a line enters the loop stage behind another pixel");
 
   // residues carried through the loop
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_valid_q |-> int'(u_c_res_q) == residue(
@@ -296,7 +311,7 @@ bind fb_ctx fb_ctx_chk #(
 ) u_ctx_chk (
     .run_second(u_walk.run_second),
     .window_count_q(u_walk.window_count_q),
-    .walk_res_near(u_walk.res_near_q),
+    .walk_p0_res(u_walk.p0_res_q),
     .walk_take(u_walk.take),
     .walk_push(u_walk.push),
     .walk_src_weights(u_walk.src_weights_q),

@@ -46,7 +46,7 @@ module fb_ctxloop_fv #(
   // line constants as the lane derives them
   logic [MAX_BITS-1:0] maxval;
   logic [4:0] unused_mod;
-  logic [MAX_BITS:0] unused_range;
+  logic [MAX_BITS:0] range_plain;
   logic [MAX_BITS:0] unused_range_half;
   logic [SCALED_W-1:0] range_scaled;
   logic [SCALED_W-1:0] half_scaled;
@@ -63,7 +63,7 @@ module fb_ctxloop_fv #(
       .near_i(near_i),
       .maxval_o(maxval),
       .mod_o(unused_mod),
-      .range_o(unused_range),
+      .range_o(range_plain),
       .range_half_o(unused_range_half),
       .range_scaled_o(range_scaled),
       .half_scaled_o(half_scaled),
@@ -119,6 +119,7 @@ module fb_ctxloop_fv #(
       .maxval_res_i(maxval_res),
       .range_scaled_i(range_scaled),
       .half_scaled_i(half_scaled),
+      .range_i(range_plain),
       .inverse_i(inverse),
       .t1_i(t1_i),
       .t2_i(t2_i),
@@ -341,8 +342,6 @@ module fb_ctxloop_fv #(
   // inductive strengthening: where each copy of the watched context stands against the reference
   logic w_watched;
   logic [CTX_W-1:0] w_input;
-  logic [10:0] u_dec_thr_expected;
-  logic [10:0] u_inc_thr_expected;
 
   assign w_watched = u_loop.w_valid_q && u_loop.w_bank_q == watch_bank && u_loop.w_row_q == watch_row;
 
@@ -350,20 +349,10 @@ module fb_ctxloop_fv #(
     if (advance_i && u_loop.u_valid_q) w_input <= u_loop.u_ctx_q;
   end
 
-  fb_ctxthr u_thresholds (
-      .b_i(u_loop.u_ctx_q[B_LSB+:8]),
-      .n_i(u_loop.u_ctx_q[N_LSB+:7]),
-      .dec_thr_o(u_dec_thr_expected),
-      .inc_thr_o(u_inc_thr_expected)
-  );
-
   always @(*) begin
     if (rst_ni) begin
       assert (well_formed(reference));
       assert (w_watched ? u_loop.w_ctx_q == reference : stored == reference);
-      if (u_loop.u_valid_q) begin
-        assert (u_loop.u_dec_thr_q == u_dec_thr_expected && u_loop.u_inc_thr_q == u_inc_thr_expected);
-      end
       if (u_loop.l_valid_q && u_loop.l_row_q == watch_row) begin
         assert (l_ctx_watched == (w_watched ? w_input : reference));
       end
