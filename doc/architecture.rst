@@ -95,7 +95,8 @@ read later, including the halving step. Ra is kept in three copies that load tog
 compares, one for the reconstruction and one for the run unit.
 
 The line constants (NEAR, the modulus, MAXVAL and its residue, the range and its scaled forms, the inverse of
-2 x NEAR + 1 and T1 to T3) are registered by fb_ctx_seq at the line start or in the cycle after. Every group
+2 x NEAR + 1 and T1 to T3) are registered by fb_ctx_seq at the line start or within the next three cycles,
+the residue of MAXVAL last, because its sum of bit weights takes a cycle of its own. Every group
 of readers then loads its own copy of them in the next cycle: the word residues and the gradient quantizers
 of fb_ctx_walk, the bounds and residues of fb_ctx_loop's first stage, its loop stage, its update stage, and
 the scan and the interruption pixel of fb_run. The copies are marked ``keep``, so synthesis does not merge

@@ -6,9 +6,10 @@ module fb_ctx_fwd #(
     half_scaled_i,
     range_i,
     inverse_i,
-    near_i,
     ctx_i,
     c_res_i,
+    c_res_down_i,
+    c_res_up_i,
     err_o,
     ctx_o,
     c_res_o,
@@ -31,9 +32,10 @@ module fb_ctx_fwd #(
   input wire [SCALED_W-1:0] half_scaled_i;
   input wire [RANGE_W-1:0] range_i;
   input wire [SCALED_W-1:0] inverse_i;
-  input wire [NEAR_W-1:0] near_i;
   input wire [CTX_W-1:0] ctx_i;
   input wire [MOD_W-1:0] c_res_i;
+  input wire [MOD_W-1:0] c_res_down_i;
+  input wire [MOD_W-1:0] c_res_up_i;
   output wire [ERR_W-1:0] err_o;
   output wire [CTX_W-1:0] ctx_o;
   output wire [MOD_W-1:0] c_res_o;
@@ -41,31 +43,6 @@ module fb_ctx_fwd #(
   output wire step_up_o;
   output wire [VARIANTS*CTX_C_W-1:0] variant_c_o;
   output wire [VARIANTS*MOD_W-1:0] variant_c_res_o;
-
-  wire [MOD_W-1:0] modulus;
-
-  assign modulus = {near_i, 1'b1};
-
-  function [MOD_W-1:0] mod_add;
-    input [MOD_W-1:0] left;
-    input [MOD_W-1:0] right;
-    input [MOD_W-1:0] base;
-    reg [  MOD_W:0] sum;
-    reg [MOD_W-1:0] wrapped;
-    begin
-      sum = {1'b0, left} + {1'b0, right};
-      wrapped = sum[MOD_W-1:0] - base;
-      mod_add = (sum >= {1'b0, base}) ? wrapped : sum[MOD_W-1:0];
-    end
-  endfunction
-
-  function [MOD_W-1:0] mod_neg;
-    input [MOD_W-1:0] value;
-    input [MOD_W-1:0] base;
-    begin
-      mod_neg = (value == {MOD_W{1'b0}}) ? {MOD_W{1'b0}} : (base - value);
-    end
-  endfunction
 
   // C of the next use of this context by two compares, against thresholds of the old B and N
   wire [THR_W-1:0] dec_thr;
@@ -93,17 +70,11 @@ module fb_ctx_fwd #(
 
   // the three values C can take, with their residues, known from registers alone
   wire [CTX_C_W-1:0] c_old;
-  wire [MOD_W-1:0] one_res;
-  wire [MOD_W-1:0] c_res_down;
-  wire [MOD_W-1:0] c_res_up;
 
   assign c_old = ctx_i[CTX_C_LSB+:CTX_C_W];
-  assign one_res = (near_i == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
-  assign c_res_down = mod_add(c_res_i, mod_neg(one_res, modulus), modulus);
-  assign c_res_up = mod_add(c_res_i, one_res, modulus);
-  assign c_res_o = step_down_o ? c_res_down : (step_up_o ? c_res_up : c_res_i);
+  assign c_res_o = step_down_o ? c_res_down_i : (step_up_o ? c_res_up_i : c_res_i);
   assign variant_c_o = {c_old + 1'b1, c_old, c_old - 1'b1};
-  assign variant_c_res_o = {c_res_up, c_res_i, c_res_down};
+  assign variant_c_res_o = {c_res_up_i, c_res_i, c_res_down_i};
 
   // full update
   wire [SCALED_W-1:0] err_reduced;

@@ -153,7 +153,6 @@ module fb_ctx_loop #(
   (* keep *) reg [NEAR_W-1:0] loop_near_q;
   (* keep *) reg [PX_W-1:0] loop_maxval_q;
   (* keep *) reg [MOD_W-1:0] loop_maxval_res_q;
-  (* keep *) reg [NEAR_W-1:0] update_near_q;
   (* keep *) reg [SCALED_W-1:0] update_range_q;
   (* keep *) reg [SCALED_W-1:0] update_half_q;
   (* keep *) reg [RANGE_W-1:0] update_plain_range_q;
@@ -169,7 +168,6 @@ module fb_ctx_loop #(
     loop_near_q <= near_i;
     loop_maxval_q <= maxval_i;
     loop_maxval_res_q <= maxval_res_i;
-    update_near_q <= near_i;
     update_range_q <= range_scaled_i;
     update_half_q <= half_scaled_i;
     update_plain_range_q <= range_i;
@@ -393,6 +391,8 @@ module fb_ctx_loop #(
   reg [CTX_ROW_W-1:0] u_row_q;
   reg [CTX_W-1:0] u_ctx_q;
   reg [MOD_W-1:0] u_c_res_q;
+  reg [MOD_W-1:0] u_c_res_down_q;
+  reg [MOD_W-1:0] u_c_res_up_q;
   reg [SCALED_W-1:0] u_err_scaled_q;
   reg w_valid_q;
   reg [CTX_BANK_W-1:0] w_bank_q;
@@ -417,9 +417,10 @@ module fb_ctx_loop #(
       .half_scaled_i(update_half_q),
       .range_i(update_plain_range_q),
       .inverse_i(update_inverse_q),
-      .near_i(update_near_q),
       .ctx_i(u_ctx_q),
       .c_res_i(u_c_res_q),
+      .c_res_down_i(u_c_res_down_q),
+      .c_res_up_i(u_c_res_up_q),
       .err_o(u_err),
       .ctx_o(u_ctx_new),
       .c_res_o(u_c_res_new),
@@ -506,6 +507,13 @@ module fb_ctx_loop #(
   wire l_regular;
   assign l_regular = l_valid_q && !run_start;
 
+  // residues of C - 1 and C + 1 for the next pixel's forwarding, formed after the select
+  wire [MOD_W-1:0] modulus;
+  wire [MOD_W-1:0] one_res;
+
+  assign modulus = {loop_near_q, 1'b1};
+  assign one_res = (loop_near_q == {NEAR_W{1'b0}}) ? {MOD_W{1'b0}} : {{(MOD_W - 1) {1'b0}}, 1'b1};
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ra_q <= {PX_W{1'b0}};
@@ -564,6 +572,8 @@ module fb_ctx_loop #(
       u_ctx_q <= ctx_now;
       u_ctx_q[CTX_C_LSB+:CTX_C_W] <= c_now;
       u_c_res_q <= c_res_now;
+      u_c_res_down_q <= mod_add(c_res_now, mod_neg(one_res, modulus), modulus);
+      u_c_res_up_q <= mod_add(c_res_now, one_res, modulus);
       u_err_scaled_q <= err_scaled;
     end
   end

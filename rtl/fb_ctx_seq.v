@@ -65,7 +65,8 @@ module fb_ctx_seq #(
   localparam integer FACTOR_W = 5;
   localparam integer RES_STEPS = $clog2(MAX_BITS);
   localparam integer MAXVAL_WEIGHTS_W = MAX_BITS * MOD_W;
-  localparam integer MAXVAL_MULTIPLES_W = ((1 << RES_STEPS) - 1) * (MOD_W + RES_STEPS + 1);
+  localparam integer MAXVAL_SUM_W = MOD_W + RES_STEPS + 1;
+  localparam integer MAXVAL_MULTIPLES_W = ((1 << RES_STEPS) - 1) * MAXVAL_SUM_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -348,11 +349,22 @@ module fb_ctx_seq #(
       .multiples_o(maxval_multiples)
   );
 
-  fb_resid_sum #(
+  // the weights are summed in one cycle and reduced in the next, which the line head covers
+  wire [MAXVAL_SUM_W-1:0] maxval_sum;
+  reg [MAXVAL_SUM_W-1:0] maxval_sum_q;
+
+  fb_resid_weigh #(
       .VALUE_W(PX_W)
-  ) u_maxval_res (
+  ) u_maxval_sum (
       .value_i(maxval_q),
       .weights_i(maxval_weights_q),
+      .sum_o(maxval_sum)
+  );
+
+  fb_resid_reduce #(
+      .VALUE_W(PX_W)
+  ) u_maxval_res (
+      .sum_i(maxval_sum_q),
       .multiples_i(maxval_multiples_q),
       .res_o(maxval_res_now)
   );
@@ -360,6 +372,7 @@ module fb_ctx_seq #(
   always @(posedge clk_i) begin
     maxval_weights_q <= maxval_weights;
     maxval_multiples_q <= maxval_multiples;
+    maxval_sum_q <= maxval_sum;
     maxval_q <= maxval_now;
     maxval_res_q <= maxval_res_now;
     range_scaled_q <= range_scaled_now;

@@ -26,7 +26,6 @@ module fb_ctxupd #(
   wire signed [CTX_B_W-1:0] b_old;
   wire signed [CTX_C_W-1:0] c_old;
   wire [CTX_N_W-1:0] n_old;
-  wire [ERR_W-1:0] magnitude;
   wire [A_SUM_W-1:0] a_sum;
   wire signed [SUM_W-1:0] b_sum;
   wire halve;
@@ -42,9 +41,15 @@ module fb_ctxupd #(
   assign c_old = ctx_i[CTX_C_LSB+:CTX_C_W];
   assign n_old = ctx_i[CTX_N_LSB+:CTX_N_W];
 
-  // accumulate
-  assign magnitude = err_i[ERR_W-1] ? (~err_i + 1'b1) : err_i;
-  assign a_sum = {1'b0, a_old} + {{(A_SUM_W - ERR_W) {1'b0}}, magnitude};
+  // accumulate: A adds the magnitude of the error, both signs formed beside the test of its sign
+  wire [A_SUM_W-1:0] error_wide;
+  wire [A_SUM_W-1:0] a_plus;
+  wire [A_SUM_W-1:0] a_minus;
+
+  assign error_wide = {{(A_SUM_W - ERR_W) {err_i[ERR_W-1]}}, err_i};
+  assign a_plus = {1'b0, a_old} + error_wide;
+  assign a_minus = {1'b0, a_old} - error_wide;
+  assign a_sum = err_i[ERR_W-1] ? a_minus : a_plus;
   assign b_sum = {{(SUM_W - CTX_B_W) {b_old[CTX_B_W-1]}}, b_old} +
       {err_scaled_i[SCALED_W-1], err_scaled_i};
 
@@ -55,25 +60,30 @@ module fb_ctxupd #(
   assign n_kept = (halve ? (n_old >> 1) : n_old) + 1'b1;
   assign n_next = {{(SUM_W - CTX_N_W) {1'b0}}, n_kept};
 
-  // bias correction
+  // bias correction. Each bound of B is compared with the kept B at once, the second bound
+  // of each side moved by N, so no compare waits for a sum
+  wire falls;
+  wire rises;
+  wire falls_far;
+  wire rises_far;
+
+  assign falls = b_kept <= -n_next;
+  assign rises = b_kept > 0;
+  assign falls_far = b_kept <= -(n_next + n_next);
+  assign rises_far = b_kept > n_next;
+
   always @(*) begin
     b_new = b_kept;
     c_new = c_old;
-    if (b_kept <= -n_next) begin
-      b_new = b_kept + n_next;
+    if (falls) begin
+      b_new = falls_far ? (1 - n_next) : (b_kept + n_next);
       if (c_old != C_MIN) begin
         c_new = c_old - 1'b1;
       end
-      if (b_new <= -n_next) begin
-        b_new = 1 - n_next;
-      end
-    end else if (b_kept > 0) begin
-      b_new = b_kept - n_next;
+    end else if (rises) begin
+      b_new = rises_far ? {SUM_W{1'b0}} : (b_kept - n_next);
       if (c_old != C_MAX) begin
         c_new = c_old + 1'b1;
-      end
-      if (b_new > 0) begin
-        b_new = 0;
       end
     end
   end

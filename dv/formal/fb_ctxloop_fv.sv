@@ -340,6 +340,22 @@ module fb_ctxloop_fv #(
   end
 
   // inductive strengthening: where each copy of the watched context stands against the reference
+  function automatic logic [4:0] mod_add5(input logic [4:0] left, input logic [4:0] right,
+                                          input logic [4:0] base);
+    logic [5:0] sum;
+    sum = {1'b0, left} + {1'b0, right};
+    return (sum >= {1'b0, base}) ? 5'(sum - {1'b0, base}) : sum[4:0];
+  endfunction
+
+  function automatic logic [4:0] mod_neg5(input logic [4:0] value, input logic [4:0] base);
+    return (value == 5'd0) ? 5'd0 : base - value;
+  endfunction
+
+  logic [4:0] modulus;
+  logic [4:0] one_res;
+  assign modulus = {u_loop.loop_near_q, 1'b1};
+  assign one_res = (u_loop.loop_near_q == 4'd0) ? 5'd0 : 5'd1;
+
   logic w_watched;
   logic [CTX_W-1:0] w_input;
 
@@ -357,6 +373,11 @@ module fb_ctxloop_fv #(
         assert (l_ctx_watched == (w_watched ? w_input : reference));
       end
       if (u_loop.p1_valid_q) assert (view_row == u_loop.p1_row_q);
+      if (!first_cycle) assert (u_loop.loop_near_q == near_q);
+      if (u_loop.u_valid_q) begin
+        assert (u_loop.u_c_res_down_q == mod_add5(u_loop.u_c_res_q, mod_neg5(one_res, modulus), modulus));
+        assert (u_loop.u_c_res_up_q == mod_add5(u_loop.u_c_res_q, one_res, modulus));
+      end
       if (u_loop.u_valid_q) assert (u_loop.u_bank_hot_q == BANKS'(1) << u_loop.u_bank_q);
       if (u_loop.w_valid_q) assert (u_loop.w_bank_hot_q == BANKS'(1) << u_loop.w_bank_q);
       if (w_watched) assert (u_loop.w_c_res_q == w_c_res_expected);
