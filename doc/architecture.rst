@@ -92,7 +92,8 @@ is decided on its low byte, because the bias moves it by at most 128, and Ix les
 five low bits, because the offset is at most 15. fb_ctx_recon holds this arithmetic and fb_ctx_fwd the update
 stage, whose full update reaches the next pixel's register and, through the store's forwarding, the rows
 read later, including the halving step. Ra is kept in three copies that load together, one for the q3
-compares, one for the reconstruction and one for the run unit.
+compares, one for the reconstruction and one for the run unit. The first pixel of a line takes Ra from the
+row above, loaded as it enters the loop stage, because lines never overlap in the loop.
 
 The line constants (NEAR, the modulus, MAXVAL and its residue, the range and its scaled forms, the inverse of
 2 x NEAR + 1 and T1 to T3) are registered by fb_ctx_seq at the line start or within the next three cycles,
