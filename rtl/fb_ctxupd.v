@@ -88,6 +88,10 @@ module fb_ctxupd #(
     end
   end
 
+  // the corrected B lies within the range of its field
+  wire [SUM_W-CTX_B_W-1:0] unused_b_top;
+  assign unused_b_top = b_new[SUM_W-1:CTX_B_W];
+
   assign ctx_o[CTX_A_LSB+:CTX_A_W] = a_kept;
   assign ctx_o[CTX_B_LSB+:CTX_B_W] = b_new[CTX_B_W-1:0];
   assign ctx_o[CTX_C_LSB+:CTX_C_W] = c_new;
