@@ -256,6 +256,8 @@ module fb_ctx #(
   wire run_word_valid;
   wire [WORD_W-1:0] run_src;
   wire [WORD_W-1:0] run_above;
+  wire [PX_PER_WORD*MOD_W-1:0] run_src_res;
+  wire [PX_PER_WORD*MOD_W-1:0] run_above_res;
   wire word_is_last;
   wire [POS_W-1:0] pos;
   wire run_resume;
@@ -278,6 +280,7 @@ module fb_ctx #(
       .near_i(line_near),
       .band_i(line_band),
       .p0_i(line_p0),
+      .p0_load_i(head_symbol),
       .t1_i(line_t1),
       .t2_i(line_t2),
       .t3_i(line_t3),
@@ -315,6 +318,8 @@ module fb_ctx #(
       .run_word_valid_o(run_word_valid),
       .run_src_o(run_src),
       .run_above_o(run_above),
+      .run_src_res_o(run_src_res),
+      .run_above_res_o(run_above_res),
       .word_last_o(word_is_last),
       .pos_o(pos),
       .run_resume_i(run_resume),
@@ -350,6 +355,7 @@ module fb_ctx #(
       .maxval_res_i(line_maxval_res),
       .range_scaled_i(line_range_scaled),
       .half_scaled_i(line_half_scaled),
+      .range_i(line_range),
       .inverse_i(line_inverse),
       .t1_i(line_t1),
       .t2_i(line_t2),
@@ -427,6 +433,8 @@ module fb_ctx #(
       .word_valid_i(run_word_valid),
       .word_src_i(run_src),
       .word_above_i(run_above),
+      .word_src_res_i(run_src_res),
+      .word_above_res_i(run_above_res),
       .word_last_i(word_is_last),
       .pos_i(pos),
       .run_index_i(run_index),

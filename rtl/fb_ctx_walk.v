@@ -11,6 +11,7 @@ module fb_ctx_walk #(
     near_i,
     band_i,
     p0_i,
+    p0_load_i,
     t1_i,
     t2_i,
     t3_i,
@@ -48,6 +49,8 @@ module fb_ctx_walk #(
     run_word_valid_o,
     run_src_o,
     run_above_o,
+    run_src_res_o,
+    run_above_res_o,
     word_last_o,
     pos_o,
     run_resume_i,
@@ -67,6 +70,11 @@ module fb_ctx_walk #(
   localparam integer POS_W = 3;
   localparam integer STEP_W = 4;
   localparam integer Q_W = 4;
+  localparam integer RES_WORD_W = PX_PER_WORD * MOD_W;
+  localparam integer RES_STEPS = $clog2(PX_W);
+  localparam integer RES_SUM_W = MOD_W + RES_STEPS + 1;
+  localparam integer WEIGHTS_W = PX_W * MOD_W;
+  localparam integer MULTIPLES_W = ((1 << RES_STEPS) - 1) * RES_SUM_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -78,6 +86,7 @@ module fb_ctx_walk #(
   input wire [NEAR_W-1:0] near_i;
   input wire band_i;
   input wire [PX_W-1:0] p0_i;
+  input wire p0_load_i;
   input wire [THRESH_W-1:0] t1_i;
   input wire [THRESH_W-1:0] t2_i;
   input wire [THRESH_W-1:0] t3_i;
@@ -115,6 +124,8 @@ module fb_ctx_walk #(
   output wire run_word_valid_o;
   output wire [WORD_W-1:0] run_src_o;
   output wire [WORD_W-1:0] run_above_o;
+  output wire [RES_WORD_W-1:0] run_src_res_o;
+  output wire [RES_WORD_W-1:0] run_above_res_o;
   output wire word_last_o;
   output wire [POS_W-1:0] pos_o;
   input wire run_resume_i;
@@ -129,7 +140,23 @@ module fb_ctx_walk #(
 
   // copies of the line constants beside their readers, loaded from the line registers during
   // the line head; kept apart so that no register drives every residue unit of the lane
-  (* keep *) reg [NEAR_W-1:0] res_near_q;
+  // the word residues read the weights of each bit and the multiples of 2 * NEAR + 1 from
+  // registers, one set for the source and one for the row above, instead of decoding NEAR
+  // in every unit
+  (* keep *) reg [WEIGHTS_W-1:0] src_weights_q;
+  (* keep *) reg [MULTIPLES_W-1:0] src_multiples_q;
+  (* keep *) reg [WEIGHTS_W-1:0] above_weights_q;
+  (* keep *) reg [MULTIPLES_W-1:0] above_multiples_q;
+  wire [WEIGHTS_W-1:0] line_weights;
+  wire [MULTIPLES_W-1:0] line_multiples;
+
+  fb_resid_table #(
+      .VALUE_W(PX_W)
+  ) u_table (
+      .near_i(near_i),
+      .weights_o(line_weights),
+      .multiples_o(line_multiples)
+  );
   (* keep *) reg [NEAR_W-1:0] grad_near_q;
   (* keep *) reg [THRESH_W-1:0] grad_t1_q;
   (* keep *) reg [THRESH_W-1:0] grad_t2_q;
@@ -137,7 +164,10 @@ module fb_ctx_walk #(
   (* keep *) reg lossless_q;
 
   always @(posedge clk_i) begin
-    res_near_q  <= near_i;
+    src_weights_q <= line_weights;
+    src_multiples_q <= line_multiples;
+    above_weights_q <= line_weights;
+    above_multiples_q <= line_multiples;
     grad_near_q <= near_i;
     grad_t1_q   <= t1_i;
     grad_t2_q   <= t2_i;
@@ -157,9 +187,17 @@ module fb_ctx_walk #(
   (* keep *) reg [POS_W-1:0] pos_above_q;
   reg [1:0] window_count_q;
   reg [WORDS_W-1:0] words_in_q;
+  reg stage_valid_q;
+  reg [WORD_W-1:0] stage_src_q;
+  reg [WORD_W-1:0] stage_above_q;
+  reg [PX_PER_WORD*RES_SUM_W-1:0] stage_src_sum_q;
+  reg [PX_PER_WORD*RES_SUM_W-1:0] stage_above_sum_q;
   reg [WORD_W-1:0] window_src_q[0:1];
   reg [WORD_W-1:0] window_above_q[0:1];
   reg [PX_W-1:0] left_above_q;
+  reg [RES_WORD_W-1:0] window_src_res_q[0:1];
+  reg [RES_WORD_W-1:0] window_above_res_q[0:1];
+  reg [MOD_W-1:0] left_res_q;
   wire line_walked;
 
   assign line_walked = (word_q == words_i);
@@ -176,6 +214,7 @@ module fb_ctx_walk #(
   wire release_word;
   wire pop;
   wire [1:0] pop_count;
+  wire take;
   wire push;
   wire [WORD_W-1:0] current_src;
   wire [WORD_W-1:0] current_above;
@@ -186,9 +225,11 @@ module fb_ctx_walk #(
       ((window_count_q == 2'd2) && (pos_q != {POS_W{1'b1}})) :
       ((window_count_q != 2'd0) &&
       ((pos_q != {POS_W{1'b1}}) || word_is_last || (window_count_q == 2'd2))));
+  // a word waits one cycle in the stage, where its residues are formed, before the window
+  assign push = stage_valid_q && (window_count_q != 2'd2);
   assign lb_word_ready_o = (head_i || code_i) && !lb_line_start_i &&
-      (words_in_q != words_i) && (window_count_q != 2'd2);
-  assign push = lb_word_valid_i && lb_word_ready_o;
+      (words_in_q != words_i) && (!stage_valid_q || push);
+  assign take = lb_word_valid_i && lb_word_ready_o;
   assign pos_sum = {1'b0, pos_q} + step;
   assign word_cross = pos_sum[POS_W];
   assign current_src = ahead_src_q ? window_src_q[1] : window_src_q[0];
@@ -202,54 +243,71 @@ module fb_ctx_walk #(
     end
   endfunction
 
-  // residues of the current word, for the loop and for a run's interruption pixel
-  wire [PX_PER_WORD*MOD_W-1:0] src_res;
-  wire [PX_PER_WORD*MOD_W-1:0] above_line_res;
-  wire [PX_PER_WORD*MOD_W-1:0] above_res;
+  // residues of each word, in two steps: the weights of its set bits are summed as it enters
+  // the stage, and the sums are reduced as it leaves for the window, so that the pixel selects
+  // and the run's interruption pixel only pick registered residues
+  wire [PX_PER_WORD*RES_SUM_W-1:0] take_src_sum;
+  wire [PX_PER_WORD*RES_SUM_W-1:0] take_above_sum;
+  wire [RES_WORD_W-1:0] push_src_res;
+  wire [RES_WORD_W-1:0] push_above_res;
+  wire [RES_WORD_W-1:0] src_res;
+  wire [RES_WORD_W-1:0] above_line_res;
+  wire [RES_WORD_W-1:0] above_res;
   wire [PX_W-1:0] left_above;
   wire [MOD_W-1:0] left_res;
-  wire [MOD_W-1:0] p0_res;
+  reg [MOD_W-1:0] p0_res_q;
 
   genvar pixel_index;
   generate
     for (pixel_index = 0; pixel_index < PX_PER_WORD; pixel_index = pixel_index + 1) begin : g_res
-      fb_resid #(
+      fb_resid_weigh #(
           .VALUE_W(PX_W)
-      ) u_src_res (
-          .value_i(current_src[pixel_index*PX_W+:PX_W]),
-          .near_i (res_near_q),
-          .res_o  (src_res[pixel_index*MOD_W+:MOD_W])
+      ) u_src_sum (
+          .value_i(lb_word_src_i[pixel_index*PX_W+:PX_W]),
+          .weights_i(src_weights_q),
+          .sum_o(take_src_sum[pixel_index*RES_SUM_W+:RES_SUM_W])
       );
 
-      fb_resid #(
+      fb_resid_weigh #(
+          .VALUE_W(PX_W)
+      ) u_above_sum (
+          .value_i(lb_word_above_i[pixel_index*PX_W+:PX_W]),
+          .weights_i(above_weights_q),
+          .sum_o(take_above_sum[pixel_index*RES_SUM_W+:RES_SUM_W])
+      );
+
+      fb_resid_reduce #(
+          .VALUE_W(PX_W)
+      ) u_src_res (
+          .sum_i(stage_src_sum_q[pixel_index*RES_SUM_W+:RES_SUM_W]),
+          .multiples_i(src_multiples_q),
+          .res_o(push_src_res[pixel_index*MOD_W+:MOD_W])
+      );
+
+      fb_resid_reduce #(
           .VALUE_W(PX_W)
       ) u_above_res (
-          .value_i(current_above[pixel_index*PX_W+:PX_W]),
-          .near_i (res_near_q),
-          .res_o  (above_line_res[pixel_index*MOD_W+:MOD_W])
+          .sum_i(stage_above_sum_q[pixel_index*RES_SUM_W+:RES_SUM_W]),
+          .multiples_i(above_multiples_q),
+          .res_o(push_above_res[pixel_index*MOD_W+:MOD_W])
       );
     end
   endgenerate
 
+  assign src_res = ahead_src_q ? window_src_res_q[1] : window_src_res_q[0];
+  assign above_line_res = ahead_above_q ? window_above_res_q[1] : window_above_res_q[0];
   assign left_above = ahead_above_q ? pixel_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
+  assign left_res = ahead_above_q ? window_above_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W] : left_res_q;
 
-  fb_resid #(
-      .VALUE_W(PX_W)
-  ) u_left_res (
-      .value_i(left_above),
-      .near_i (res_near_q),
-      .res_o  (left_res)
-  );
+  // the constant row above a band's first line is its first source pixel, whose residue the
+  // window already holds when the sequencer takes the pixel
+  always @(posedge clk_i) begin
+    if (p0_load_i) begin
+      p0_res_q <= window_src_res_q[0][0+:MOD_W];
+    end
+  end
 
-  fb_resid #(
-      .VALUE_W(PX_W)
-  ) u_p0_res (
-      .value_i(p0_i),
-      .near_i (res_near_q),
-      .res_o  (p0_res)
-  );
-
-  assign above_res = band_i ? {PX_PER_WORD{p0_res}} : above_line_res;
+  assign above_res = band_i ? {PX_PER_WORD{p0_res_q}} : above_line_res;
 
   // rows above a band's first line are the constant P0
   wire [PX_W-1:0] ix;
@@ -284,7 +342,7 @@ module fb_ctx_walk #(
 
   assign ix_res = src_res[pos_src_q*MOD_W+:MOD_W];
   assign rb_res = above_res[pos_above_q*MOD_W+:MOD_W];
-  assign rc_res = band_i ? p0_res : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
+  assign rc_res = band_i ? p0_res_q : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
       ((pos_above_q != {POS_W{1'b0}}) ? above_res[pos_left*MOD_W+:MOD_W] : left_res));
 
   // gradients known ahead: q1, q2, sign and the context row
@@ -420,7 +478,7 @@ module fb_ctx_walk #(
       ahead_src_q <= 1'b0;
       ahead_above_q <= 1'b0;
     end else begin
-      if (push) begin
+      if (take) begin
         words_in_q <= words_in_q + 1'b1;
       end
       if (advance_i && run_slow) begin
@@ -454,25 +512,56 @@ module fb_ctx_walk #(
     end
   end
 
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (line_start_i) begin
+      stage_valid_q <= 1'b0;
+    end else if (take) begin
+      stage_valid_q <= 1'b1;
+    end else if (push) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (take) begin
+      stage_src_q <= lb_word_src_i;
+      stage_above_q <= lb_word_above_i;
+      stage_src_sum_q <= take_src_sum;
+      stage_above_sum_q <= take_above_sum;
+    end
+  end
+
   // two words leave at once only when the run's word was the second and the run left it
   always @(posedge clk_i) begin
     if (pop_count == 2'd2) begin
       left_above_q <= pixel_of(window_above_q[1], {POS_W{1'b1}});
+      left_res_q <= window_above_res_q[1][(PX_PER_WORD-1)*MOD_W+:MOD_W];
     end else if (pop_count == 2'd1) begin
       left_above_q <= pixel_of(window_above_q[0], {POS_W{1'b1}});
+      left_res_q <= window_above_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W];
       window_src_q[0] <= window_src_q[1];
       window_above_q[0] <= window_above_q[1];
+      window_src_res_q[0] <= window_src_res_q[1];
+      window_above_res_q[0] <= window_above_res_q[1];
       if (push && (window_count_q == 2'd1)) begin
-        window_src_q[0]   <= lb_word_src_i;
-        window_above_q[0] <= lb_word_above_i;
+        window_src_q[0] <= stage_src_q;
+        window_above_q[0] <= stage_above_q;
+        window_src_res_q[0] <= push_src_res;
+        window_above_res_q[0] <= push_above_res;
       end
     end else if (push) begin
       if (window_count_q == 2'd0) begin
-        window_src_q[0]   <= lb_word_src_i;
-        window_above_q[0] <= lb_word_above_i;
+        window_src_q[0] <= stage_src_q;
+        window_above_q[0] <= stage_above_q;
+        window_src_res_q[0] <= push_src_res;
+        window_above_res_q[0] <= push_above_res;
       end else begin
-        window_src_q[1]   <= lb_word_src_i;
-        window_above_q[1] <= lb_word_above_i;
+        window_src_q[1] <= stage_src_q;
+        window_above_q[1] <= stage_above_q;
+        window_src_res_q[1] <= push_src_res;
+        window_above_res_q[1] <= push_above_res;
       end
     end
   end
@@ -501,6 +590,9 @@ module fb_ctx_walk #(
   assign run_src_o = run_second ? window_src_q[1] : window_src_q[0];
   assign run_above_o = band_i ? {PX_PER_WORD{p0_i}} :
       (run_second ? window_above_q[1] : window_above_q[0]);
+  assign run_src_res_o = run_second ? window_src_res_q[1] : window_src_res_q[0];
+  assign run_above_res_o = band_i ? {PX_PER_WORD{p0_res_q}} :
+      (run_second ? window_above_res_q[1] : window_above_res_q[0]);
   assign word_last_o = word_is_last;
   assign pos_o = pos_q;
 

@@ -14,6 +14,10 @@ rtl/fb_gradq_sel.v
 rtl/fb_med.v
 rtl/fb_ksel.v
 rtl/fb_modred.v
+rtl/fb_resid_table.v
+rtl/fb_resid_weigh.v
+rtl/fb_resid_reduce.v
+rtl/fb_resid_sum.v
 rtl/fb_resid.v
 rtl/fb_nearq.v
 rtl/fb_nearrec.v
@@ -30,6 +34,8 @@ rtl/fb_rdma_burst.v
 rtl/fb_rdma.v
 rtl/fb_linebuf.v
 rtl/fb_run.v
+rtl/fb_ctx_recon.v
+rtl/fb_ctx_fwd.v
 rtl/fb_ctx_loop.v
 rtl/fb_ctx_seq.v
 rtl/fb_ctx_walk.v

@@ -8,6 +8,10 @@ fb_ctx_model.sv
 ../../../rtl/fb_med.v
 ../../../rtl/fb_ksel.v
 ../../../rtl/fb_jtab.v
+../../../rtl/fb_resid_table.v
+../../../rtl/fb_resid_weigh.v
+../../../rtl/fb_resid_reduce.v
+../../../rtl/fb_resid_sum.v
 ../../../rtl/fb_resid.v
 ../../../rtl/fb_nearq.v
 ../../../rtl/fb_modred.v
@@ -20,6 +24,8 @@ fb_ctx_model.sv
 ../../../rtl/fb_ram_tile.v
 ../../../rtl/fb_ram_1r1w.v
 ../../../rtl/fb_ctxmem.v
+../../../rtl/fb_ctx_recon.v
+../../../rtl/fb_ctx_fwd.v
 ../../../rtl/fb_ctx_loop.v
 ../../../rtl/fb_run.v
 ../../../rtl/fb_ctx_seq.v
