@@ -23,7 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx_seq.v" -match "*'cfg_now'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx_seq.v" -match "*'stripe_width'*"
 
 // with MAX_BITS 16 the scaled product is one bit wider than the error it is cut to
-lint_off -rule UNUSEDSIGNAL -file "*/fb_ctx_loop.v" -match "*'quotient'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fb_run.v" -match "*'ri_err_wide'*"
 
 // below MAX_BITS 15 the scaled error is narrower than the error bus
