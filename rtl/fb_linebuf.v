@@ -140,13 +140,9 @@ module fb_linebuf #(
   localparam integer OUT_PTR_W = 2;
   localparam integer OUT_COUNT_W = 3;
   localparam integer OUT_W = 2 * WORD_W + 1;
-  localparam integer SRC_BANK_DEPTH = 2 * SLOT_ROWS;
   localparam integer REC_SLOT_W = (DECODER != 0) ? DEC_SLOT_W : 1;
-  localparam integer REC_DEPTH = (1 << REC_SLOT_W) * (1 << WORD_ADDR_W);
-  localparam integer REC_ADDR_W = WORD_ADDR_W + REC_SLOT_W;
   localparam integer PX_FIELD_W = 16;
 
-  genvar g;
   integer i;
 
   // slot state
@@ -232,9 +228,9 @@ module fb_linebuf #(
   wire [HALF_W-1:0] odd_data;
   wire [WORD_W-1:0] rec_data;
   wire [WB_WORD_W-1:0] wb_data;
-  wire [WORD_W-1:0] rec_wr_mask;
   reg s1_odd_q;
   wire wdma_gnt;
+  wire wdma_read;
   wire [AXI_DATA_W-1:0] window;
   wire [8*WORD_BYTES_MAX-1:0] word_bytes_le;
   reg [WORD_W-1:0] src_word;
@@ -453,141 +449,53 @@ module fb_linebuf #(
                                     half_first[HALF_INDEX_W-1:1];
   assign odd_row = half_first[HALF_INDEX_W-1:1];
 
+  // a decoder lane has no source slots
   generate
-    if (DECODER == 0) begin : g_source
-      fb_ram_1r1w #(
-          .WIDTH  (HALF_W),
-          .DEPTH  (SRC_BANK_DEPTH),
-          .MASK_EN(0)
-      ) u_even (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .wr_en_i(rdma_wr_en_i),
-          .wr_addr_i({rdma_wr_slot_i, rdma_wr_row_i}),
-          .wr_data_i(rdma_wr_data_i[HALF_W-1:0]),
-          .wr_mask_i({HALF_W{1'b1}}),
-          .rd_en_i(issue),
-          .rd_addr_i({head_q, even_row}),
-          .rd_data_o(even_data)
-      );
-
-      fb_ram_1r1w #(
-          .WIDTH  (HALF_W),
-          .DEPTH  (SRC_BANK_DEPTH),
-          .MASK_EN(0)
-      ) u_odd (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .wr_en_i(rdma_wr_en_i),
-          .wr_addr_i({rdma_wr_slot_i, rdma_wr_row_i}),
-          .wr_data_i(rdma_wr_data_i[AXI_DATA_W-1:HALF_W]),
-          .wr_mask_i({HALF_W{1'b1}}),
-          .rd_en_i(issue),
-          .rd_addr_i({head_q, odd_row}),
-          .rd_data_o(odd_data)
-      );
-    end else begin : g_no_source
-      // a decoder lane has no source slots
+    if (DECODER != 0) begin : g_no_source
       /* verilator lint_off UNUSEDSIGNAL */
       wire source_unused;
-      assign source_unused = ^{rdma_wr_data_i, src_valid_q, tag_frame_q[0], tag_frame_q[1],
-                               tag_line_q[0], tag_line_q[1], tag_last_q, even_row, odd_row,
-                               half_first};
+      assign source_unused = ^{src_valid_q, tag_frame_q[0], tag_frame_q[1], tag_line_q[0],
+                               tag_line_q[1], tag_last_q};
       /* verilator lint_on UNUSEDSIGNAL */
-      assign even_data = {HALF_W{1'b0}};
-      assign odd_data = {HALF_W{1'b0}};
-    end
-  endgenerate
-
-  // reconstructed slots
-  generate
-    for (g = 0; g < PX_PER_WORD; g = g + 1) begin : g_mask
-      assign rec_wr_mask[g*MAX_BITS+:MAX_BITS] = {MAX_BITS{lb_wr_mask_i[g]}};
     end
   endgenerate
 
   // a line concealed as zeros needs no read, so it is never refused
   assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && (svc_zero_q || !issue);
   assign lb_rd_gnt_o = wdma_gnt;
+  assign wdma_read = wdma_gnt && !svc_zero_q;
 
-  generate
-    if (DECODER != 0) begin : g_rec_banks
-      // even and odd words in two banks, so the write dma reads 16 pixels a cycle
-      localparam integer BANK_DEPTH = REC_DEPTH / 2;
-      localparam integer BANK_ADDR_W = REC_ADDR_W - 1;
-      wire [BANK_ADDR_W-1:0] wr_row;
-      wire [BANK_ADDR_W-1:0] issue_row;
-      wire [BANK_ADDR_W-1:0] wdma_row;
-      wire [BANK_ADDR_W-1:0] rd_row;
-      wire wdma_read;
-      wire [WORD_W-1:0] even_word;
-      wire [WORD_W-1:0] odd_word;
-
-      assign wr_row = {write_sel, lb_wr_word_i[WORD_ADDR_W-1:1]};
-      assign issue_row = {above_sel, issued_q[WORD_ADDR_W-1:1]};
-      assign wdma_row = {svc_sel, wdma_rd_word_i};
-      assign rd_row = issue ? issue_row : wdma_row;
-      assign wdma_read = wdma_gnt && !svc_zero_q;
-
-      fb_ram_1r1w #(
-          .WIDTH  (WORD_W),
-          .DEPTH  (BANK_DEPTH),
-          .MASK_EN(1)
-      ) u_rec_even (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .wr_en_i(lb_wr_en_i && !lb_wr_word_i[0]),
-          .wr_addr_i(wr_row),
-          .wr_data_i(lb_wr_data_i),
-          .wr_mask_i(rec_wr_mask),
-          .rd_en_i((issue && !issued_q[0]) || wdma_read),
-          .rd_addr_i(rd_row),
-          .rd_data_o(even_word)
-      );
-
-      fb_ram_1r1w #(
-          .WIDTH  (WORD_W),
-          .DEPTH  (BANK_DEPTH),
-          .MASK_EN(1)
-      ) u_rec_odd (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .wr_en_i(lb_wr_en_i && lb_wr_word_i[0]),
-          .wr_addr_i(wr_row),
-          .wr_data_i(lb_wr_data_i),
-          .wr_mask_i(rec_wr_mask),
-          .rd_en_i((issue && issued_q[0]) || wdma_read),
-          .rd_addr_i(rd_row),
-          .rd_data_o(odd_word)
-      );
-
-      assign rec_data = s1_odd_q ? odd_word : even_word;
-      assign wb_data  = {odd_word, even_word};
-    end else begin : g_rec_single
-      fb_ram_1r1w #(
-          .WIDTH  (WORD_W),
-          .DEPTH  (REC_DEPTH),
-          .MASK_EN(1)
-      ) u_reconstructed (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .wr_en_i(lb_wr_en_i),
-          .wr_addr_i({write_sel, lb_wr_word_i}),
-          .wr_data_i(lb_wr_data_i),
-          .wr_mask_i(rec_wr_mask),
-          .rd_en_i(issue),
-          .rd_addr_i({above_sel, issued_q[WORD_ADDR_W-1:0]}),
-          .rd_data_o(rec_data)
-      );
-
-      // an encoder lane has no write-back
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire write_back_unused;
-      assign write_back_unused = ^{svc_sel, wdma_rd_word_i, s1_odd_q};
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign wb_data = {WB_WORD_W{1'b0}};
-    end
-  endgenerate
+  fb_linebuf_banks #(
+      .MAX_BITS(MAX_BITS),
+      .DECODER (DECODER)
+  ) u_banks (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .src_wr_en_i(rdma_wr_en_i),
+      .src_wr_slot_i(rdma_wr_slot_i),
+      .src_wr_row_i(rdma_wr_row_i),
+      .src_wr_data_i(rdma_wr_data_i),
+      .src_rd_en_i(issue),
+      .src_rd_slot_i(head_q),
+      .src_even_row_i(even_row),
+      .src_odd_row_i(odd_row),
+      .src_even_data_o(even_data),
+      .src_odd_data_o(odd_data),
+      .rec_wr_en_i(lb_wr_en_i),
+      .rec_wr_word_i(lb_wr_word_i),
+      .rec_wr_mask_i(lb_wr_mask_i),
+      .rec_wr_data_i(lb_wr_data_i),
+      .rec_write_slot_i(write_sel),
+      .rec_above_slot_i(above_sel),
+      .rec_svc_slot_i(svc_sel),
+      .rec_issue_i(issue),
+      .rec_issued_i(issued_q[WORD_ADDR_W-1:0]),
+      .rec_odd_i(s1_odd_q),
+      .rec_data_o(rec_data),
+      .wb_rd_en_i(wdma_read),
+      .wb_rd_word_i(wdma_rd_word_i),
+      .wb_data_o(wb_data)
+  );
 
   // read pipeline
   always @(posedge clk_i or negedge rst_ni) begin

@@ -28,6 +28,7 @@ rtl/fb_ctxmem.v
 rtl/fb_rdma_seq.v
 rtl/fb_rdma_burst.v
 rtl/fb_rdma.v
+rtl/fb_linebuf_banks.v
 rtl/fb_linebuf.v
 rtl/fb_run.v
 rtl/fb_ctx_loop.v

@@ -8,6 +8,7 @@ rtl/fb_fifo.v
 rtl/fb_rdma_seq.v
 rtl/fb_rdma_burst.v
 rtl/fb_rdma.v
+rtl/fb_linebuf_banks.v
 rtl/fb_linebuf.v
 dv/checkers/fb_fifo_chk.sv
 dv/checkers/fb_linebuf_chk.sv
