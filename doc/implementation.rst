@@ -36,6 +36,12 @@ misses the clock by more than about 15%, synthesis stops working on the paths th
 and the whole netlist is built slower, so the other slacks of such a run are no longer a measure of their own
 logic.
 
+That judgement is made once for the whole build, and a large build is judged and built less tightly than one
+unit alone, so a unit that meets with a few hundredths of a nanosecond alone can miss inside the block (see
+`Whole block against one lane`_). A unit run also gives its ports the 2.5 ns of the block's own ports. Inside
+the block a path that leaves one unit and enters another has a single period for both parts, which no unit
+run checks.
+
 Full design
 -----------
 
@@ -75,6 +81,81 @@ Most registers are the context stores. Every lane keeps its 9 banks of 41 contex
 decoder lane keeps k beside them in a second store of the same shape. The loop reads a whole row of 9
 candidates in one cycle, and each bank is below the 4,096 bits at which the RAM wrapper maps an array to a
 macro.
+
+Whole block against one lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The encoder loop that limits ``make synth`` (-3.54 ns) meets the clock by 0.05 ns in ``make syn-unit
+UNIT=fb_enc_lane``, and the decoder lane meets by 0.02 ns in ``make syn-unit UNIT=fb_dec_lane``. All three runs
+read the RTL of commit cc62718, which gives the same figures as run D. The same loop paths were timed in the
+netlists of the block and of the lane, with ideal clocks and wires from the placement density: the encoder's
+forwarded context (``u_ctx.u_loop.update_range_q`` to ``u_ctx.u_loop.ra_q``, lane 1 of the block) and the
+decoder's reconstruction (``u_dlane.d_rc_q`` to ``u_dlane.ra_q``, lane 2 of the block).
+
+======================================  ==============  ==============  ==============  ==============
+Figure                                  Encoder, block  Encoder, alone  Decoder, block  Decoder, alone
+======================================  ==============  ==============  ==============  ==============
+Cells on the path                                  114              72              77              82
+Cells of the smallest drive                         58              46              67              43
+Sum of the cell delays (ns)                      19.13           14.05           20.73           13.69
+Mean load of a net on the path (fF)               17.0            18.3            20.9            16.0
+Largest fan-out on the path                          7               8               8               8
+Slack, ideal clocks (ns)                         -7.15           -2.09           -8.77           -1.71
+======================================  ==============  ==============  ==============  ==============
+
+The nets of these paths carry the same loads in both builds, and none drives more than 8 pins. The wire
+figures of the estimate do not change with the die either: 2.098 fF a sink and 0.289 fF a micrometre of the
+rough placement, over wires of 0.1697 fF and 0.515 ohm a micrometre, in the lane as in the block. Only the
+clock tree grows, from 750 ps for the lane to 1,007 ps for the block, and it counts at the ports, not between
+registers. The difference is in the logic itself. In the block the encoder path is built of 114 cells instead
+of 72, and the decoder path mostly of cells of the smallest drive, so each cell is slower. On the block's
+estimate of the layout the worst path (the same loop, lane 3) runs through 129 cells and arrives at 15.52 ns.
+
+Synthesis judges first whether the clock is in reach. For the encoder lane alone it finds the clock loose, with
+about 2.8 ns to spare in a build for speed, and spends that time on area down to 0.05 ns. For the block it
+finds the clock out of reach and builds every path for a longer period (see `Timing figures`_), so all
+sixteen loops come out late by about the same amount. How much they lose grows with the size of the build.
+The table gives the whole block at fewer lanes, synthesized by the script of ``make synth`` with LANES
+overridden; no make target builds these, and they were run only to find the cause.
+
+=====  ==========  ==========  ===========================================  ===============
+Lanes       Cells  Slack (ns)  Worst path                                   Clock in reach
+=====  ==========  ==========  ===========================================  ===============
+1         353,657       -1.95  receive store read into the decoder's fetch  no
+2         658,998       -1.47  encoder loop, residue of Rb                  yes
+4       1,276,014       -2.27  encoder loop, residue of Rc                  no
+8       2,486,981       -3.54  encoder loop, forwarded context to Ra        no
+=====  ==========  ==========  ===========================================  ===============
+
+The lanes meet alone with a few hundredths of a nanosecond, so any build that works less hard on them
+misses. The following were checked and are not the cause of the 3.5 ns:
+
+* Wires between units. A probe build in which every wire between the units of ``fb_top`` passes a register
+  (a timing probe, not a design) still misses by 3.43 ns on the encoder loop, with the clock out of reach.
+* The reset. One encoder lane behind ``fb_rst_sync`` meets within 0.04 ns, as it does alone.
+* Merged registers. No register under ``keep`` was merged with another. Across lanes, 511 bits were merged,
+  all in the encoder line buffers: the tags of the source slots, which the read DMA writes alike into every
+  lane, so lanes 1 to 7 read the tags of lane 0. Forty flags that every unit sets after reset (``live_q``,
+  ``active_q``) became one register. None of them lies on a loop path, and a layout unit by unit keeps them
+  apart.
+* Nets of high fan-out. The two largest of the 41 nets that drive many register pins are constants. The 706
+  pins of constant 1 are mostly the kept copies of the low 8 bits of MAXVAL in the decoder's candidates, which
+  are always one because the depth is at least 8 bits, and 454 pins take constant 0. Every other net of the
+  list drives 23 register pins: the four bits of each decoder lane's NEAR register and one more net of the
+  same lane. The decoder lane alone has the same seven nets.
+
+Two paths between units miss the clock when the units are put together, although each unit meets alone,
+because a unit run gives its ports the 2.5 ns of the block's own ports:
+
+* The receive store's read data leaves ``fb_rxparse`` at 5.8 ns, the read time of its macro, and the decoder's
+  fetch places it in the bit window and counts its zeros in the same cycle. With the data arriving at 5.8 ns
+  the decoder lane alone misses by 0.42 ns; in the one-lane block it is the worst path.
+* The write-back handshake runs from a decoder lane's offer (3.6 ns) through the write DMA's round-robin
+  pick to the take, and back into the lane's concealment writer, whose run counter needs 8.9 ns after the
+  take. ``fb_wdma`` alone with the lane's offer time and the take due at 3.6 ns misses by 2.30 ns.
+
+Both need a register on one side of the interface. Neither sets the 3.5 ns: with all such paths cut, the block
+misses by as much.
 
 Units
 -----
