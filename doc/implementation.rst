@@ -157,6 +157,18 @@ because a unit run gives its ports the 2.5 ns of the block's own ports:
 Both need a register on one side of the interface. Neither sets the 3.5 ns: with all such paths cut, the block
 misses by as much.
 
+The block is laid out unit by unit, so the same script was also run with the layout's units kept as modules,
+each built once as it is laid out (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``,
+``fb_wdma``, ``fb_linebuf``, ``fb_genc``, ``fb_pack``, ``fb_ctx`` and ``fb_dlane``). Each unit's own estimate in
+that build is then within 0.11 ns of meeting the clock, but for the decoder lane's fetch of the receive store's
+read data (-0.67 ns) and that read data leaving ``fb_rxparse`` (-0.25 ns). The timing of the whole across the
+kept units, which takes longer wires and less repair, still misses by 3.09 ns, on ``u_seq.res_near_q`` to
+``u_seq.maxval_res_q`` of an encoder lane, again with the clock out of reach. Since both builds of the whole
+block miss by about 3 ns, ``tools/synth.tcl`` is left as it is, and the runs above stay comparable. The kept
+build takes 3.4 minutes and 2.5 GB against 16 minutes and 9 GB, and no make target runs it yet. Either way the
+lane loops need margin of their own, beyond the few hundredths of a nanosecond with which they meet alone, to
+meet the clock in the whole block.
+
 Units
 -----
 
