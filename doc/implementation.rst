@@ -132,7 +132,8 @@ misses. The following were checked and are not the cause of the 3.5 ns:
 
 * Wires between units. A probe build in which every wire between the units of ``fb_top`` passes a register
   (a timing probe, not a design) still misses by 3.43 ns on the encoder loop, with the clock out of reach.
-* The reset. One encoder lane behind ``fb_rst_sync`` meets within 0.04 ns, as it does alone.
+* The reset. One encoder lane behind ``fb_rst_sync`` misses by 0.04 ns, against 0.05 ns to spare without it,
+  and the clock stays in reach.
 * Merged registers. No register under ``keep`` was merged with another. Across lanes, 511 bits were merged,
   all in the encoder line buffers: the tags of the source slots, which the read DMA writes alike into every
   lane, so lanes 1 to 7 read the tags of lane 0. Forty flags that every unit sets after reset (``live_q``,
