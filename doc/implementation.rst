@@ -136,8 +136,8 @@ misses. The following were checked and are not the cause of the 3.5 ns:
   and the clock stays in reach.
 * Merged registers. No register under ``keep`` was merged with another. Across lanes, 511 bits were merged,
   all in the encoder line buffers: the tags of the source slots, which the read DMA writes alike into every
-  lane, so lanes 1 to 7 read the tags of lane 0. Forty flags that every unit sets after reset (``live_q``,
-  ``active_q``) became one register. None of them lies on a loop path, and a layout unit by unit keeps them
+  lane, so lanes 1 to 7 read the tags of lane 0. The flags that every unit sets after reset (``live_q``,
+  ``active_q``), forty in the lanes and one in most other units, became one register. None of them lies on a loop path, and a layout unit by unit keeps them
   apart.
 * Nets of high fan-out. The two largest of the 41 nets that drive many register pins are constants. The 706
   pins of constant 1 are mostly the kept copies of the low 8 bits of MAXVAL in the decoder's candidates, which
