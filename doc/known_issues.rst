@@ -35,10 +35,12 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        tested by ``outage_half_frame``, which passes. Owed lines still due when the next frame starts are dropped
        as the interface specification says (6 of 256 in this test).
    * - Concealment of a third run of lost lines
-     - A decoder lane keeps two runs of owed lines. A loss that would start a third run waits until the oldest
-       run is written, and while it waits the lane takes no packet, so reception can wait on concealment once
-       both receive buffers of that lane are full. ``loss_three_runs`` makes three runs meet and passes, but
-       whether the receive port then waited is not measured.
+     - A loss that would start a third run of owed lines makes reception wait until the oldest run is
+       written. The wait follows the pace at which the memory takes writes, and is bounded in *Frogbit-LS
+       interface specification*, section "Receive checks". ``rx_wait_third_run`` holds both receive buffers
+       of a lane full while a third run is pending: its receive port waited 50,894 cycles, 7,074 of them not
+       held back by the memory, within the bound that ``fb_rx_wait_chk`` asserts. The design review's aim that
+       reception never waits on concealment is met only for two runs of owed lines.
    * - Context store check at raw band ends
      - The store check compares no band whose last line is raw, since the encoder's store then holds the raw
        line's updates and both ends discard that state at the reset. Loopback tests in which every band ends on
@@ -52,14 +54,17 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        against a shadow of the rule in the controller's bound checker, the packet stream against the step,
        ceiling and lock rules, and every rate run is recoded by the model with the NEAR of its headers.
    * - Geometry change without a new frame
-     - The interface specification does not say whether a packet that changes WIDTH, HEIGHT, BITS or LANES with
-       the same FRAME and no lower line starts a new frame. The reference model starts one. No test sends it.
+     - Specified in *Frogbit-LS interface specification*: a packet that changes WIDTH, HEIGHT or BITS under the
+       same FRAME starts a new frame. ``geometry_change`` sends a change of BITS only, because the testbench
+       checks one destination geometry, so a change of WIDTH or HEIGHT alone is not tested.
    * - Mutants
-     - 28 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's run
-       unit) is shown equivalent by a bounded check from reset that finds the whole state of both copies equal
-       from the second cycle on, not by an equivalence tool. Mutant 20 is waived with its reason in
-       ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of ``conceal_meets_decode``, where
-       it stops the write master, not by a data check.
+     - 28 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's
+       run unit) is proved equivalent by an unbounded induction proof over two whole decoder lanes from reset
+       (*Frogbit-LS verification*, section "Mutants"), written for SymbiYosys directly, because the
+       equivalence front end eqy compares without a reset and reports the register as different. Mutant 20
+       is waived, because no test can observe it and no proof was made. The reason is in
+       ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of ``conceal_meets_decode``, not
+       by a data check.
    * - Module size
      - fb_dlane.v (968 lines), fb_ctx_loop.v (722) and fb_linebuf.v (687) are above the guide of about 600
        lines. Most of fb_dlane.v is declarations and the port lists of its ten sub-modules.
