@@ -1,0 +1,45 @@
+# layout of one unit of the block, named by DESIGN_NAME, from its synthesized netlist (SYNTH_NETLIST_FILES)
+PNR_HOME := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME ?= fb_txmux
+export VERILOG_FILES = $(abspath $(PNR_HOME)/../../rtl/$(DESIGN_NAME).v)
+export SDC_FILE = $(abspath $(PNR_HOME)/../fb.sdc)
+
+# slow 1.08 V 125 C and fast 1.32 V -40 C
+export CORNERS = slow fast
+
+# sram macros of the ram wrapper
+PNR_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+PNR_MACROS := RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PNR_SRAM)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(PNR_MACROS),$(PNR_SRAM)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(PNR_MACROS),$(PNR_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(PNR_MACROS),$(PNR_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(PNR_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+export PDN_TCL = $(PNR_HOME)/pdn.tcl
+
+# floorplan
+# fb_txmux has 1,192 port bits on 1,152 cells, so its pins and not its cells set the die
+PNR_MACRO_UNITS := fb_pack fb_linebuf fb_rxparse
+ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
+export CORE_UTILIZATION ?= 30
+export MACRO_PLACE_HALO ?= 20 20
+else ifeq ($(DESIGN_NAME),fb_txmux)
+export CORE_UTILIZATION ?= 15
+else
+export CORE_UTILIZATION ?= 45
+endif
+export CORE_ASPECT_RATIO ?= 1
+export PLACE_DENSITY ?= 0.60
+
+# timing repair
+export HOLD_SLACK_MARGIN ?= 0.2
+export TNS_END_PERCENT ?= 100
+
+# fill cells only, because decaps break rule M1.b
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL = 1
+
+# slack per corner, unrouted nets and router violations for the results script
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
