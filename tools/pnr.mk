@@ -1,0 +1,52 @@
+# layout of every unit: gatesyn, then the stock OpenROAD-flow-scripts with laypnr as its OpenROAD
+PDK_ROOT ?= /opt/pdk
+FLOW_HOME ?= /opt/orfs/flow
+PNR_UNITS := fb_txmux fb_rate fb_genc fb_csr fb_rdma fb_wdma fb_pack fb_linebuf fb_rxparse fb_run fb_ctx fb_dlane
+PNR_OUT := $(abspath $(BUILD))/pnr
+PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
+PNR_ROUTER := /usr/local/bin/laypnr
+PNR_CORES ?= 6
+PNR_UNIT_DIR = $(PNR_OUT)/$(UNIT)
+PNR_FLOW_DIR = $(PNR_UNIT_DIR)/flow
+PNR_RESULTS = $(PNR_FLOW_DIR)/results/ihp-sg13g2/$(UNIT)/base
+PNR_KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+PNR_SDC := syn/fb.sdc
+
+# slow corner cells and every sram macro, technology and cell LEF for the wires, the platform's barred cells
+PNR_SYN_FLAGS = --top $(UNIT) -I rtl/include -y rtl +libext+.v rtl/$(UNIT).v \
+    --lib $(PNR_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+    $(addprefix --lib ,$(wildcard $(PNR_KIT)/sg13g2_sram/lib/*_slow_1p08V_125C.lib)) \
+    --lef $(PNR_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef --lef $(PNR_KIT)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+    $(addprefix --lef ,$(wildcard $(PNR_KIT)/sg13g2_sram/lef/*.lef)) \
+    --sdc $(PNR_SDC) --same-polarity \
+    --dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
+    --threads $(PNR_CORES) --stages $(PNR_UNIT_DIR)/stages --stat $(PNR_UNIT_DIR)/synth_stat.txt
+
+.PHONY: pnr pnr-unit
+
+# UNIT=name lays out one unit, else all in turn; a unit that fails does not stop the others
+pnr:
+	@mkdir -p $(PNR_OUT); failed=""; \
+	for unit in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	python3 syn/pnr/results.py --out $(PNR_OUT)/results.txt $(addprefix $(PNR_OUT)/,$(if $(UNIT),$(UNIT),$(PNR_UNITS))) \
+	    || failed="$$failed results"; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: UNIT is not set"; exit 1; }
+	@rm -rf $(PNR_UNIT_DIR) && mkdir -p $(PNR_UNIT_DIR)
+	@echo "pnr: $(UNIT) synthesis"
+	@start=$$(date +%s); \
+	gatesyn $(PNR_SYN_FLAGS) -o $(PNR_UNIT_DIR)/synth.v > $(PNR_UNIT_DIR)/synth.log 2>&1 \
+	    || { tail -20 $(PNR_UNIT_DIR)/synth.log; exit 1; }; \
+	echo "synthesis_s $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/runtime.txt
+	@echo "pnr: $(UNIT) layout"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(UNIT) \
+	    WORK_HOME=$(PNR_FLOW_DIR) FLOW_HOME=$(FLOW_HOME) PDK_ROOT=$(PDK_ROOT) OPENROAD_EXE=$(PNR_ROUTER) \
+	    SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/synth.v NUM_CORES=$(PNR_CORES) > $(PNR_UNIT_DIR)/flow.log 2>&1; \
+	status=$$?; echo "layout_s $$(( $$(date +%s) - start ))" >> $(PNR_UNIT_DIR)/runtime.txt; \
+	test $$status -eq 0 || { tail -20 $(PNR_UNIT_DIR)/flow.log; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/final.v
