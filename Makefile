@@ -10,7 +10,7 @@ INC := rtl/include
 # and MAX_BITS 8 and 12 at other lane counts
 LINT_BUILDS := 1:16 2:16 4:16 8:16 8:8 8:10 8:12 1:8 1:12 2:8 2:9 2:11 2:13 2:14 2:15 4:12
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf test-random mutants coverage model compression syn-unit synth clean
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top test-verilator test-perf test-random mutants coverage model compression syn-unit synth pnr clean
 
 all: lint elab test
 
@@ -82,3 +82,4 @@ clean:
 include tools/syn.mk
 include tools/sim.mk
 include dv/formal/formal.mk
+include tools/pnr.mk
