@@ -41,5 +41,8 @@ export TNS_END_PERCENT ?= 100
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
 
+# hold on the routed layout
+export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/route_hold.tcl
+
 # slack per corner, unrouted nets and router violations for the results script
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
