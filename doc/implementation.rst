@@ -180,6 +180,84 @@ register of fb_genc.
 The two loops are the paths that limit the clock. The others are a shift, an add or a select, well short of
 the period, and sit near zero because synthesis spends the spare time on area (see `Timing figures`_).
 
+Layout
+------
+
+Each unit is laid out alone by ``make pnr UNIT=name``, and ``make pnr`` lays out every unit in turn.
+Synthesis builds the unit at its default parameters against the slow-corner library and ``syn/fb.sdc``, and
+the stock OpenROAD flow scripts of the IHP SG13G2 platform take that netlist through floorplan, placement,
+clock tree, routing and fill to GDS, with the settings of ``syn/pnr/config.mk``. The tools that run each step,
+and the netlists and logs that every unit leaves in ``build/pnr``, are listed in ``tools/README.rst``.
+
+The constraints are those of synthesis, with nothing added for layout. The clock, its uncertainty, the
+minimum and maximum delays at every port and the reset false path are unchanged. Timing is checked at two
+corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C for the cells and -55 C for the SRAM macros, whose
+library has no -40 C view), for both setup and hold, on parasitics extracted from the routed layout. Hold is
+repaired to 0.2 ns of slack (``HOLD_SLACK_MARGIN``) so that the fast corner keeps a margin.
+
+The reset input reaches only the asynchronous reset pins of the registers and is a false path, so data pins
+are the only timed ends. This matters most before placement, where the reset is still one unbuffered net
+that drives every register, and it holds after placement too. Once cells are placed, the flow buffers the
+reset net as it does every net of high fan-out.
+
+Floorplans are sized by utilization: 45% of the core for the units of standard cells, 30% for the units with
+SRAM macros, and 15% for fb_txmux, whose 1,192 port bits and not its 1,152 cells set its die. The flow's macro
+placer places the macros with a halo of 20 um. Their VDD!, VDDARRAY! and VSS! pins on Metal4 are joined by
+Metal5 stripes (2 um wide, every 20 um) to the TopMetal1 stripes of the core grid. Only fill cells are
+inserted, because the kit's decap cells break its rule M1.b.
+
+A unit passes when every signal net with two or more pins is routed, the router reports no DRC violation,
+and no setup or hold slack is negative at either corner. ``syn/pnr/results.py`` checks this on the reports of
+each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a report that is missing or
+cannot be read.
+
+Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), on
+the RTL of commit cc62718, and every unit passes. Each row was measured by ``make pnr UNIT=name``. Cells are
+counted after layout without fill cells, so they include the flow's port, repair, clock tree and hold
+buffers, tie cells and antenna diodes. Area is that of the cells and macros, and utilization is that area
+over the core. Slack is in nanoseconds. Time is the wall time of synthesis and layout together, taken while
+other heavy jobs shared the machine.
+
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+Unit        Size  Synthesis    Cells  Macros            Area  Util.  Setup   Hold  Setup   Hold  DRC   Time
+                      cells                   (mm\ :sup:`2`)    (%)   slow   slow   fast   fast       (min)
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+fb_txmux    full      1,152    2,671       0           0.029   25.7  6.244  0.259  6.805  0.197    0    1.8
+fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.2
+fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    1.7
+fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.258  5.441  0.202    0    1.6
+fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    1.5
+fb_wdma     full     22,261   34,435       0           0.463   61.6  3.343  0.411  5.916  0.197    0    2.3
+fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0    2.3
+fb_linebuf  full     10,645   21,332      12           1.101   33.8  4.654  0.461  7.200  0.203    0    2.2
+fb_rxparse  full     19,782   48,170      32           3.697   32.6  0.918  0.192  6.140  0.077    0    5.6
+fb_run      full      6,117    7,128       0           0.075   50.3  0.414  0.243  4.416  0.193    0    1.8
+fb_ctx      full    116,207  167,552       0           2.378   58.3  0.427  0.498  6.656  0.156    0    5.5
+fb_dlane    full    163,533  224,290       0           3.062   56.4  0.018  0.759  5.796  0.153    0    5.6
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+
+The units with SRAM macros hold the least hold slack at the fast corner, because the macros' own hold times
+at their pins (0.31 ns at the fast corner) must be covered by buffers. In the first run of fb_linebuf the
+hold repair after global routing met 0.2 ns on its estimate of the wires, but the routed layout missed hold
+at a macro address pin by 0.035 ns at the fast corner. Hold is therefore checked on the extracted routed
+layout before fill, and where it is missed it is repaired there and the layout is routed again
+(``syn/pnr/route_hold.tcl``). The row above is the second run, in which this step inserted hold buffers at 122
+ends and the router then reached no violation. In every other unit the routed layout met hold, so the step
+changed nothing. fb_txmux to fb_pack and fb_rxparse were laid out before the step was added. Their hold
+slack on the finished layout is positive, so the step would not have acted on them.
+
+The least setup slack is that of fb_dlane, 0.018 ns at the slow corner. Its worst path enters at the packet
+read data (``rxp_rd_data_i``) and runs through the bit fetch's slot placement and window to
+``u_fetch.tail_o``, about 50 cells after the port. The unit's ports carry the 2.5 ns delay of the block's
+ports, but inside the block this port is the read data of the receive parser's SRAM macro, which arrives about
+7.2 ns after the clock at the slow corner. By that figure the path would miss the clock inside the block; this
+is reasoned from the macro's timing and was not measured, because the block is not laid out whole. fb_ctx and fb_dlane hold the loops
+that set the clock and are being redesigned, so their rows describe the RTL of commit cc62718 only.
+
+The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
+router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
+default parameters.
+
 Timing exceptions
 -----------------
 
