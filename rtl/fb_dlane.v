@@ -268,7 +268,7 @@ module fb_dlane #(
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
   wire [POS_SUM_W-1:0] loop_next_base;
-  wire [4:0] loop_next_step;
+  wire [16:0] loop_next_step;
 
   assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
       (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
@@ -384,6 +384,7 @@ module fb_dlane #(
   reg d_valid_q;
   reg [PX_W-1:0] d_rb_q;
   reg [PX_W-1:0] d_rc_q;
+  reg [PX_W:0] d_grad_q;
   reg [8*CMP_W-1:0] d_threshold_q;
   reg [CTX_ROW_W-1:0] d_row_q;
   reg d_negative_q;
@@ -487,6 +488,7 @@ module fb_dlane #(
       .ra_i(ra_q),
       .rb_i(d_rb_q),
       .rc_i(d_rc_q),
+      .grad_i(d_grad_q),
       .threshold_i(d_threshold_q),
       .row_i(d_row_q),
       .negative_i(d_negative_q),
@@ -558,6 +560,7 @@ module fb_dlane #(
     if (r_move) begin
       d_rb_q <= r_rb_q;
       d_rc_q <= r_rc_q;
+      d_grad_q <= {1'b0, r_rb_q} - {1'b0, r_rc_q};
       d_threshold_q <= r_threshold_q;
       d_row_q <= r_row;
       d_negative_q <= r_negative;

@@ -37,6 +37,8 @@ module fb_dlane_fetch #(
   localparam integer TAIL_W = 16;
   localparam integer TRIPLE_TOP = SLOTS * BEAT_W - 1;
   localparam integer STEP_W = 5;
+  localparam integer JUMPS = 17;
+  localparam integer JUMP_W = BEAT_W + JUMPS - 1;
   localparam integer STEP_MAX = (1 << STEP_W) - 1;
   localparam integer WIDE_W = BEAT_W + STEP_MAX;
   localparam integer PADDED_TOP = TRIPLE_TOP + STEP_MAX;
@@ -68,7 +70,7 @@ module fb_dlane_fetch #(
   input wire jump_i;
   input wire [POS_SUM_W-1:0] jump_pos_i;
   input wire [POS_SUM_W-1:0] jump_base_i;
-  input wire [STEP_W-1:0] jump_step_i;
+  input wire [JUMPS-1:0] jump_step_i;
 
   reg [BEAT_W-1:0] slot_q[0:SLOTS-1];
   reg [SLOTS-1:0] slot_valid_q;
@@ -85,14 +87,19 @@ module fb_dlane_fetch #(
   wire issue;
   wire [SLOTS*BEAT_W-1:0] triple;
   wire [SLOTS*BEAT_W+STEP_MAX-1:0] padded;
-  wire [WIDE_W-1:0] window_wide;
-  wire [BEAT_W-1:0] window_jump;
+  wire [JUMP_W-1:0] window_wide;
+  reg [BEAT_W-1:0] window_jump;
+  reg [ZEROS_W-1:0] zeros_jump;
+  reg [TAIL_W-1:0] tail_jump;
   wire [WIDE_W-1:0] window_here;
   wire [BEAT_W-1:0] window_short;
   wire [BEAT_W-1:0] window_long;
   wire short_step;
   wire [STEP_W-1:0] step_short;
+  wire [BEAT_W-1:0] window_move;
   wire [BEAT_W-1:0] window_next;
+  wire [ZEROS_W-1:0] zeros_move;
+  wire [TAIL_W-1:0] tail_move;
   wire [POS_SUM_W-1:0] pos_next;
   wire [POS_SUM_W-1:0] pos_plain;
   reg [BEAT_W-1:0] slot_placed[0:SLOTS-1];
@@ -100,9 +107,11 @@ module fb_dlane_fetch #(
   wire [BEAT_IDX_W-1:0] base_next;
   wire [1:0] avail_next;
   reg ready_q;
-  reg [ZEROS_W-1:0] zeros_next;
-  wire [CODE_W-1:0] code_shifted;
-  reg zeros_found;
+  wire [ZEROS_W-1:0] zeros_next;
+  wire [TAIL_W-1:0] tail_next;
+  wire [JUMPS*BEAT_W-1:0] jump_window;
+  wire [JUMPS*ZEROS_W-1:0] jump_zeros;
+  wire [JUMPS*TAIL_W-1:0] jump_tail;
   wire [PKT_LEN_W:0] position;
   reg [SLOTS-1:0] valid_next;
   reg [BEAT_W-1:0] slot_next[0:SLOTS-1];
@@ -138,34 +147,78 @@ module fb_dlane_fetch #(
     (valid_placed[2] ? slot_placed[2] : {BEAT_W{1'b0}})
   };
   assign padded = {triple, {STEP_MAX{1'b0}}};
-  assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:WIDE_W];
-  assign window_jump = window_wide[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, jump_step_i}-:BEAT_W];
+  assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:JUMP_W];
   assign window_here = padded[WINDOW_TOP-{3'b000, pos_q}-:WIDE_W];
   assign short_step = consume_bits_i[POS_SUM_W-1:STEP_W] == {(POS_SUM_W - STEP_W) {1'b0}};
   assign step_short = consume_i ? consume_bits_i[STEP_W-1:0] : {STEP_W{1'b0}};
   assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, step_short}-:BEAT_W];
   assign window_long = padded[WINDOW_TOP-{2'b00, pos_sum}-:BEAT_W];
-  assign window_next = jump_i ? window_jump : ((consume_i && !short_step) ? window_long : window_short);
+  assign window_move = (consume_i && !short_step) ? window_long : window_short;
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;
 
+  // leading zeros of a window and the bits after its first one
+  function automatic [ZEROS_W-1:0] leading_zeros;
+    input [CODE_W-1:0] code;
+    integer b;
+    reg found;
+    begin
+      leading_zeros = CODE_W[ZEROS_W-1:0];
+      found = 1'b0;
+      for (b = 0; b < CODE_W; b = b + 1) begin
+        if (code[CODE_W-1-b] && !found) begin
+          leading_zeros = b[ZEROS_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  wire [CODE_W-1:0] move_shifted;
+
+  assign zeros_move = leading_zeros(window_move[BEAT_W-1-:CODE_W]);
+  assign move_shifted = window_move[BEAT_W-1-:CODE_W] << zeros_move;
+  assign tail_move = move_shifted[CODE_W-2-:TAIL_W];
+
+  wire unused_move;
+  assign unused_move = ^{move_shifted[CODE_W-1], move_shifted[CODE_W-TAIL_W-2:0]};
+
+  // after a decoded pixel every step of k has its window, zeros and tail formed from the position
+  // known early, so the late step only selects
+  genvar j;
+  generate
+    for (j = 0; j < JUMPS; j = j + 1) begin : g_jump
+      wire [BEAT_W-1:0] window;
+      wire [ZEROS_W-1:0] zeros;
+      wire [CODE_W-1:0] shifted;
+      assign window = window_wide[JUMP_W-1-j-:BEAT_W];
+      assign zeros = leading_zeros(window[BEAT_W-1-:CODE_W]);
+      assign shifted = window[BEAT_W-1-:CODE_W] << zeros;
+      assign jump_window[j*BEAT_W+:BEAT_W] = window;
+      assign jump_zeros[j*ZEROS_W+:ZEROS_W] = zeros;
+      assign jump_tail[j*TAIL_W+:TAIL_W] = shifted[CODE_W-2-:TAIL_W];
+      wire unused_shifted;
+      assign unused_shifted = ^{shifted[CODE_W-1], shifted[CODE_W-TAIL_W-2:0]};
+    end
+  endgenerate
+
   always @(*) begin
-    zeros_next  = CODE_W[ZEROS_W-1:0];
-    zeros_found = 1'b0;
-    for (i = 0; i < CODE_W; i = i + 1) begin
-      if (window_next[BEAT_W-1-i] && !zeros_found) begin
-        zeros_next  = i[ZEROS_W-1:0];
-        zeros_found = 1'b1;
+    window_jump = {BEAT_W{1'b0}};
+    zeros_jump = {ZEROS_W{1'b0}};
+    tail_jump = {TAIL_W{1'b0}};
+    for (i = 0; i < JUMPS; i = i + 1) begin
+      if (jump_step_i[i]) begin
+        window_jump = window_jump | jump_window[i*BEAT_W+:BEAT_W];
+        zeros_jump = zeros_jump | jump_zeros[i*ZEROS_W+:ZEROS_W];
+        tail_jump = tail_jump | jump_tail[i*TAIL_W+:TAIL_W];
       end
     end
   end
 
-  // bits after the code's first one
-  assign code_shifted = window_next[BEAT_W-1-:CODE_W] << zeros_next;
-
-  wire unused_shifted;
-  assign unused_shifted = ^{code_shifted[CODE_W-1], code_shifted[CODE_W-TAIL_W-2:0]};
+  assign window_next = jump_i ? window_jump : window_move;
+  assign zeros_next = jump_i ? zeros_jump : zeros_move;
+  assign tail_next = jump_i ? tail_jump : tail_move;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +233,7 @@ module fb_dlane_fetch #(
   always @(posedge clk_i) begin
     window_o <= window_next;
     zeros_o  <= zeros_next;
-    tail_o   <= code_shifted[CODE_W-2-:TAIL_W];
+    tail_o   <= tail_next;
   end
 
   assign position = {base_q, pos_q};

@@ -5,6 +5,7 @@ module fb_dlane_loop #(
     ra_i,
     rb_i,
     rc_i,
+    grad_i,
     threshold_i,
     row_i,
     negative_i,
@@ -56,12 +57,13 @@ module fb_dlane_loop #(
   localparam integer POS_W = 7;
   localparam integer POS_SUM_W = POS_W + 1;
   localparam integer BIAS_W = MAX_BITS + 4;
-  localparam integer INDEX_W = 5;
+  localparam integer STEPS = K_MAX + 1;
 
   input wire clk_i;
   input wire [PX_W-1:0] ra_i;
   input wire [PX_W-1:0] rb_i;
   input wire [PX_W-1:0] rc_i;
+  input wire [PX_W:0] grad_i;
   input wire [8*CMP_W-1:0] threshold_i;
   input wire [CTX_ROW_W-1:0] row_i;
   input wire negative_i;
@@ -90,7 +92,7 @@ module fb_dlane_loop #(
   output reg [PX_W-1:0] rx_o;
   output reg [POS_SUM_W-1:0] next_pos_o;
   output wire [POS_SUM_W-1:0] next_base_o;
-  output reg [INDEX_W-1:0] next_step_o;
+  output reg [STEPS-1:0] next_step_o;
   output wire error_o;
   output reg [CTX_BANK_W-1:0] bank_o;
   output reg [CTX_W-1:0] ctx_o;
@@ -101,81 +103,64 @@ module fb_dlane_loop #(
   output reg [5:0] bias_below_o;
   output reg [BIAS_W-1:0] bias_sum_o;
 
-  localparam integer ESCAPE_INDEX = K_MAX + 1;
-  localparam integer SLOTS = 1 << INDEX_W;
+  localparam integer SLOTS = K_MAX + 2;
+  localparam integer ESCAPE_SLOT = K_MAX + 1;
   localparam integer HALF_W = ERR_W - 1;
+  localparam integer SUM_W = SCALED_W + 2;
 
-  // line constants, copied beside the code fields
-  (* keep *) reg [GOLOMB_K_W-1:0] qbpp_q;
+  // line constants, copied beside the positions
   (* keep *) reg [ZEROS_W-1:0] limit_q;
-  (* keep *) reg [ZEROS_W-1:0] escape_zeros_q;
-  (* keep *) reg [ZEROS_W-1:0] escape_shift_q;
   (* keep *) reg near_zero_q;
 
   always @(posedge clk_i) begin
-    qbpp_q <= qbpp_i;
     limit_q <= limit_i;
-    escape_zeros_q <= escape_zeros_i;
-    escape_shift_q <= escape_shift_i;
     near_zero_q <= near_i == {NEAR_W{1'b0}};
   end
 
-  wire [K_MAX-1:0] qbpp_mask;
-  wire [WIN_W-1:0] escape_window;
-  wire [ERR_W-1:0] escape_value;
-  wire [K_MAX-1:0] escape_raw;
   wire escape;
+  wire too_long;
   wire [8:0] q3_sel;
   wire row_zero;
-  wire [PX_W-1:0] med;
   integer j;
 
-  // code fields shared by every candidate
-  assign escape = zeros_i >= escape_zeros_q;
-  assign qbpp_mask = ~({K_MAX{1'b1}} << qbpp_q);
-  assign escape_window = window_i >> escape_shift_q;
-  assign escape_raw = escape_window[K_MAX-1:0] & qbpp_mask;
-  assign escape_value = {1'b0, escape_raw} + 1'b1;
-  assign error_o = !run_o && (zeros_i > escape_zeros_q);
+  // code values of every k and the escape, with their products, from the registered window
+  wire [SLOTS*HALF_W-1:0] slot_half;
+  wire [SLOTS-1:0] slot_odd;
+  wire [SLOTS*ERR_W-1:0] slot_magnitude;
+  wire [SLOTS*SCALED_W-1:0] slot_product;
+  wire [SLOTS*SCALED_W-1:0] slot_product_minus;
+  wire [SLOTS*SUM_W-1:0] slot_sum;
+  wire [SLOTS*SUM_W-1:0] slot_carry;
+
+  fb_dlane_code #(
+      .MAX_BITS(MAX_BITS)
+  ) u_code (
+      .clk_i(clk_i),
+      .window_i(window_i),
+      .zeros_i(zeros_i),
+      .tail_i(tail_i),
+      .near_i(near_i),
+      .qbpp_i(qbpp_i),
+      .escape_zeros_i(escape_zeros_i),
+      .escape_shift_i(escape_shift_i),
+      .escape_o(escape),
+      .too_long_o(too_long),
+      .half_o(slot_half),
+      .odd_o(slot_odd),
+      .magnitude_o(slot_magnitude),
+      .product_o(slot_product),
+      .product_minus_o(slot_product_minus),
+      .product_sum_o(slot_sum),
+      .product_carry_o(slot_carry)
+  );
+
+  assign error_o = !run_o && too_long;
   assign row_zero = row_i == {CTX_ROW_W{1'b0}};
-
-  // bits of the windows past the code
-  wire unused_bits;
-  assign unused_bits = ^escape_window[WIN_W-1:K_MAX];
-
-  // every value the code can have, one per k and the escape, in as many slots as the index reaches
-  wire [SLOTS*ERR_W-1:0] value;
-  wire [SLOTS-1:0] value_odd;
-
-  genvar g;
-  genvar h;
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_value
-      wire [ERR_W+K_MAX-1:0] regular;
-      wire [ERR_W-1:0] code;
-
-      if (g == 0) begin : g_k0
-        assign regular = {{(ERR_W + K_MAX - ZEROS_W) {1'b0}}, zeros_i};
-      end else if (g <= K_MAX) begin : g_k
-        assign regular = ({{(ERR_W + K_MAX - ZEROS_W) {1'b0}}, zeros_i} << g) |
-            {{(ERR_W + K_MAX - g) {1'b0}}, tail_i[K_MAX-1-:g]};
-      end else if (g == ESCAPE_INDEX) begin : g_escape
-        assign regular = {{K_MAX{1'b0}}, escape_value};
-      end else begin : g_spare
-        assign regular = {(ERR_W + K_MAX) {1'b0}};
-      end
-      assign code = regular[ERR_W-1:0];
-      wire unused_regular;
-      assign unused_regular = ^regular[ERR_W+K_MAX-1:ERR_W];
-      assign value[g*ERR_W+:ERR_W] = code;
-      assign value_odd[g] = code[0];
-    end
-  endgenerate
 
   // next bit position for every k and for the escape, ahead of the late select
   wire [POS_SUM_W-1:0] pos_base;
   wire [POS_SUM_W-1:0] pos_limit;
-  wire [SLOTS*POS_SUM_W-1:0] pos_by_k;
+  wire [SLOTS*POS_SUM_W-1:0] pos_by_slot;
 
   assign pos_base = {1'b0, pos_i} + {1'b0, zeros_i} + 1'b1;
   assign pos_limit = {1'b0, pos_i} + {1'b0, limit_q};
@@ -183,25 +168,28 @@ module fb_dlane_loop #(
   // the same position as a part known early and the late step of k, for the bit fetch
   assign next_base_o = escape ? pos_limit : pos_base;
 
+  genvar g;
+  genvar h;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_pos
       if (g <= K_MAX) begin : g_k
-        assign pos_by_k[g*POS_SUM_W+:POS_SUM_W] = pos_base + g[POS_SUM_W-1:0];
-      end else begin : g_spare
-        assign pos_by_k[g*POS_SUM_W+:POS_SUM_W] = {POS_SUM_W{1'b0}};
+        assign pos_by_slot[g*POS_SUM_W+:POS_SUM_W] = pos_base + g[POS_SUM_W-1:0];
+      end else begin : g_escape
+        assign pos_by_slot[g*POS_SUM_W+:POS_SUM_W] = pos_limit;
       end
     end
   endgenerate
 
-  // per bank: k picks the value; unmapped, the error is -(half + 1) or half; the context update that
-  // follows (k, bias flags and sum) is formed here for every bank, so Ra only picks among them
+  // per bank: k picks the slot, one-hot, and the slot's values; unmapped, the error is -(half + 1)
+  // or half; the context update that follows (k, bias flags and sum) is formed here for every
+  // bank, so Ra only picks among them
   wire [CTX_BANKS*CTX_W-1:0] bank_ctx;
   wire [CTX_BANKS*POS_SUM_W-1:0] bank_pos;
-  wire [CTX_BANKS*INDEX_W-1:0] bank_step;
+  wire [CTX_BANKS*STEPS-1:0] bank_step;
   wire [CTX_BANKS*ERR_W-1:0] bank_err;
-  wire [CTX_BANKS*HALF_W-1:0] bank_half;
   wire [CTX_BANKS-1:0] bank_negative;
   wire [CTX_BANKS*SCALED_W-1:0] bank_scaled;
+  wire [CTX_BANKS*2*SUM_W-1:0] bank_product;
   wire [CTX_BANKS*ERR_W-1:0] bank_abs;
   wire [CTX_BANKS*CTX_C_W-1:0] bank_c;
   wire [CTX_BANKS*GOLOMB_K_W-1:0] bank_k_next;
@@ -222,71 +210,82 @@ module fb_dlane_loop #(
     end
   endfunction
 
+  // k as one slot of K_MAX + 1, every k past K_MAX in the last
+  function automatic [K_MAX:0] k_slot;
+    input [GOLOMB_K_W-1:0] k;
+    integer f;
+    begin
+      for (f = 0; f < K_MAX; f = f + 1) begin
+        k_slot[f] = k == f[GOLOMB_K_W-1:0];
+      end
+      k_slot[K_MAX] = k >= K_MAX[GOLOMB_K_W-1:0];
+    end
+  endfunction
+
+  wire [K_MAX:0] forward_slot;
+
+  assign forward_slot = k_slot(forward_k_i);
+
   generate
     for (g = 0; g < CTX_BANKS; g = g + 1) begin : g_bank
-      (* keep *) reg [NEAR_W-1:0] near_q;
       wire [CTX_W-1:0] ctx;
-      wire [GOLOMB_K_W-1:0] k;
-      wire [GOLOMB_K_W-1:0] k_used;
-      wire [INDEX_W-1:0] index;
-      wire [ERR_W-1:0] code;
+      wire [K_MAX:0] k_hot;
+      wire [SLOTS-1:0] hot;
       wire k_zero;
       wire invert;
       wire negative;
-      wire [HALF_W-1:0] half;
-      wire [SCALED_W-1:0] half_wide;
-      wire [SCALED_W-1:0] flip;
-      wire [SCALED_W-1:0] step;
-      wire [SCALED_W-1:0] scaled;
-      wire [ERR_W-1:0] magnitude;
-
-      always @(posedge clk_i) begin
-        near_q <= near_i;
-      end
+      reg [HALF_W-1:0] half;
+      reg odd;
+      reg [ERR_W-1:0] half_plus;
+      reg [SCALED_W-1:0] product;
+      reg [SCALED_W-1:0] product_minus;
+      reg [SUM_W-1:0] product_sum;
+      reg [SUM_W-1:0] product_carry;
+      reg [POS_SUM_W-1:0] pos;
+      integer s;
 
       // the context updated by the previous pixel replaces the stored one
       assign ctx = forward_hit_i[g] ? forward_ctx_i : view_i[g*CTX_W+:CTX_W];
       assign bank_ctx[g*CTX_W+:CTX_W] = ctx;
-      assign k = forward_hit_i[g] ? forward_k_i : view_k_i[g*GOLOMB_K_W+:GOLOMB_K_W];
+      assign k_hot = forward_hit_i[g] ? forward_slot : k_slot(view_k_i[g*GOLOMB_K_W+:GOLOMB_K_W]);
+      assign hot = escape ? (1 << ESCAPE_SLOT) : {1'b0, k_hot};
 
-      assign k_used = (k > K_MAX[GOLOMB_K_W-1:0]) ? K_MAX[GOLOMB_K_W-1:0] : k;
-      assign index = escape ? ESCAPE_INDEX[INDEX_W-1:0] : k_used;
-      assign code = value[index*ERR_W+:ERR_W];
-      assign bank_pos[g*POS_SUM_W+:POS_SUM_W] = escape ? pos_limit :
-          pos_by_k[k_used*POS_SUM_W+:POS_SUM_W];
-      assign bank_step[g*INDEX_W+:INDEX_W] = escape ? {INDEX_W{1'b0}} : k_used;
+      always @(*) begin
+        half = {HALF_W{1'b0}};
+        odd = 1'b0;
+        half_plus = {ERR_W{1'b0}};
+        product = {SCALED_W{1'b0}};
+        product_minus = {SCALED_W{1'b0}};
+        product_sum = {SUM_W{1'b0}};
+        product_carry = {SUM_W{1'b0}};
+        pos = {POS_SUM_W{1'b0}};
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          if (hot[s]) begin
+            half = half | slot_half[s*HALF_W+:HALF_W];
+            odd = odd | slot_odd[s];
+            half_plus = half_plus | slot_magnitude[s*ERR_W+:ERR_W];
+            product = product | slot_product[s*SCALED_W+:SCALED_W];
+            product_minus = product_minus | slot_product_minus[s*SCALED_W+:SCALED_W];
+            product_sum = product_sum | slot_sum[s*SUM_W+:SUM_W];
+            product_carry = product_carry | slot_carry[s*SUM_W+:SUM_W];
+            pos = pos | pos_by_slot[s*POS_SUM_W+:POS_SUM_W];
+          end
+        end
+      end
+
+      assign bank_pos[g*POS_SUM_W+:POS_SUM_W] = pos;
+      assign bank_step[g*STEPS+:STEPS] = escape ? {{(STEPS - 1) {1'b0}}, 1'b1} : k_hot;
 
       // map inversion of the regular mode, as the error mapping defines it
       assign k_zero = view_k_i[g*GOLOMB_K_W+:GOLOMB_K_W] == {GOLOMB_K_W{1'b0}};
       assign invert = forward_hit_i[g] ? forward_invert_i : (near_zero_q && k_zero && view_invert_i[g]);
-      assign negative = value_odd[index] ^ invert;
-      assign half = code[ERR_W-1:1];
-      wire unused_code;
-      assign unused_code = code[0];
-
-      if (SCALED_W > HALF_W) begin : g_half_wide
-        assign half_wide = {{(SCALED_W - HALF_W) {1'b0}}, half};
-      end else begin : g_half_narrow
-        assign half_wide = half[SCALED_W-1:0];
-      end
-
-      // the error times 2 NEAR + 1, negated as rows inverted plus six
-      assign step = {{(SCALED_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
-      assign flip = {SCALED_W{negative}};
-      assign scaled = (half_wide ^ flip) +
-          ((near_q[0] ? (half_wide << 1) : {SCALED_W{1'b0}}) ^ flip) +
-          ((near_q[1] ? (half_wide << 2) : {SCALED_W{1'b0}}) ^ flip) +
-          ((near_q[2] ? (half_wide << 3) : {SCALED_W{1'b0}}) ^ flip) +
-          ((near_q[3] ? (half_wide << 4) : {SCALED_W{1'b0}}) ^ flip) +
-          ((negative ? step : {SCALED_W{1'b0}}) ^ flip) +
-          {{(SCALED_W - 3) {1'b0}}, negative, negative, 1'b0};
-      assign magnitude = {1'b0, half} + {{(ERR_W - 1) {1'b0}}, negative};
+      assign negative = odd ^ invert;
 
       assign bank_negative[g] = negative;
-      assign bank_half[g*HALF_W+:HALF_W] = half;
       assign bank_err[g*ERR_W+:ERR_W] = negative ? ~{1'b0, half} : {1'b0, half};
-      assign bank_abs[g*ERR_W+:ERR_W] = magnitude;
-      assign bank_scaled[g*SCALED_W+:SCALED_W] = scaled;
+      assign bank_abs[g*ERR_W+:ERR_W] = negative ? half_plus : {1'b0, half};
+      assign bank_scaled[g*SCALED_W+:SCALED_W] = negative ? product_minus : product;
+      assign bank_product[g*2*SUM_W+:2*SUM_W] = {product_carry, product_sum};
       assign bank_c[g*CTX_C_W+:CTX_C_W] = forward_hit_i[g] ? forward_c_i : view_c_i[g*CTX_C_W+:CTX_C_W];
 
       // k of the context after its update, the smallest with |Errval| <= (N' << k) - A, or
@@ -297,11 +296,13 @@ module fb_dlane_loop #(
       wire halve;
       wire [CTX_N_W-1:0] n_next;
       wire [K_MAX-1:0] k_fits;
+      wire [SCALED_W-1:0] scaled;
 
       assign a = ctx[CTX_A_LSB+:CTX_A_W];
       assign n = ctx[CTX_N_LSB+:CTX_N_W];
       assign halve = n == CTX_RESET[CTX_N_W-1:0];
       assign n_next = (halve ? (n >> 1) : n) + 1'b1;
+      assign scaled = bank_scaled[g*SCALED_W+:SCALED_W];
 
       for (h = 0; h < K_MAX; h = h + 1) begin : g_k_bound
         wire [BOUND_W-1:0] reach;
@@ -365,20 +366,26 @@ module fb_dlane_loop #(
 
   assign run_o = row_zero && q3_sel[4];
 
-  fb_med #(
-      .MAX_BITS(MAX_BITS)
-  ) u_med (
-      .ra_i(ra_i),
-      .rb_i(rb_i),
-      .rc_i(rc_i),
-      .px_o(med)
-  );
+  // case of the median from three compares against Ra; Rb - Rc comes registered
+  wire b_at_least_c;
+  wire a_at_most_c;
+  wire a_at_least_c;
+  wire a_at_least_b;
+  wire use_plane;
+  wire use_ra;
+
+  assign b_at_least_c = !grad_i[PX_W];
+  assign a_at_most_c = ra_i <= rc_i;
+  assign a_at_least_c = ra_i >= rc_i;
+  assign a_at_least_b = ra_i >= rb_i;
+  assign use_plane = b_at_least_c ? a_at_most_c : a_at_least_c;
+  assign use_ra = !use_plane && (b_at_least_c ? a_at_least_b : !a_at_least_b);
 
   // per q3 value: its bank, one-hot, and its reconstruction, both picked late
   wire [9*PX_W-1:0] q3_rx;
   wire [9*CTX_BANKS-1:0] q3_bank;
   wire [9*POS_SUM_W-1:0] q3_pos;
-  wire [9*INDEX_W-1:0] q3_step;
+  wire [9*STEPS-1:0] q3_step;
 
   generate
     for (g = 0; g < 9; g = g + 1) begin : g_cand
@@ -392,7 +399,7 @@ module fb_dlane_loop #(
       localparam [CTX_BANKS-1:0] HOT_POSITIVE = 1 << BANK_POSITIVE;
       wire negative;
       wire [CTX_C_W-1:0] c;
-      wire [HALF_W-1:0] half;
+      wire [2*SUM_W-1:0] product;
       wire error_negative;
 
       assign negative = row_zero ? (Q3 < 0) : negative_i;
@@ -401,26 +408,30 @@ module fb_dlane_loop #(
       assign c = row_zero ? bank_c[BANK_ZERO_ROW*CTX_C_W+:CTX_C_W] :
           (negative_i ? bank_c[BANK_NEGATIVE*CTX_C_W+:CTX_C_W] :
            bank_c[BANK_POSITIVE*CTX_C_W+:CTX_C_W]);
-      assign half = row_zero ? bank_half[BANK_ZERO_ROW*HALF_W+:HALF_W] :
-          (negative_i ? bank_half[BANK_NEGATIVE*HALF_W+:HALF_W] :
-           bank_half[BANK_POSITIVE*HALF_W+:HALF_W]);
+      assign product = row_zero ? bank_product[BANK_ZERO_ROW*2*SUM_W+:2*SUM_W] :
+          (negative_i ? bank_product[BANK_NEGATIVE*2*SUM_W+:2*SUM_W] :
+           bank_product[BANK_POSITIVE*2*SUM_W+:2*SUM_W]);
       assign error_negative = row_zero ? bank_negative[BANK_ZERO_ROW] :
           (negative_i ? bank_negative[BANK_NEGATIVE] : bank_negative[BANK_POSITIVE]);
       assign q3_pos[g*POS_SUM_W+:POS_SUM_W] = row_zero ? bank_pos[BANK_ZERO_ROW*POS_SUM_W+:POS_SUM_W] :
           (negative_i ? bank_pos[BANK_NEGATIVE*POS_SUM_W+:POS_SUM_W] :
            bank_pos[BANK_POSITIVE*POS_SUM_W+:POS_SUM_W]);
-      assign q3_step[g*INDEX_W+:INDEX_W] = row_zero ? bank_step[BANK_ZERO_ROW*INDEX_W+:INDEX_W] :
-          (negative_i ? bank_step[BANK_NEGATIVE*INDEX_W+:INDEX_W] :
-           bank_step[BANK_POSITIVE*INDEX_W+:INDEX_W]);
+      assign q3_step[g*STEPS+:STEPS] = row_zero ? bank_step[BANK_ZERO_ROW*STEPS+:STEPS] :
+          (negative_i ? bank_step[BANK_NEGATIVE*STEPS+:STEPS] :
+           bank_step[BANK_POSITIVE*STEPS+:STEPS]);
 
       fb_dlane_rec #(
           .MAX_BITS(MAX_BITS)
       ) u_rec (
           .clk_i(clk_i),
-          .med_i(med),
+          .ra_i(ra_i),
+          .rb_i(rb_i),
+          .grad_i(grad_i),
+          .use_plane_i(use_plane),
+          .use_ra_i(use_ra),
           .c_i(c),
           .sign_i(negative),
-          .half_i(half),
+          .product_i(product),
           .negative_i(error_negative),
           .near_i(near_i),
           .maxval_i(maxval_i),
@@ -436,13 +447,13 @@ module fb_dlane_loop #(
   always @(*) begin
     rx_o = {PX_W{1'b0}};
     next_pos_o = {POS_SUM_W{1'b0}};
-    next_step_o = {INDEX_W{1'b0}};
+    next_step_o = {STEPS{1'b0}};
     bank_pick = {CTX_BANKS{1'b0}};
     for (j = 0; j < 9; j = j + 1) begin
       if (q3_sel[j]) begin
         rx_o = rx_o | q3_rx[j*PX_W+:PX_W];
         next_pos_o = next_pos_o | q3_pos[j*POS_SUM_W+:POS_SUM_W];
-        next_step_o = next_step_o | q3_step[j*INDEX_W+:INDEX_W];
+        next_step_o = next_step_o | q3_step[j*STEPS+:STEPS];
         bank_pick = bank_pick | q3_bank[j*CTX_BANKS+:CTX_BANKS];
       end
     end

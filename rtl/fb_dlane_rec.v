@@ -2,10 +2,14 @@ module fb_dlane_rec #(
     parameter integer MAX_BITS = 16
 ) (
     clk_i,
-    med_i,
+    ra_i,
+    rb_i,
+    grad_i,
+    use_plane_i,
+    use_ra_i,
     c_i,
     sign_i,
-    half_i,
+    product_i,
     negative_i,
     near_i,
     maxval_i,
@@ -16,16 +20,20 @@ module fb_dlane_rec #(
   `include "fb_defs.vh"
 
   localparam integer PX_W = MAX_BITS;
+  localparam integer WIDE_W = PX_W + 2;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer SUM_W = SCALED_W + 2;
-  localparam integer HALF_W = ERR_W - 1;
   localparam integer TERMS = 8;
 
   input wire clk_i;
-  input wire [PX_W-1:0] med_i;
+  input wire [PX_W-1:0] ra_i;
+  input wire [PX_W-1:0] rb_i;
+  input wire [PX_W:0] grad_i;
+  input wire use_plane_i;
+  input wire use_ra_i;
   input wire [CTX_C_W-1:0] c_i;
   input wire sign_i;
-  input wire [HALF_W-1:0] half_i;
+  input wire [2*SUM_W-1:0] product_i;
   input wire negative_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
@@ -43,37 +51,57 @@ module fb_dlane_rec #(
     range_scaled_q <= range_scaled_i;
   end
 
-  // prediction: the median corrected by C with the context's sign, clamped to the range; the test
+  // prediction: the median corrected by C with the context's sign, clamped to the range, formed for
+  // each case of the median; the sums that hold Ra take it as their last operand, and the test
   // against MAXVAL is a second sum beside the first, so both bounds are sign bits
-  wire [PX_W+1:0] c_flipped;
-  wire [PX_W+1:0] sign_wide;
-  wire [PX_W+1:0] over_offset;
-  wire [PX_W+1:0] px_raw;
-  wire [PX_W+1:0] px_over;
+  wire [WIDE_W-1:0] c_signed;
+  wire [WIDE_W-1:0] not_maxval;
+  wire [WIDE_W-1:0] c_over;
+  wire [WIDE_W-1:0] plane;
+  wire [WIDE_W-1:0] plane_over;
+  wire [WIDE_W-1:0] ra_wide;
+  wire [WIDE_W-1:0] rb_wide;
+  wire [WIDE_W-1:0] raw[0:2];
+  wire [WIDE_W-1:0] over[0:2];
+  wire [PX_W-1:0] clamped_px[0:2];
   wire [PX_W-1:0] prediction;
   wire subtract;
 
-  assign c_flipped = {{(PX_W + 2 - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {(PX_W + 2) {sign_i}};
-  assign sign_wide = {{(PX_W + 1) {1'b0}}, sign_i};
-  assign over_offset = ~{2'b00, maxval_q} + sign_wide;
-  assign px_raw = {2'b00, med_i} + c_flipped + sign_wide;
-  assign px_over = {2'b00, med_i} + c_flipped + over_offset;
-  assign prediction = px_raw[PX_W+1] ? {PX_W{1'b0}} :
-      (!px_over[PX_W+1] ? maxval_q : px_raw[PX_W-1:0]);
+  assign c_signed = ({{(WIDE_W - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {WIDE_W{sign_i}}) +
+      {{(WIDE_W - 1) {1'b0}}, sign_i};
+  assign not_maxval = ~{2'b00, maxval_q};
+  assign c_over = c_signed + not_maxval;
+  assign plane = {grad_i[PX_W], grad_i} + c_signed;
+  assign plane_over = plane + not_maxval;
+  assign ra_wide = {2'b00, ra_i};
+  assign rb_wide = {2'b00, rb_i};
+
+  assign raw[0] = rb_wide + c_signed;
+  assign over[0] = rb_wide + c_over;
+  assign raw[1] = ra_wide + c_signed;
+  assign over[1] = ra_wide + c_over;
+  assign raw[2] = ra_wide + plane;
+  assign over[2] = ra_wide + plane_over;
+
+  genvar g;
+  generate
+    for (g = 0; g < 3; g = g + 1) begin : g_case
+      assign clamped_px[g] = raw[g][WIDE_W-1] ? {PX_W{1'b0}} :
+          (!over[g][WIDE_W-1] ? maxval_q : raw[g][PX_W-1:0]);
+    end
+  endgenerate
+
+  assign prediction = use_plane_i ? clamped_px[2] : (use_ra_i ? clamped_px[1] : clamped_px[0]);
   assign subtract = sign_i ^ negative_i;
 
-  wire [SUM_W-1:0] half;
+  // the error times 2 NEAR + 1 comes as sum and carry rows; the sign of the error adds one row of
+  // 2 NEAR + 1, and a subtraction inverts the three rows and adds three
   wire [SUM_W-1:0] flip;
   wire [SUM_W-1:0] step;
-  wire [SUM_W-1:0] row[0:5];
-  wire [SUM_W-1:0] twos;
+  wire [SUM_W-1:0] rows[0:2];
+  wire [SUM_W-1:0] error_sum;
+  wire [SUM_W-1:0] error_carry;
   wire [SUM_W-1:0] px;
-  wire [SUM_W-1:0] level1[0:1];
-  wire [SUM_W-1:0] level2[0:1];
-  wire [SUM_W-1:0] level3[0:1];
-  wire [SUM_W-1:0] level4[0:1];
-  wire [SUM_W-1:0] sum_save;
-  wire [SUM_W-1:0] carry_save;
   wire [SUM_W-1:0] near;
   wire [SUM_W-1:0] maxval;
   wire [SUM_W-1:0] range;
@@ -83,59 +111,14 @@ module fb_dlane_rec #(
   wire wrap_up;
   wire wrap_down;
 
-  function automatic [SUM_W-1:0] full_sum;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input [SUM_W-1:0] c;
-    begin
-      full_sum = a ^ b ^ c;
-    end
-  endfunction
-
-  function automatic [SUM_W-1:0] full_carry;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input [SUM_W-1:0] c;
-    begin
-      full_carry = ((a & b) | (a & c) | (b & c)) << 1;
-    end
-  endfunction
-
-  generate
-    if (SUM_W > HALF_W) begin : g_half_wide
-      assign half = {{(SUM_W - HALF_W) {1'b0}}, half_i};
-    end else if (SUM_W == HALF_W) begin : g_half_equal
-      assign half = half_i;
-    end else begin : g_half_narrow
-      assign half = half_i[SUM_W-1:0];
-      wire unused_half;
-      assign unused_half = ^half_i[HALF_W-1:SUM_W];
-    end
-  endgenerate
-
-  // the error times 2 NEAR + 1 as six rows in carry-save form; the error's sign, the direction and
-  // the prediction come late, so they enter last, and a subtraction inverts both rows and adds two
   assign flip = {SUM_W{subtract}};
   assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
-  assign row[0] = half;
-  assign row[1] = near_q[0] ? (half << 1) : {SUM_W{1'b0}};
-  assign row[2] = near_q[1] ? (half << 2) : {SUM_W{1'b0}};
-  assign row[3] = near_q[2] ? (half << 3) : {SUM_W{1'b0}};
-  assign row[4] = near_q[3] ? (half << 4) : {SUM_W{1'b0}};
-  assign row[5] = negative_i ? step : {SUM_W{1'b0}};
-  assign twos = {{(SUM_W - 2) {1'b0}}, subtract, 1'b0};
+  assign rows[0] = product_i[0+:SUM_W] ^ flip;
+  assign rows[1] = product_i[SUM_W+:SUM_W] ^ flip;
+  assign rows[2] = (negative_i ? step : {SUM_W{1'b0}}) ^ flip;
+  assign error_sum = rows[0] ^ rows[1] ^ rows[2];
+  assign error_carry = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
   assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
-
-  assign level1[0] = full_sum(row[0], row[1], row[2]);
-  assign level1[1] = full_carry(row[0], row[1], row[2]);
-  assign level2[0] = full_sum(level1[0], level1[1], row[3]);
-  assign level2[1] = full_carry(level1[0], level1[1], row[3]);
-  assign level3[0] = full_sum(level2[0], level2[1], row[4]);
-  assign level3[1] = full_carry(level2[0], level2[1], row[4]);
-  assign level4[0] = full_sum(level3[0], level3[1], row[5]) ^ flip;
-  assign level4[1] = full_carry(level3[0], level3[1], row[5]) ^ flip;
-  assign sum_save = full_sum(level4[0], level4[1], px);
-  assign carry_save = full_carry(level4[0], level4[1], px);
 
   // every sum and bound test of the modulo wrap and clamp, side by side
   assign near = {{(SUM_W - NEAR_W) {1'b0}}, near_q};
@@ -150,10 +133,20 @@ module fb_dlane_rec #(
   assign offset[6] = -range;
   assign offset[7] = ~(range + maxval);
 
-  genvar g;
   generate
     for (g = 0; g < TERMS; g = g + 1) begin : g_total
-      assign total[g] = sum_save + carry_save + (offset[g] + twos);
+      wire [SUM_W-1:0] constant;
+      wire [SUM_W-1:0] partial_sum;
+      wire [SUM_W-1:0] partial_carry;
+      wire [SUM_W-1:0] late_sum;
+      wire [SUM_W-1:0] late_carry;
+      assign constant = subtract ? (offset[g] + 2'd3) : offset[g];
+      assign partial_sum = error_sum ^ error_carry ^ constant;
+      assign partial_carry = ((error_sum & error_carry) | (error_sum & constant) |
+          (error_carry & constant)) << 1;
+      assign late_sum = partial_sum ^ partial_carry ^ px;
+      assign late_carry = ((partial_sum & partial_carry) | (partial_sum & px) | (partial_carry & px)) << 1;
+      assign total[g] = late_sum + late_carry;
     end
   endgenerate
 

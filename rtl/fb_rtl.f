@@ -52,6 +52,7 @@ rtl/fb_dlane_nbr.v
 rtl/fb_dlane_row.v
 rtl/fb_dlane_kmem.v
 rtl/fb_dlane_fwd.v
+rtl/fb_dlane_code.v
 rtl/fb_dlane_rec.v
 rtl/fb_dlane_loop.v
 rtl/fb_dlane_ri.v

@@ -25,6 +25,7 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_dlane_row.v
 ../../../rtl/fb_dlane_kmem.v
 ../../../rtl/fb_dlane_fwd.v
+../../../rtl/fb_dlane_code.v
 ../../../rtl/fb_dlane_rec.v
 ../../../rtl/fb_dlane_loop.v
 ../../../rtl/fb_dlane_run.v
