@@ -392,6 +392,8 @@ module fb_dlane #(
   wire d_fire;
   wire r_move;
   wire loop_run;
+  wire loop_escape;
+  reg escape_ready_q;
   wire [PX_W-1:0] loop_rx;
   wire loop_error;
   wire [CTX_BANK_W-1:0] loop_bank;
@@ -409,7 +411,7 @@ module fb_dlane #(
   );
 
   assign pipe_enable = (state_q == S_REG) || (state_q == S_RI_CODE) || (state_q == S_RI_REC);
-  assign d_fire = (state_q == S_REG) && d_valid_q && fetch_ready;
+  assign d_fire = (state_q == S_REG) && d_valid_q && fetch_ready && (!loop_escape || escape_ready_q);
   assign r_move = r_valid_q && (!d_valid_q || d_fire);
   assign n_fire = pipe_enable && (next_x_q < sw_q) && n_words_ok && (!r_valid_q || r_move);
   assign regular_done = d_fire && !loop_run;
@@ -512,6 +514,7 @@ module fb_dlane #(
       .limit_i(limit_q),
       .escape_zeros_i(escape_zeros_q),
       .escape_shift_i(escape_shift_q),
+      .escape_o(loop_escape),
       .run_o(loop_run),
       .rx_o(loop_rx),
       .next_pos_o(loop_next_pos),
@@ -527,6 +530,15 @@ module fb_dlane #(
       .bias_below_o(loop_below),
       .bias_sum_o(loop_bias_sum)
   );
+
+  // an escape is decoded a cycle after its window is in place, once its field is registered
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      escape_ready_q <= 1'b0;
+    end else begin
+      escape_ready_q <= (state_q == S_REG) && d_valid_q && fetch_ready && loop_escape && !d_fire;
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -68,12 +68,20 @@ module fb_dlane_code #(
   wire [K_MAX-1:0] escape_raw;
   wire [ERR_W-1:0] escape_value;
 
+  // the field is cut from the window and registered; an escape waits a cycle for it, so the cut
+  // stays out of the loop
+  reg [K_MAX-1:0] escape_raw_q;
+
   assign escape_o = zeros_i >= escape_zeros_q;
   assign too_long_o = zeros_i > escape_zeros_q;
   assign qbpp_mask = ~({K_MAX{1'b1}} << qbpp_q);
   assign escape_window = window_i >> escape_shift_q;
   assign escape_raw = escape_window[K_MAX-1:0] & qbpp_mask;
-  assign escape_value = {1'b0, escape_raw} + 1'b1;
+  assign escape_value = {1'b0, escape_raw_q} + 1'b1;
+
+  always @(posedge clk_i) begin
+    escape_raw_q <= escape_raw;
+  end
 
   wire unused_window;
   assign unused_window = ^escape_window[WIN_W-1:K_MAX];

@@ -80,6 +80,8 @@ module fb_dlane_fetch #(
   reg [BEAT_IDX_W-1:0] beats_q;
   reg [PKT_LEN_W-1:0] length_q;
   reg inflight_q;
+  reg [BEAT_W-1:0] beat_q;
+  reg beat_valid_q;
 
   wire [POS_SUM_W-1:0] pos_sum;
   wire shift;
@@ -92,14 +94,16 @@ module fb_dlane_fetch #(
   reg [ZEROS_W-1:0] zeros_jump;
   reg [TAIL_W-1:0] tail_jump;
   wire [WIDE_W-1:0] window_here;
+  wire [BEAT_W-1:0] window_plain;
   wire [BEAT_W-1:0] window_short;
   wire [BEAT_W-1:0] window_long;
   wire short_step;
-  wire [STEP_W-1:0] step_short;
   wire [BEAT_W-1:0] window_move;
   wire [BEAT_W-1:0] window_next;
   wire [ZEROS_W-1:0] zeros_move;
   wire [TAIL_W-1:0] tail_move;
+  wire [ZEROS_W-1:0] zeros_plain;
+  wire [TAIL_W-1:0] tail_plain;
   wire [POS_SUM_W-1:0] pos_next;
   wire [POS_SUM_W-1:0] pos_plain;
   reg [BEAT_W-1:0] slot_placed[0:SLOTS-1];
@@ -150,10 +154,10 @@ module fb_dlane_fetch #(
   assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:JUMP_W];
   assign window_here = padded[WINDOW_TOP-{3'b000, pos_q}-:WIDE_W];
   assign short_step = consume_bits_i[POS_SUM_W-1:STEP_W] == {(POS_SUM_W - STEP_W) {1'b0}};
-  assign step_short = consume_i ? consume_bits_i[STEP_W-1:0] : {STEP_W{1'b0}};
-  assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, step_short}-:BEAT_W];
+  assign window_plain = window_here[WIDE_W-1-:BEAT_W];
+  assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, consume_bits_i[STEP_W-1:0]}-:BEAT_W];
   assign window_long = padded[WINDOW_TOP-{2'b00, pos_sum}-:BEAT_W];
-  assign window_move = (consume_i && !short_step) ? window_long : window_short;
+  assign window_move = short_step ? window_short : window_long;
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;
@@ -175,14 +179,20 @@ module fb_dlane_fetch #(
     end
   endfunction
 
+  // the window of a move and the one at the held position are both cut ahead of the late consume
   wire [CODE_W-1:0] move_shifted;
+  wire [CODE_W-1:0] plain_shifted;
 
   assign zeros_move = leading_zeros(window_move[BEAT_W-1-:CODE_W]);
   assign move_shifted = window_move[BEAT_W-1-:CODE_W] << zeros_move;
   assign tail_move = move_shifted[CODE_W-2-:TAIL_W];
+  assign zeros_plain = leading_zeros(window_plain[BEAT_W-1-:CODE_W]);
+  assign plain_shifted = window_plain[BEAT_W-1-:CODE_W] << zeros_plain;
+  assign tail_plain = plain_shifted[CODE_W-2-:TAIL_W];
 
   wire unused_move;
-  assign unused_move = ^{move_shifted[CODE_W-1], move_shifted[CODE_W-TAIL_W-2:0]};
+  assign unused_move = ^{move_shifted[CODE_W-1], move_shifted[CODE_W-TAIL_W-2:0], plain_shifted[CODE_W-1],
+                         plain_shifted[CODE_W-TAIL_W-2:0]};
 
   // after a decoded pixel every step of k has its window, zeros and tail formed from the position
   // known early, so the late step only selects
@@ -216,9 +226,9 @@ module fb_dlane_fetch #(
     end
   end
 
-  assign window_next = jump_i ? window_jump : window_move;
-  assign zeros_next = jump_i ? zeros_jump : zeros_move;
-  assign tail_next = jump_i ? tail_jump : tail_move;
+  assign window_next = jump_i ? window_jump : (consume_i ? window_move : window_plain);
+  assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_move : zeros_plain);
+  assign tail_next = jump_i ? tail_jump : (consume_i ? tail_move : tail_plain);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,9 +251,10 @@ module fb_dlane_fetch #(
   assign overrun_o = position > {1'b0, length_q};
 
   // beat reads, at most three beats held or in flight
+  // a returned beat is registered before it is placed, so at most four beats are held or in flight
   assign occupancy = {2'b00, slot_valid_q[0]} + {2'b00, slot_valid_q[1]} + {2'b00, slot_valid_q[2]} +
-      {2'b00, inflight_q};
-  assign issue = active_i && !start_i && (read_q < beats_q) && (occupancy < 3'd3);
+      {2'b00, inflight_q} + {2'b00, beat_valid_q};
+  assign issue = active_i && !start_i && (read_q < beats_q) && (occupancy < 3'd4);
   assign dln_rd_en_o = issue;
   assign dln_rd_addr_o = read_q[PKT_BEAT_ADDR_W-1:0];
 
@@ -254,8 +265,8 @@ module fb_dlane_fetch #(
     valid_placed = slot_valid_q;
     placed = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (inflight_q && !placed && !slot_valid_q[i]) begin
-        slot_placed[i] = beat_msb_first(rxp_rd_data_i);
+      if (beat_valid_q && !placed && !slot_valid_q[i]) begin
+        slot_placed[i] = beat_q;
         valid_placed[i] = 1'b1;
         placed = 1'b1;
       end
@@ -281,6 +292,7 @@ module fb_dlane_fetch #(
       beats_q <= {BEAT_IDX_W{1'b0}};
       length_q <= {PKT_LEN_W{1'b0}};
       inflight_q <= 1'b0;
+      beat_valid_q <= 1'b0;
     end else if (start_i) begin
       slot_valid_q <= {SLOTS{1'b0}};
       pos_q <= {POS_W{1'b0}};
@@ -289,9 +301,11 @@ module fb_dlane_fetch #(
       beats_q <= length_i[PKT_LEN_W-1:7] + (length_i[6:0] != 7'd0);
       length_q <= length_i;
       inflight_q <= 1'b0;
+      beat_valid_q <= 1'b0;
     end else begin
       slot_valid_q <= valid_next;
       inflight_q   <= issue;
+      beat_valid_q <= inflight_q || (beat_valid_q && !placed);
       if (issue) begin
         read_q <= read_q + 1'b1;
       end
@@ -304,6 +318,9 @@ module fb_dlane_fetch #(
 
   // beat slots, data only
   always @(posedge clk_i) begin
+    if (inflight_q) begin
+      beat_q <= beat_msb_first(rxp_rd_data_i);
+    end
     for (i = 0; i < SLOTS; i = i + 1) begin
       slot_q[i] <= slot_next[i];
     end

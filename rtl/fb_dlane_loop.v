@@ -29,6 +29,7 @@ module fb_dlane_loop #(
     limit_i,
     escape_zeros_i,
     escape_shift_i,
+    escape_o,
     run_o,
     rx_o,
     next_pos_o,
@@ -88,6 +89,7 @@ module fb_dlane_loop #(
   input wire [ZEROS_W-1:0] escape_zeros_i;
   input wire [ZEROS_W-1:0] escape_shift_i;
 
+  output wire escape_o;
   output wire run_o;
   output reg [PX_W-1:0] rx_o;
   output reg [POS_SUM_W-1:0] next_pos_o;
@@ -155,6 +157,7 @@ module fb_dlane_loop #(
   );
 
   assign error_o = !run_o && too_long;
+  assign escape_o = escape;
   assign row_zero = row_i == {CTX_ROW_W{1'b0}};
 
   // next bit position for every k and for the escape, ahead of the late select

@@ -145,7 +145,7 @@ module fb_dlane_run (
   assign next_two_run = target_q + step_two;
   assign two_x = one && (next_two_x < sw_wide);
   assign two_run = one && (next_two_run < sw_wide);
-  assign two = enter_i ? two_x : two_run;
+  assign two = active_i ? two_run : two_x;
   assign target_next = enter_i ? next_one_x : next_one_run;
   assign target_two = enter_i ? next_two_x : next_two_run;
   assign overflow = target_next >= sw_wide;

@@ -134,15 +134,46 @@ module fb_dlane_seq #(
   wire [LOST_W-1:0] stop_owed;
   wire stop_go;
 
-  // a packet starts a new frame on another frame number or geometry, or a line below the expected one
+  // a packet starts a new frame on another frame number or geometry, or a line below the expected one;
+  // the tests are made on the packet as it is taken and registered for the check that follows, when
+  // none of the state they read has moved
+  wire [FRAME_W-1:0] take_frame;
+  wire [LINE_W-1:0] take_line;
+  wire take_new_frame;
+  wire [LINE_W:0] take_base;
+  wire [LOST_W-1:0] take_skipped;
+  reg new_frame_q;
+  reg [LINE_W:0] expect_base_q;
+  reg [LOST_W-1:0] old_rest_q;
+  reg [LOST_W-1:0] skipped_q;
+  reg old_rest_any_q;
+
+  assign take_frame = rxp_pkt_desc_i[PD_FRAME_LSB+:FRAME_W];
+  assign take_line = rxp_pkt_desc_i[PD_LINE_LSB+:LINE_W];
+  assign take_new_frame = !have_frame_q || (take_frame != frame_q) || ({1'b0, take_line} < expect_q) ||
+      (rxp_pkt_desc_i[PD_WIDTH_LSB+:WIDTH_W] != width_q) ||
+      (rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W] != height_q) ||
+      (rxp_pkt_desc_i[PD_BITS_LSB+:BITS_W] != bits_q);
+  assign take_base = take_new_frame ? {(LINE_W + 1) {1'b0}} : expect_q;
+  assign take_skipped = {1'b0, {1'b0, take_line} - take_base};
+
+  always @(posedge clk_i) begin
+    if (accept) begin
+      new_frame_q <= take_new_frame;
+      expect_base_q <= take_base;
+      skipped_q <= take_skipped;
+      old_rest_q <= (have_frame_q && take_new_frame && ({1'b0, height_q} > expect_q)) ?
+          {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
+      old_rest_any_q <= have_frame_q && take_new_frame && ({1'b0, height_q} > expect_q);
+    end
+  end
+
   assign accept = (state_q == Q_IDLE) && rxp_pkt_valid_i;
   assign check = state_q == Q_CHECK;
-  assign new_frame = !have_frame_q || (desc_frame != frame_q) || ({1'b0, desc_line} < expect_q) ||
-      (desc_width != width_q) || (desc_height != height_q) || (desc_bits != bits_q);
-  assign expect_base = new_frame ? {(LINE_W + 1) {1'b0}} : expect_q;
-  assign old_rest = (have_frame_q && new_frame && ({1'b0, height_q} > expect_q)) ?
-      {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
-  assign skipped = {1'b0, {1'b0, desc_line} - expect_base};
+  assign new_frame = new_frame_q;
+  assign expect_base = expect_base_q;
+  assign old_rest = old_rest_q;
+  assign skipped = skipped_q;
   assign step_ok = desc_band || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
   assign check_owed = skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
   assign lost_add = old_rest + check_owed;
@@ -181,7 +212,7 @@ module fb_dlane_seq #(
   assign owe_width_o = check ? desc_width : width_q;
   assign owe_height_o = check ? desc_height : height_q;
   assign owe_cancel_o = check_go && new_frame && have_frame_q;
-  assign leave_o = check_go && (old_rest != {LOST_W{1'b0}});
+  assign leave_o = check_go && old_rest_any_q;
   assign leave_frame_o = frame_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
