@@ -264,11 +264,18 @@ module fb_dlane #(
   reg consume;
   reg [POS_SUM_W-1:0] consume_bits;
   wire fetch_active;
+  wire run_pair;
+  wire [7:0] run_bits_one;
+  wire [7:0] run_bits_two;
+  wire run_two;
   wire [POS_W-1:0] fetch_pos;
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
   wire [POS_SUM_W-1:0] loop_next_base;
   wire [16:0] loop_next_step;
+
+  // run symbols move the window by one of two short steps
+  assign run_pair = (state_q == S_REG) || (state_q == S_RUN);
 
   assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
       (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
@@ -294,6 +301,10 @@ module fb_dlane #(
       .pos_o(fetch_pos),
       .consume_i(consume),
       .consume_bits_i(consume_bits),
+      .pair_i(run_pair),
+      .pair_one_i(run_bits_one[4:0]),
+      .pair_two_i(run_bits_two[4:0]),
+      .pair_second_i(run_two),
       .jump_i(regular_done),
       .jump_pos_i(loop_next_pos),
       .jump_base_i(loop_next_base),
@@ -624,6 +635,9 @@ module fb_dlane #(
       .fill_mask_o(fill_mask),
       .line_end_o(run_line_end),
       .index_busy_o(run_index_busy_q),
+      .bits_one_o(run_bits_one),
+      .bits_two_o(run_bits_two),
+      .two_o(run_two),
       .run_index_wr_o(run_index_write),
       .run_index_o(run_index_next)
   );
@@ -977,7 +991,7 @@ module fb_dlane #(
   wire unused_fields;
   assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
                            table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
-                           target[TARGET_W-1:X_W]};
+                           target[TARGET_W-1:X_W], run_bits_one[7:5], run_bits_two[7:5]};
   assign dlane_busy_o = (state_q != S_IDLE) || seq_busy;
 
 endmodule

@@ -19,6 +19,10 @@ module fb_dlane_fetch #(
     pos_o,
     consume_i,
     consume_bits_i,
+    pair_i,
+    pair_one_i,
+    pair_two_i,
+    pair_second_i,
     jump_i,
     jump_pos_i,
     jump_base_i,
@@ -67,6 +71,10 @@ module fb_dlane_fetch #(
   output wire [POS_W-1:0] pos_o;
   input wire consume_i;
   input wire [POS_SUM_W-1:0] consume_bits_i;
+  input wire pair_i;
+  input wire [STEP_W-1:0] pair_one_i;
+  input wire [STEP_W-1:0] pair_two_i;
+  input wire pair_second_i;
   input wire jump_i;
   input wire [POS_SUM_W-1:0] jump_pos_i;
   input wire [POS_SUM_W-1:0] jump_base_i;
@@ -179,9 +187,30 @@ module fb_dlane_fetch #(
     end
   endfunction
 
-  // the window of a move and the one at the held position are both cut ahead of the late consume
+  // the window of a move and the one at the held position are both cut ahead of the late consume; a
+  // run symbol moves by one of two short steps known early, picked late by whether a second symbol fits
   wire [CODE_W-1:0] move_shifted;
   wire [CODE_W-1:0] plain_shifted;
+  wire [BEAT_W-1:0] window_one;
+  wire [BEAT_W-1:0] window_two;
+  wire [ZEROS_W-1:0] zeros_one;
+  wire [ZEROS_W-1:0] zeros_two;
+  wire [CODE_W-1:0] one_shifted;
+  wire [CODE_W-1:0] two_shifted;
+  wire [BEAT_W-1:0] window_taken;
+  wire [ZEROS_W-1:0] zeros_taken;
+  wire [TAIL_W-1:0] tail_taken;
+
+  assign window_one = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, pair_one_i}-:BEAT_W];
+  assign window_two = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, pair_two_i}-:BEAT_W];
+  assign zeros_one = leading_zeros(window_one[BEAT_W-1-:CODE_W]);
+  assign zeros_two = leading_zeros(window_two[BEAT_W-1-:CODE_W]);
+  assign one_shifted = window_one[BEAT_W-1-:CODE_W] << zeros_one;
+  assign two_shifted = window_two[BEAT_W-1-:CODE_W] << zeros_two;
+  assign window_taken = pair_i ? (pair_second_i ? window_two : window_one) : window_move;
+  assign zeros_taken = pair_i ? (pair_second_i ? zeros_two : zeros_one) : zeros_move;
+  assign tail_taken = pair_i ? (pair_second_i ? two_shifted[CODE_W-2-:TAIL_W] : one_shifted[CODE_W-2-:TAIL_W]) :
+      tail_move;
 
   assign zeros_move = leading_zeros(window_move[BEAT_W-1-:CODE_W]);
   assign move_shifted = window_move[BEAT_W-1-:CODE_W] << zeros_move;
@@ -192,7 +221,8 @@ module fb_dlane_fetch #(
 
   wire unused_move;
   assign unused_move = ^{move_shifted[CODE_W-1], move_shifted[CODE_W-TAIL_W-2:0], plain_shifted[CODE_W-1],
-                         plain_shifted[CODE_W-TAIL_W-2:0]};
+                         plain_shifted[CODE_W-TAIL_W-2:0], one_shifted[CODE_W-1], one_shifted[CODE_W-TAIL_W-2:0],
+                         two_shifted[CODE_W-1], two_shifted[CODE_W-TAIL_W-2:0]};
 
   // after a decoded pixel every step of k has its window, zeros and tail formed from the position
   // known early, so the late step only selects
@@ -226,9 +256,9 @@ module fb_dlane_fetch #(
     end
   end
 
-  assign window_next = jump_i ? window_jump : (consume_i ? window_move : window_plain);
-  assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_move : zeros_plain);
-  assign tail_next = jump_i ? tail_jump : (consume_i ? tail_move : tail_plain);
+  assign window_next = jump_i ? window_jump : (consume_i ? window_taken : window_plain);
+  assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_taken : zeros_plain);
+  assign tail_next = jump_i ? tail_jump : (consume_i ? tail_taken : tail_plain);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

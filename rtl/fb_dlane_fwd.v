@@ -107,6 +107,9 @@ module fb_dlane_fwd #(
   reg [CTX_BANK_W-1:0] pend_bank_q;
   reg [CTX_ROW_W-1:0] pend_row_q;
   reg [CTX_W-1:0] pend_ctx_q;
+  reg [CTX_C_W-1:0] pend_c_down_q;
+  reg [CTX_C_W-1:0] pend_c_up_q;
+  wire signed [CTX_C_W-1:0] upd_c;
   reg [ERR_W-1:0] pend_err_q;
   reg [SCALED_W-1:0] pend_scaled_q;
   reg [ERR_W-1:0] pend_magnitude_q;
@@ -138,6 +141,9 @@ module fb_dlane_fwd #(
   wire forward_invert;
   wire [CTX_W-1:0] forward_ctx;
 
+  // C one step down and one step up, saturated, ahead of the step flags
+  assign upd_c = upd_ctx_i[CTX_C_LSB+:CTX_C_W];
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q <= 1'b0;
@@ -152,6 +158,8 @@ module fb_dlane_fwd #(
     pend_bank_q <= upd_bank_i;
     pend_row_q <= d_row_i;
     pend_ctx_q <= upd_ctx_i;
+    pend_c_down_q <= (upd_c != -128) ? upd_c - 1'b1 : upd_c;
+    pend_c_up_q <= (upd_c != 127) ? upd_c + 1'b1 : upd_c;
     pend_err_q <= upd_err_i;
     pend_scaled_q <= upd_scaled_i;
     pend_magnitude_q <= upd_magnitude_i;
@@ -176,8 +184,7 @@ module fb_dlane_fwd #(
   assign pend_invert = pend_down ? (pend_below[2] || pend_below[3]) :
       (pend_up ? pend_below[4] : pend_below[5]);
   assign pend_c = pend_ctx_q[CTX_C_LSB+:CTX_C_W];
-  assign forward_c = (pend_down && (pend_c != -128)) ? pend_c - 1'b1 :
-      (pend_up && (pend_c != 127)) ? pend_c + 1'b1 : pend_c;
+  assign forward_c = pend_down ? pend_c_down_q : (pend_up ? pend_c_up_q : pend_c);
 
   assign forward_invert = near_zero_q && (forward_k == {GOLOMB_K_W{1'b0}}) && pend_invert;
 

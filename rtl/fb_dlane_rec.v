@@ -67,18 +67,21 @@ module fb_dlane_rec #(
   wire [PX_W-1:0] prediction;
   wire subtract;
 
-  assign c_signed = ({{(WIDE_W - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {WIDE_W{sign_i}}) +
-      {{(WIDE_W - 1) {1'b0}}, sign_i};
+  // -C is taken as the inverted C and a carry into each sum
+  wire [WIDE_W-1:0] carry;
+
+  assign c_signed = {{(WIDE_W - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {WIDE_W{sign_i}};
+  assign carry = {{(WIDE_W - 1) {1'b0}}, sign_i};
   assign not_maxval = ~{2'b00, maxval_q};
-  assign c_over = c_signed + not_maxval;
-  assign plane = {grad_i[PX_W], grad_i} + c_signed;
-  assign plane_over = plane + not_maxval;
+  assign c_over = c_signed + not_maxval + carry;
+  assign plane = {grad_i[PX_W], grad_i} + c_signed + carry;
+  assign plane_over = {grad_i[PX_W], grad_i} + c_signed + not_maxval + carry;
   assign ra_wide = {2'b00, ra_i};
   assign rb_wide = {2'b00, rb_i};
 
-  assign raw[0] = rb_wide + c_signed;
+  assign raw[0] = rb_wide + c_signed + carry;
   assign over[0] = rb_wide + c_over;
-  assign raw[1] = ra_wide + c_signed;
+  assign raw[1] = ra_wide + c_signed + carry;
   assign over[1] = ra_wide + c_over;
   assign raw[2] = ra_wide + plane;
   assign over[2] = ra_wide + plane_over;
