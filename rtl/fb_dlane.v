@@ -62,8 +62,8 @@ module fb_dlane #(
   localparam integer POS_SUM_W = 8;
   localparam integer X_W = PX_X_W + 1;
   localparam integer TARGET_W = 17;
-  localparam integer POS_W = 7;
   localparam integer BIAS_W = MAX_BITS + 4;
+  localparam integer POS_W = 7;
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_SLOT = 4'd1;

@@ -88,10 +88,6 @@ module fb_dlane_code #(
 
   // every value the code can have, one a k and one for the escape; each is split into the error's
   // half and sign bit and multiplied by 2 NEAR + 1 before any context picks it
-  wire [SUM_W-1:0] step;
-
-  assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
-
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot

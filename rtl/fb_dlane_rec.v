@@ -143,7 +143,7 @@ module fb_dlane_rec #(
       wire [SUM_W-1:0] partial_carry;
       wire [SUM_W-1:0] late_sum;
       wire [SUM_W-1:0] late_carry;
-      assign constant = subtract ? (offset[g] + 2'd3) : offset[g];
+      assign constant = subtract ? (offset[g] + {{(SUM_W - 2) {1'b0}}, 2'd3}) : offset[g];
       assign partial_sum = error_sum ^ error_carry ^ constant;
       assign partial_carry = ((error_sum & error_carry) | (error_sum & constant) |
           (error_carry & constant)) << 1;

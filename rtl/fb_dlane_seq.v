@@ -122,7 +122,7 @@ module fb_dlane_seq #(
   wire accept;
   wire check;
   wire new_frame;
-  wire [LINE_W:0] expect_base;
+  wire [LINE_W-1:0] expect_base;
   wire [LOST_W-1:0] old_rest;
   wire [LOST_W-1:0] skipped;
   wire step_ok;
@@ -143,7 +143,7 @@ module fb_dlane_seq #(
   wire [LINE_W:0] take_base;
   wire [LOST_W-1:0] take_skipped;
   reg new_frame_q;
-  reg [LINE_W:0] expect_base_q;
+  reg [LINE_W-1:0] expect_base_q;
   reg [LOST_W-1:0] old_rest_q;
   reg [LOST_W-1:0] skipped_q;
   reg old_rest_any_q;
@@ -160,7 +160,7 @@ module fb_dlane_seq #(
   always @(posedge clk_i) begin
     if (accept) begin
       new_frame_q <= take_new_frame;
-      expect_base_q <= take_base;
+      expect_base_q <= take_base[LINE_W-1:0];
       skipped_q <= take_skipped;
       old_rest_q <= (have_frame_q && take_new_frame && ({1'b0, height_q} > expect_q)) ?
           {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
