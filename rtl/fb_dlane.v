@@ -269,6 +269,7 @@ module fb_dlane #(
   wire [7:0] run_bits_two;
   wire run_two;
   wire [POS_W-1:0] fetch_pos;
+  wire [POS_SUM_W-1:0] fetch_field;
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
   wire [POS_SUM_W-1:0] loop_next_base;
@@ -299,6 +300,7 @@ module fb_dlane #(
       .exhausted_o(exhausted),
       .overrun_o(overrun),
       .pos_o(fetch_pos),
+      .field_o(fetch_field),
       .consume_i(consume),
       .consume_bits_i(consume_bits),
       .pair_i(run_pair),
@@ -518,6 +520,7 @@ module fb_dlane #(
       .zeros_i(zeros),
       .tail_i(tail),
       .pos_i(fetch_pos),
+      .field_i(fetch_field),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .range_scaled_i(range_scaled_q),

@@ -17,6 +17,7 @@ module fb_dlane_fetch #(
     exhausted_o,
     overrun_o,
     pos_o,
+    field_o,
     consume_i,
     consume_bits_i,
     pair_i,
@@ -69,6 +70,7 @@ module fb_dlane_fetch #(
   output wire overrun_o;
 
   output wire [POS_W-1:0] pos_o;
+  output reg [POS_SUM_W-1:0] field_o;
   input wire consume_i;
   input wire [POS_SUM_W-1:0] consume_bits_i;
   input wire pair_i;
@@ -123,6 +125,11 @@ module fb_dlane_fetch #(
   wire [TAIL_W-1:0] tail_next;
   wire [JUMPS*BEAT_W-1:0] jump_window;
   wire [JUMPS*ZEROS_W-1:0] jump_zeros;
+  wire [JUMPS*POS_SUM_W-1:0] jump_field;
+  reg [POS_SUM_W-1:0] field_jump;
+  wire [POS_SUM_W-1:0] field_taken;
+  wire [POS_SUM_W-1:0] field_plain;
+  wire [POS_SUM_W-1:0] field_next;
   wire [JUMPS*TAIL_W-1:0] jump_tail;
   wire [PKT_LEN_W:0] position;
   reg [SLOTS-1:0] valid_next;
@@ -170,6 +177,16 @@ module fb_dlane_fetch #(
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;
 
+  // position of the bits after a code's first one, from the position the window is cut at, with the
+  // held beats moved on past a whole beat; it is registered with the zero count
+  function automatic [POS_SUM_W-1:0] code_field;
+    input [POS_SUM_W-1:0] cut;
+    input [ZEROS_W-1:0] zeros;
+    begin
+      code_field = {1'b0, cut[POS_W-1:0]} + {1'b0, zeros} + 1'b1;
+    end
+  endfunction
+
   // leading zeros of a window and the bits after its first one
   function automatic [ZEROS_W-1:0] leading_zeros;
     input [CODE_W-1:0] code;
@@ -209,6 +226,11 @@ module fb_dlane_fetch #(
   assign two_shifted = window_two[BEAT_W-1-:CODE_W] << zeros_two;
   assign window_taken = pair_i ? (pair_second_i ? window_two : window_one) : window_move;
   assign zeros_taken = pair_i ? (pair_second_i ? zeros_two : zeros_one) : zeros_move;
+  assign field_taken = pair_i ?
+      (pair_second_i ? code_field({1'b0, pos_q} + pair_two_i, zeros_two) :
+       code_field({1'b0, pos_q} + pair_one_i, zeros_one)) :
+      code_field(pos_sum, zeros_move);
+  assign field_plain = code_field({1'b0, pos_q}, zeros_plain);
   assign tail_taken = pair_i ? (pair_second_i ? two_shifted[CODE_W-2-:TAIL_W] : one_shifted[CODE_W-2-:TAIL_W]) :
       tail_move;
 
@@ -237,6 +259,7 @@ module fb_dlane_fetch #(
       assign shifted = window[BEAT_W-1-:CODE_W] << zeros;
       assign jump_window[j*BEAT_W+:BEAT_W] = window;
       assign jump_zeros[j*ZEROS_W+:ZEROS_W] = zeros;
+      assign jump_field[j*POS_SUM_W+:POS_SUM_W] = code_field(jump_base_i + j, zeros);
       assign jump_tail[j*TAIL_W+:TAIL_W] = shifted[CODE_W-2-:TAIL_W];
       wire unused_shifted;
       assign unused_shifted = ^{shifted[CODE_W-1], shifted[CODE_W-TAIL_W-2:0]};
@@ -246,11 +269,13 @@ module fb_dlane_fetch #(
   always @(*) begin
     window_jump = {BEAT_W{1'b0}};
     zeros_jump = {ZEROS_W{1'b0}};
+    field_jump = {POS_SUM_W{1'b0}};
     tail_jump = {TAIL_W{1'b0}};
     for (i = 0; i < JUMPS; i = i + 1) begin
       if (jump_step_i[i]) begin
         window_jump = window_jump | jump_window[i*BEAT_W+:BEAT_W];
         zeros_jump = zeros_jump | jump_zeros[i*ZEROS_W+:ZEROS_W];
+        field_jump = field_jump | jump_field[i*POS_SUM_W+:POS_SUM_W];
         tail_jump = tail_jump | jump_tail[i*TAIL_W+:TAIL_W];
       end
     end
@@ -258,6 +283,7 @@ module fb_dlane_fetch #(
 
   assign window_next = jump_i ? window_jump : (consume_i ? window_taken : window_plain);
   assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_taken : zeros_plain);
+  assign field_next = jump_i ? field_jump : (consume_i ? field_taken : field_plain);
   assign tail_next = jump_i ? tail_jump : (consume_i ? tail_taken : tail_plain);
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -273,6 +299,7 @@ module fb_dlane_fetch #(
   always @(posedge clk_i) begin
     window_o <= window_next;
     zeros_o  <= zeros_next;
+    field_o  <= field_next;
     tail_o   <= tail_next;
   end
 

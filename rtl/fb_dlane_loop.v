@@ -22,6 +22,7 @@ module fb_dlane_loop #(
     zeros_i,
     tail_i,
     pos_i,
+    field_i,
     near_i,
     maxval_i,
     range_scaled_i,
@@ -81,6 +82,7 @@ module fb_dlane_loop #(
   input wire [ZEROS_W-1:0] zeros_i;
   input wire [K_MAX-1:0] tail_i;
   input wire [POS_W-1:0] pos_i;
+  input wire [POS_SUM_W-1:0] field_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [SCALED_W-1:0] range_scaled_i;
@@ -165,7 +167,7 @@ module fb_dlane_loop #(
   wire [POS_SUM_W-1:0] pos_limit;
   wire [SLOTS*POS_SUM_W-1:0] pos_by_slot;
 
-  assign pos_base = {1'b0, pos_i} + {1'b0, zeros_i} + 1'b1;
+  assign pos_base = field_i;
   assign pos_limit = {1'b0, pos_i} + {1'b0, limit_q};
 
   // the same position as a part known early and the late step of k, for the bit fetch

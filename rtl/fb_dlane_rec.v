@@ -63,8 +63,6 @@ module fb_dlane_rec #(
   wire [WIDE_W-1:0] rb_wide;
   wire [WIDE_W-1:0] raw[0:2];
   wire [WIDE_W-1:0] over[0:2];
-  wire [PX_W-1:0] clamped_px[0:2];
-  wire [PX_W-1:0] prediction;
   wire subtract;
 
   // -C is taken as the inverted C and a carry into each sum
@@ -86,15 +84,6 @@ module fb_dlane_rec #(
   assign raw[2] = ra_wide + plane;
   assign over[2] = ra_wide + plane_over;
 
-  genvar g;
-  generate
-    for (g = 0; g < 3; g = g + 1) begin : g_case
-      assign clamped_px[g] = raw[g][WIDE_W-1] ? {PX_W{1'b0}} :
-          (!over[g][WIDE_W-1] ? maxval_q : raw[g][PX_W-1:0]);
-    end
-  endgenerate
-
-  assign prediction = use_plane_i ? clamped_px[2] : (use_ra_i ? clamped_px[1] : clamped_px[0]);
   assign subtract = sign_i ^ negative_i;
 
   // the error times 2 NEAR + 1 comes as sum and carry rows; the sign of the error adds one row of
@@ -104,15 +93,13 @@ module fb_dlane_rec #(
   wire [SUM_W-1:0] rows[0:2];
   wire [SUM_W-1:0] error_sum;
   wire [SUM_W-1:0] error_carry;
-  wire [SUM_W-1:0] px;
   wire [SUM_W-1:0] near;
   wire [SUM_W-1:0] maxval;
   wire [SUM_W-1:0] range;
   wire [SUM_W-1:0] offset[0:TERMS-1];
-  wire [SUM_W-1:0] total[0:TERMS-1];
-  wire [PX_W-1:0] clamped[0:2];
-  wire wrap_up;
-  wire wrap_down;
+  wire [SUM_W-1:0] partial_sum[0:TERMS-1];
+  wire [SUM_W-1:0] partial_carry[0:TERMS-1];
+  wire [3*PX_W-1:0] case_rx;
 
   assign flip = {SUM_W{subtract}};
   assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
@@ -121,7 +108,6 @@ module fb_dlane_rec #(
   assign rows[2] = (negative_i ? step : {SUM_W{1'b0}}) ^ flip;
   assign error_sum = rows[0] ^ rows[1] ^ rows[2];
   assign error_carry = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
-  assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
 
   // every sum and bound test of the modulo wrap and clamp, side by side
   assign near = {{(SUM_W - NEAR_W) {1'b0}}, near_q};
@@ -136,40 +122,60 @@ module fb_dlane_rec #(
   assign offset[6] = -range;
   assign offset[7] = ~(range + maxval);
 
+  genvar g;
+  genvar m;
   generate
-    for (g = 0; g < TERMS; g = g + 1) begin : g_total
+    for (g = 0; g < TERMS; g = g + 1) begin : g_partial
       wire [SUM_W-1:0] constant;
-      wire [SUM_W-1:0] partial_sum;
-      wire [SUM_W-1:0] partial_carry;
-      wire [SUM_W-1:0] late_sum;
-      wire [SUM_W-1:0] late_carry;
       assign constant = subtract ? (offset[g] + {{(SUM_W - 2) {1'b0}}, 2'd3}) : offset[g];
-      assign partial_sum = error_sum ^ error_carry ^ constant;
-      assign partial_carry = ((error_sum & error_carry) | (error_sum & constant) |
+      assign partial_sum[g] = error_sum ^ error_carry ^ constant;
+      assign partial_carry[g] = ((error_sum & error_carry) | (error_sum & constant) |
           (error_carry & constant)) << 1;
-      assign late_sum = partial_sum ^ partial_carry ^ px;
-      assign late_carry = ((partial_sum & partial_carry) | (partial_sum & px) | (partial_carry & px)) << 1;
-      assign total[g] = late_sum + late_carry;
+    end
+
+    // the reconstruction of each case of the median, so the compares against Ra only select
+    for (m = 0; m < 3; m = m + 1) begin : g_case
+      wire [PX_W-1:0] prediction;
+      wire [SUM_W-1:0] px;
+      wire [SUM_W-1:0] total[0:TERMS-1];
+      wire [PX_W-1:0] clamped[0:2];
+      wire wrap_up;
+      wire wrap_down;
+
+      assign prediction = raw[m][WIDE_W-1] ? {PX_W{1'b0}} :
+          (!over[m][WIDE_W-1] ? maxval_q : raw[m][PX_W-1:0]);
+      assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
+
+      for (g = 0; g < TERMS; g = g + 1) begin : g_total
+        wire [SUM_W-1:0] late_sum;
+        wire [SUM_W-1:0] late_carry;
+        assign late_sum = partial_sum[g] ^ partial_carry[g] ^ px;
+        assign late_carry = ((partial_sum[g] & partial_carry[g]) | (partial_sum[g] & px) |
+            (partial_carry[g] & px)) << 1;
+        assign total[g] = late_sum + late_carry;
+      end
+
+      assign wrap_up = total[1][SUM_W-1];
+      assign wrap_down = !total[2][SUM_W-1];
+
+      assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
+          (!total[3][SUM_W-1] ? maxval_q : total[0][PX_W-1:0]);
+      assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
+          (!total[5][SUM_W-1] ? maxval_q : total[4][PX_W-1:0]);
+      assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
+          (!total[7][SUM_W-1] ? maxval_q : total[6][PX_W-1:0]);
+
+      assign case_rx[m*PX_W+:PX_W] = wrap_up ? clamped[1] : (wrap_down ? clamped[2] : clamped[0]);
     end
   endgenerate
 
-  assign wrap_up = total[1][SUM_W-1];
-  assign wrap_down = !total[2][SUM_W-1];
-
-  assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[3][SUM_W-1] ? maxval_q : total[0][PX_W-1:0]);
-  assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[5][SUM_W-1] ? maxval_q : total[4][PX_W-1:0]);
-  assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[7][SUM_W-1] ? maxval_q : total[6][PX_W-1:0]);
-
   always @(*) begin
-    if (wrap_up) begin
-      rx_o = clamped[1];
-    end else if (wrap_down) begin
-      rx_o = clamped[2];
+    if (use_plane_i) begin
+      rx_o = case_rx[2*PX_W+:PX_W];
+    end else if (use_ra_i) begin
+      rx_o = case_rx[PX_W+:PX_W];
     end else begin
-      rx_o = clamped[0];
+      rx_o = case_rx[0+:PX_W];
     end
   end
 

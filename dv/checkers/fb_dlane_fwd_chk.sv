@@ -5,7 +5,10 @@ module fb_dlane_fwd_chk (
     input logic [3:0] pend_bank_q,
     input logic [5:0] pend_row_q,
     input logic [5:0] d_row_i,
-    input logic [8:0] forward_hit_o
+    input logic [8:0] forward_hit_o,
+    input logic upd_en_i,
+    input logic [3:0] upd_bank_i,
+    input logic pend_halve
 );
 
   logic [8:0] hit_direct;
@@ -21,6 +24,10 @@ module fb_dlane_fwd_chk (
   else $error("dlane fwd: forwarding hit differs from the pending update's bank and row");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) |forward_hit_o);
+
+  // a pixel decoded with the forwarded context whose update halves A, B and N
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      upd_en_i && (upd_bank_i < 4'd9) && forward_hit_o[upd_bank_i] && pend_halve);
 
 endmodule
 
