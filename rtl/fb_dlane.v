@@ -263,10 +263,9 @@ module fb_dlane #(
   wire overrun;
   reg consume;
   reg [POS_SUM_W-1:0] consume_bits;
+  wire [POS_SUM_W-1:0] move_bits;
   wire fetch_active;
   wire run_pair;
-  wire [7:0] run_bits_one;
-  wire [7:0] run_bits_two;
   wire run_two;
   wire [POS_W-1:0] fetch_pos;
   wire [POS_SUM_W-1:0] fetch_field;
@@ -275,8 +274,16 @@ module fb_dlane #(
   wire [POS_SUM_W-1:0] loop_next_base;
   wire [16:0] loop_next_step;
 
-  // run symbols move the window by one of two short steps
+  // run symbols move the window by one of two short steps, from the code's first bits and the
+  // registered J
+  wire [4:0] pair_one;
+  wire [4:0] pair_two;
+  wire [RUN_J_W-1:0] run_j_now;
+  wire [RUN_J_W-1:0] run_j_after;
+
   assign run_pair = (state_q == S_REG) || (state_q == S_RUN);
+  assign pair_one = window[BEAT_W-1] ? 5'd1 : ({1'b0, run_j_now} + 5'd1);
+  assign pair_two = window[BEAT_W-2] ? 5'd2 : ({1'b0, run_j_after} + 5'd2);
 
   assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
       (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
@@ -303,9 +310,10 @@ module fb_dlane #(
       .field_o(fetch_field),
       .consume_i(consume),
       .consume_bits_i(consume_bits),
+      .move_bits_i(move_bits),
       .pair_i(run_pair),
-      .pair_one_i(run_bits_one[4:0]),
-      .pair_two_i(run_bits_two[4:0]),
+      .pair_one_i(pair_one),
+      .pair_two_i(pair_two),
       .pair_second_i(run_two),
       .jump_i(regular_done),
       .jump_pos_i(loop_next_pos),
@@ -492,6 +500,8 @@ module fb_dlane #(
       .ri_wr_n_i(ri_write_n),
       .ri_wr_nn_i(ri_write_nn),
       .run_index_o(run_index),
+      .run_j_o(run_j_now),
+      .run_j_after_o(run_j_after),
       .run_index_wr_en_i(run_index_write),
       .run_index_i(run_index_next)
   );
@@ -638,8 +648,6 @@ module fb_dlane #(
       .fill_mask_o(fill_mask),
       .line_end_o(run_line_end),
       .index_busy_o(run_index_busy_q),
-      .bits_one_o(run_bits_one),
-      .bits_two_o(run_bits_two),
       .two_o(run_two),
       .run_index_wr_o(run_index_write),
       .run_index_o(run_index_next)
@@ -790,6 +798,10 @@ module fb_dlane #(
       end
     endcase
   end
+
+  // moves other than run symbols
+  assign move_bits = (state_q == S_RI_CODE) ? {1'b0, ri_length} :
+      ((state_q == S_RAW) ? {bits_q, 3'b000} : {POS_SUM_W{1'b0}});
 
   // line state machine
   wire done_ready;
@@ -994,7 +1006,7 @@ module fb_dlane #(
   wire unused_fields;
   assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
                            table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
-                           target[TARGET_W-1:X_W], run_bits_one[7:5], run_bits_two[7:5]};
+                           target[TARGET_W-1:X_W]};
   assign dlane_busy_o = (state_q != S_IDLE) || seq_busy;
 
 endmodule

@@ -20,6 +20,7 @@ module fb_dlane_fetch #(
     field_o,
     consume_i,
     consume_bits_i,
+    move_bits_i,
     pair_i,
     pair_one_i,
     pair_two_i,
@@ -73,6 +74,7 @@ module fb_dlane_fetch #(
   output reg [POS_SUM_W-1:0] field_o;
   input wire consume_i;
   input wire [POS_SUM_W-1:0] consume_bits_i;
+  input wire [POS_SUM_W-1:0] move_bits_i;
   input wire pair_i;
   input wire [STEP_W-1:0] pair_one_i;
   input wire [STEP_W-1:0] pair_two_i;
@@ -94,6 +96,7 @@ module fb_dlane_fetch #(
   reg beat_valid_q;
 
   wire [POS_SUM_W-1:0] pos_sum;
+  wire [POS_SUM_W-1:0] move_sum;
   wire shift;
   wire [2:0] occupancy;
   wire issue;
@@ -168,10 +171,11 @@ module fb_dlane_fetch #(
   assign padded = {triple, {STEP_MAX{1'b0}}};
   assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:JUMP_W];
   assign window_here = padded[WINDOW_TOP-{3'b000, pos_q}-:WIDE_W];
-  assign short_step = consume_bits_i[POS_SUM_W-1:STEP_W] == {(POS_SUM_W - STEP_W) {1'b0}};
+  assign move_sum = {1'b0, pos_q} + move_bits_i;
+  assign short_step = move_bits_i[POS_SUM_W-1:STEP_W] == {(POS_SUM_W - STEP_W) {1'b0}};
   assign window_plain = window_here[WIDE_W-1-:BEAT_W];
-  assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, consume_bits_i[STEP_W-1:0]}-:BEAT_W];
-  assign window_long = padded[WINDOW_TOP-{2'b00, pos_sum}-:BEAT_W];
+  assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, move_bits_i[STEP_W-1:0]}-:BEAT_W];
+  assign window_long = padded[WINDOW_TOP-{2'b00, move_sum}-:BEAT_W];
   assign window_move = short_step ? window_short : window_long;
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
@@ -205,7 +209,8 @@ module fb_dlane_fetch #(
   endfunction
 
   // the window of a move and the one at the held position are both cut ahead of the late consume; a
-  // run symbol moves by one of two short steps known early, picked late by whether a second symbol fits
+  // run symbol moves by one of two short steps known early, picked late by whether a second symbol fits,
+  // and the other moves (interruption code, raw pixels) come with their own count
   wire [CODE_W-1:0] move_shifted;
   wire [CODE_W-1:0] plain_shifted;
   wire [BEAT_W-1:0] window_one;
@@ -226,10 +231,9 @@ module fb_dlane_fetch #(
   assign two_shifted = window_two[BEAT_W-1-:CODE_W] << zeros_two;
   assign window_taken = pair_i ? (pair_second_i ? window_two : window_one) : window_move;
   assign zeros_taken = pair_i ? (pair_second_i ? zeros_two : zeros_one) : zeros_move;
-  assign field_taken = pair_i ?
-      (pair_second_i ? code_field({1'b0, pos_q} + pair_two_i, zeros_two) :
-       code_field({1'b0, pos_q} + pair_one_i, zeros_one)) :
-      code_field(pos_sum, zeros_move);
+  // a run symbol is never followed by a regular code without the interruption pixel's cycles, which
+  // form the field again, so its field is left as the held one to keep the run steps out of it
+  assign field_taken = pair_i ? field_plain : code_field(move_sum, zeros_move);
   assign field_plain = code_field({1'b0, pos_q}, zeros_plain);
   assign tail_taken = pair_i ? (pair_second_i ? two_shifted[CODE_W-2-:TAIL_W] : one_shifted[CODE_W-2-:TAIL_W]) :
       tail_move;

@@ -36,6 +36,8 @@ module fb_dlane_fwd #(
     ri_wr_n_i,
     ri_wr_nn_i,
     run_index_o,
+    run_j_o,
+    run_j_after_o,
     run_index_wr_en_i,
     run_index_i
 );
@@ -86,6 +88,8 @@ module fb_dlane_fwd #(
   input wire [CTX_N_W-1:0] ri_wr_nn_i;
 
   output wire [RUN_INDEX_W-1:0] run_index_o;
+  output wire [RUN_J_W-1:0] run_j_o;
+  output wire [RUN_J_W-1:0] run_j_after_o;
   input wire run_index_wr_en_i;
   input wire [RUN_INDEX_W-1:0] run_index_i;
 
@@ -206,21 +210,23 @@ module fb_dlane_fwd #(
   assign forward_ctx[CTX_C_LSB+:CTX_C_W] = forward_c;
   assign forward_ctx[CTX_N_LSB+:CTX_N_W] = forward_n;
 
-  // the last pixel's update reaches the next pixel here, and the store a cycle later; the row test
-  // is made a cycle ahead, because the decode row only moves to the read row when a read is taken
-  reg [CTX_BANKS-1:0] pend_hot_q;
-  reg pend_row_held_q;
+  // the last pixel's update reaches the next pixel here, and the store a cycle later; the hit is
+  // registered a cycle ahead, because the decode row only moves to the read row when a read is taken
+  reg [CTX_BANKS-1:0] hit_q;
+  wire row_held;
 
-  always @(posedge clk_i) begin
-    pend_row_held_q <= !rd_en_i || (rd_row_i == d_row_i);
-  end
+  assign row_held = !rd_en_i || (rd_row_i == d_row_i);
 
   generate
     for (fb = 0; fb < CTX_BANKS; fb = fb + 1) begin : g_forward
-      always @(posedge clk_i) begin
-        pend_hot_q[fb] <= upd_bank_i == fb;
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hit_q[fb] <= 1'b0;
+        end else begin
+          hit_q[fb] <= upd_en_i && (upd_bank_i == fb) && row_held;
+        end
       end
-      assign forward_hit_o[fb] = pend_valid_q && pend_hot_q[fb] && pend_row_held_q;
+      assign forward_hit_o[fb] = hit_q[fb];
     end
   endgenerate
 
@@ -303,6 +309,42 @@ module fb_dlane_fwd #(
   );
 
   assign forward_ctx_o = forward_ctx;
+
+  // J of the run index and of the index one step on, registered beside the index as it is written,
+  // so the bit fetch takes the run steps from registers
+  reg [RUN_J_W-1:0] run_j_q;
+  reg [RUN_J_W-1:0] run_j_after_q;
+  wire [RUN_INDEX_W-1:0] index_after;
+  wire [RUN_J_W-1:0] j_written;
+  wire [RUN_J_W-1:0] j_after_written;
+
+  assign index_after = (run_index_i == 5'd31) ? run_index_i : run_index_i + 1'b1;
+
+  fb_jtab u_jtab (
+      .index_i(run_index_i),
+      .j_o(j_written)
+  );
+
+  fb_jtab u_jtab_after (
+      .index_i(index_after),
+      .j_o(j_after_written)
+  );
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_j_q <= {RUN_J_W{1'b0}};
+      run_j_after_q <= {RUN_J_W{1'b0}};
+    end else if (clear_i) begin
+      run_j_q <= {RUN_J_W{1'b0}};
+      run_j_after_q <= {RUN_J_W{1'b0}};
+    end else if (run_index_wr_en_i) begin
+      run_j_q <= j_written;
+      run_j_after_q <= j_after_written;
+    end
+  end
+
+  assign run_j_o = run_j_q;
+  assign run_j_after_o = run_j_after_q;
 
   wire unused_b;
   assign unused_b = ^forward_b[BIAS_W-1:CTX_B_W];

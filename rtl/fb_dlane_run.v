@@ -25,8 +25,6 @@ module fb_dlane_run (
     fill_mask_o,
     line_end_o,
     index_busy_o,
-    bits_one_o,
-    bits_two_o,
     two_o,
     run_index_wr_o,
     run_index_o
@@ -70,8 +68,6 @@ module fb_dlane_run (
   output wire [PX_PER_WORD-1:0] fill_mask_o;
   output wire line_end_o;
   output wire index_busy_o;
-  output wire [CONSUME_W-1:0] bits_one_o;
-  output wire [CONSUME_W-1:0] bits_two_o;
   output wire two_o;
   output reg run_index_wr_o;
   output reg [RUN_INDEX_W-1:0] run_index_o;
@@ -156,10 +152,9 @@ module fb_dlane_run (
   assign target_two = enter_i ? next_two_x : next_two_run;
   assign overflow = target_next >= sw_wide;
   assign overflow_o = consume_o && overflow;
-  assign bits_one_o = one ? 8'd1 : ({4'd0, run_j_o} + 8'd1);
-  assign bits_two_o = one_after ? 8'd2 : ({4'd0, j_after} + 8'd2);
+  assign consume_bits_o = two ? (one_after ? 8'd2 : ({4'd0, j_after} + 8'd2)) :
+      (one ? 8'd1 : ({4'd0, run_j_o} + 8'd1));
   assign two_o = two;
-  assign consume_bits_o = two ? bits_two_o : bits_one_o;
 
   // run ends with no pixel left to write
   assign settle_o = consume_o && !one && !overflow && (target_next == x_wide);

@@ -8,7 +8,10 @@ module fb_dlane_fwd_chk (
     input logic [8:0] forward_hit_o,
     input logic upd_en_i,
     input logic [3:0] upd_bank_i,
-    input logic pend_halve
+    input logic pend_halve,
+    input logic [4:0] run_index_o,
+    input logic [3:0] run_j_q,
+    input logic [3:0] run_j_after_q
 );
 
   logic [8:0] hit_direct;
@@ -18,6 +21,23 @@ module fb_dlane_fwd_chk (
       hit_direct[bank] = pend_valid_q && (pend_bank_q == bank) && (pend_row_q == d_row_i);
     end
   end
+
+  // J of the run index and of the next index, registered beside the store's index, equal the table
+  logic [3:0] j_direct;
+  logic [3:0] j_after_direct;
+
+  fb_jtab u_jtab_direct (
+      .index_i(run_index_o),
+      .j_o(j_direct)
+  );
+
+  fb_jtab u_jtab_after_direct (
+      .index_i((run_index_o == 5'd31) ? run_index_o : run_index_o + 5'd1),
+      .j_o(j_after_direct)
+  );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (run_j_q == j_direct) && (run_j_after_q == j_after_direct))
+  else $error("dlane fwd: registered J differs from the table at the run index");
 
   // the hit found a cycle ahead equals the direct compare, so the decode row only moves with a read
   assert property (@(posedge clk_i) disable iff (!rst_ni) forward_hit_o == hit_direct)
