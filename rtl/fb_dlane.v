@@ -269,6 +269,7 @@ module fb_dlane #(
   wire run_two;
   wire [POS_W-1:0] fetch_pos;
   wire [POS_SUM_W-1:0] fetch_field;
+  wire fetch_escape;
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
   wire [POS_SUM_W-1:0] loop_next_base;
@@ -308,6 +309,8 @@ module fb_dlane #(
       .overrun_o(overrun),
       .pos_o(fetch_pos),
       .field_o(fetch_field),
+      .escape_zeros_i(escape_zeros_q),
+      .escape_o(fetch_escape),
       .consume_i(consume),
       .consume_bits_i(consume_bits),
       .move_bits_i(move_bits),
@@ -438,7 +441,7 @@ module fb_dlane #(
   assign regular_done = d_fire && !loop_run;
 
   // context store with the update of the last pixel forwarded
-  wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k;
+  wire [CTX_BANKS*17-1:0] view_k;
   wire [CTX_BANKS*CTX_C_W-1:0] view_c;
   wire [CTX_BANKS-1:0] view_invert;
   wire [CTX_BANKS-1:0] forward_hit;
@@ -531,6 +534,7 @@ module fb_dlane #(
       .tail_i(tail),
       .pos_i(fetch_pos),
       .field_i(fetch_field),
+      .escape_i(fetch_escape),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .range_scaled_i(range_scaled_q),

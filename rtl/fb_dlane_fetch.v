@@ -18,6 +18,8 @@ module fb_dlane_fetch #(
     overrun_o,
     pos_o,
     field_o,
+    escape_zeros_i,
+    escape_o,
     consume_i,
     consume_bits_i,
     move_bits_i,
@@ -72,6 +74,8 @@ module fb_dlane_fetch #(
 
   output wire [POS_W-1:0] pos_o;
   output reg [POS_SUM_W-1:0] field_o;
+  input wire [ZEROS_W-1:0] escape_zeros_i;
+  output reg escape_o;
   input wire consume_i;
   input wire [POS_SUM_W-1:0] consume_bits_i;
   input wire [POS_SUM_W-1:0] move_bits_i;
@@ -129,6 +133,16 @@ module fb_dlane_fetch #(
   wire [JUMPS*BEAT_W-1:0] jump_window;
   wire [JUMPS*ZEROS_W-1:0] jump_zeros;
   wire [JUMPS*POS_SUM_W-1:0] jump_field;
+  wire [JUMPS-1:0] jump_escape;
+  reg escape_jump;
+  wire escape_next;
+
+  // the escape test of the next code is made with its zero count and registered beside it
+  (* keep *) reg [ZEROS_W-1:0] escape_zeros_q;
+
+  always @(posedge clk_i) begin
+    escape_zeros_q <= escape_zeros_i;
+  end
   reg [POS_SUM_W-1:0] field_jump;
   wire [POS_SUM_W-1:0] field_taken;
   wire [POS_SUM_W-1:0] field_plain;
@@ -163,11 +177,9 @@ module fb_dlane_fetch #(
   assign pos_next = jump_i ? jump_pos_i : pos_plain;
   assign shift = pos_next[POS_W];
   assign base_next = shift ? base_q + 1'b1 : base_q;
-  assign triple = {
-    (valid_placed[0] ? slot_placed[0] : {BEAT_W{1'b0}}),
-    (valid_placed[1] ? slot_placed[1] : {BEAT_W{1'b0}}),
-    (valid_placed[2] ? slot_placed[2] : {BEAT_W{1'b0}})
-  };
+  // bits of slots not yet filled are not cleared: a window is used only when the fetch is ready, and
+  // then every bit it reads lies in filled slots
+  assign triple = {slot_placed[0], slot_placed[1], slot_placed[2]};
   assign padded = {triple, {STEP_MAX{1'b0}}};
   assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:JUMP_W];
   assign window_here = padded[WINDOW_TOP-{3'b000, pos_q}-:WIDE_W];
@@ -183,6 +195,8 @@ module fb_dlane_fetch #(
 
   // position of the bits after a code's first one, from the position the window is cut at, with the
   // held beats moved on past a whole beat; it is registered with the zero count
+  // the top bit of the cut position is the beat moved on, which the field drops
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [POS_SUM_W-1:0] code_field;
     input [POS_SUM_W-1:0] cut;
     input [ZEROS_W-1:0] zeros;
@@ -190,6 +204,7 @@ module fb_dlane_fetch #(
       code_field = {1'b0, cut[POS_W-1:0]} + {1'b0, zeros} + 1'b1;
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // leading zeros of a window and the bits after its first one
   function automatic [ZEROS_W-1:0] leading_zeros;
@@ -264,6 +279,7 @@ module fb_dlane_fetch #(
       assign jump_window[j*BEAT_W+:BEAT_W] = window;
       assign jump_zeros[j*ZEROS_W+:ZEROS_W] = zeros;
       assign jump_field[j*POS_SUM_W+:POS_SUM_W] = code_field(jump_base_i + j, zeros);
+      assign jump_escape[j] = zeros >= escape_zeros_q;
       assign jump_tail[j*TAIL_W+:TAIL_W] = shifted[CODE_W-2-:TAIL_W];
       wire unused_shifted;
       assign unused_shifted = ^{shifted[CODE_W-1], shifted[CODE_W-TAIL_W-2:0]};
@@ -274,12 +290,14 @@ module fb_dlane_fetch #(
     window_jump = {BEAT_W{1'b0}};
     zeros_jump = {ZEROS_W{1'b0}};
     field_jump = {POS_SUM_W{1'b0}};
+    escape_jump = 1'b0;
     tail_jump = {TAIL_W{1'b0}};
     for (i = 0; i < JUMPS; i = i + 1) begin
       if (jump_step_i[i]) begin
         window_jump = window_jump | jump_window[i*BEAT_W+:BEAT_W];
         zeros_jump = zeros_jump | jump_zeros[i*ZEROS_W+:ZEROS_W];
         field_jump = field_jump | jump_field[i*POS_SUM_W+:POS_SUM_W];
+        escape_jump = escape_jump | jump_escape[i];
         tail_jump = tail_jump | jump_tail[i*TAIL_W+:TAIL_W];
       end
     end
@@ -288,6 +306,8 @@ module fb_dlane_fetch #(
   assign window_next = jump_i ? window_jump : (consume_i ? window_taken : window_plain);
   assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_taken : zeros_plain);
   assign field_next = jump_i ? field_jump : (consume_i ? field_taken : field_plain);
+  assign escape_next = jump_i ? escape_jump : (consume_i ? (zeros_taken >= escape_zeros_q) :
+      (zeros_plain >= escape_zeros_q));
   assign tail_next = jump_i ? tail_jump : (consume_i ? tail_taken : tail_plain);
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -304,6 +324,7 @@ module fb_dlane_fetch #(
     window_o <= window_next;
     zeros_o  <= zeros_next;
     field_o  <= field_next;
+    escape_o <= escape_next;
     tail_o   <= tail_next;
   end
 
@@ -320,14 +341,14 @@ module fb_dlane_fetch #(
   assign dln_rd_addr_o = read_q[PKT_BEAT_ADDR_W-1:0];
 
   always @(*) begin
+    // the beat's data goes to every free slot, its valid bit to the first
     for (i = 0; i < SLOTS; i = i + 1) begin
-      slot_placed[i] = slot_q[i];
+      slot_placed[i] = slot_valid_q[i] ? slot_q[i] : beat_q;
     end
     valid_placed = slot_valid_q;
     placed = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (beat_valid_q && !placed && !slot_valid_q[i]) begin
-        slot_placed[i] = beat_q;
         valid_placed[i] = 1'b1;
         placed = 1'b1;
       end

@@ -46,6 +46,7 @@ module fb_dlane_fwd #(
 
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer BIAS_W = MAX_BITS + 4;
+  localparam integer K_MAX = 16;
 
   input wire clk_i;
   input wire rst_ni;
@@ -58,7 +59,7 @@ module fb_dlane_fwd #(
   input wire rd_en_i;
   input wire [CTX_ROW_W-1:0] rd_row_i;
   output wire [CTX_BANKS*CTX_W-1:0] view_o;
-  output wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k_o;
+  output wire [CTX_BANKS*(K_MAX+1)-1:0] view_k_o;
   output wire [CTX_BANKS*CTX_C_W-1:0] view_c_o;
   output wire [CTX_BANKS-1:0] view_invert_o;
   input wire [CTX_ROW_W-1:0] d_row_i;

@@ -21,7 +21,9 @@ module fb_dlane_kmem (
 
   `include "fb_defs.vh"
 
-  localparam integer ROW_K_W = CTX_BANKS * GOLOMB_K_W;
+  localparam integer K_SLOTS = 17;
+  localparam [GOLOMB_K_W-1:0] K_TOP = 5'd16;
+  localparam integer ROW_K_W = CTX_BANKS * K_SLOTS;
   localparam integer ENTRY_W = GOLOMB_K_W + CTX_C_W + 1;
   localparam integer ROW_W = CTX_BANKS * ENTRY_W;
   localparam integer ROW_SLOTS = 1 << CTX_ROW_W;
@@ -154,10 +156,24 @@ module fb_dlane_kmem (
   assign wr_entry   = {wr_invert_i, wr_c_i, wr_k_i};
   assign init_entry = {1'b0, {CTX_C_W{1'b0}}, init_k_q};
 
+  // k as one slot of 17, every k past 16 in the last, taken from each source before the select
+  function automatic [K_SLOTS-1:0] k_slot;
+    input [GOLOMB_K_W-1:0] k;
+    integer f;
+    begin
+      for (f = 0; f < K_SLOTS - 1; f = f + 1) begin
+        k_slot[f] = k == f[GOLOMB_K_W-1:0];
+      end
+      k_slot[K_SLOTS-1] = k >= K_TOP;
+    end
+  endfunction
+
   genvar v;
   generate
     for (v = 0; v < CTX_BANKS; v = v + 1) begin : g_view
-      assign rd_k_o[v*GOLOMB_K_W+:GOLOMB_K_W] = rd_entry[v*ENTRY_W+:GOLOMB_K_W];
+      assign rd_k_o[v*K_SLOTS+:K_SLOTS] = write_view_q[v] ? k_slot(wr_k_i) :
+          (override_valid_q[v] ? k_slot(override_q[v*ENTRY_W+:GOLOMB_K_W]) :
+           (rd_valid_q[v] ? k_slot(array_row[v*ENTRY_W+:GOLOMB_K_W]) : k_slot(init_k_q)));
       assign rd_c_o[v*CTX_C_W+:CTX_C_W] = rd_entry[v*ENTRY_W+GOLOMB_K_W+:CTX_C_W];
       assign rd_invert_o[v] = rd_entry[v*ENTRY_W+GOLOMB_K_W+CTX_C_W];
     end

@@ -23,6 +23,7 @@ module fb_dlane_loop #(
     tail_i,
     pos_i,
     field_i,
+    escape_i,
     near_i,
     maxval_i,
     range_scaled_i,
@@ -70,7 +71,7 @@ module fb_dlane_loop #(
   input wire [CTX_ROW_W-1:0] row_i;
   input wire negative_i;
   input wire [CTX_BANKS*CTX_W-1:0] view_i;
-  input wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k_i;
+  input wire [CTX_BANKS*(K_MAX+1)-1:0] view_k_i;
   input wire [CTX_BANKS*CTX_C_W-1:0] view_c_i;
   input wire [CTX_BANKS-1:0] view_invert_i;
   input wire [CTX_BANKS-1:0] forward_hit_i;
@@ -83,6 +84,7 @@ module fb_dlane_loop #(
   input wire [K_MAX-1:0] tail_i;
   input wire [POS_W-1:0] pos_i;
   input wire [POS_SUM_W-1:0] field_i;
+  input wire escape_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [SCALED_W-1:0] range_scaled_i;
@@ -147,7 +149,6 @@ module fb_dlane_loop #(
       .qbpp_i(qbpp_i),
       .escape_zeros_i(escape_zeros_i),
       .escape_shift_i(escape_shift_i),
-      .escape_o(escape),
       .too_long_o(too_long),
       .half_o(slot_half),
       .odd_o(slot_odd),
@@ -158,6 +159,7 @@ module fb_dlane_loop #(
       .product_carry_o(slot_carry)
   );
 
+  assign escape = escape_i;
   assign error_o = !run_o && too_long;
   assign escape_o = escape;
   assign row_zero = row_i == {CTX_ROW_W{1'b0}};
@@ -252,7 +254,7 @@ module fb_dlane_loop #(
       // the context updated by the previous pixel replaces the stored one
       assign ctx = forward_hit_i[g] ? forward_ctx_i : view_i[g*CTX_W+:CTX_W];
       assign bank_ctx[g*CTX_W+:CTX_W] = ctx;
-      assign k_hot = forward_hit_i[g] ? forward_slot : k_slot(view_k_i[g*GOLOMB_K_W+:GOLOMB_K_W]);
+      assign k_hot = forward_hit_i[g] ? forward_slot : view_k_i[g*(K_MAX+1)+:K_MAX+1];
       assign hot = escape ? (1 << ESCAPE_SLOT) : {1'b0, k_hot};
 
       always @(*) begin
@@ -282,7 +284,7 @@ module fb_dlane_loop #(
       assign bank_step[g*STEPS+:STEPS] = escape ? {{(STEPS - 1) {1'b0}}, 1'b1} : k_hot;
 
       // map inversion of the regular mode, as the error mapping defines it
-      assign k_zero = view_k_i[g*GOLOMB_K_W+:GOLOMB_K_W] == {GOLOMB_K_W{1'b0}};
+      assign k_zero = view_k_i[g*(K_MAX+1)];
       assign invert = forward_hit_i[g] ? forward_invert_i : (near_zero_q && k_zero && view_invert_i[g]);
       assign negative = odd ^ invert;
 
