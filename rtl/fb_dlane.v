@@ -663,80 +663,30 @@ module fb_dlane #(
   wire ri_error;
   wire ri_setup;
   wire ri_code;
-  reg [PX_W-1:0] ri_rb_q;
-  reg [X_W-1:0] ri_rb_x_q;
-  reg ri_rb_valid_q;
-  wire ri_type;
-  wire ri_ready;
-  wire [PX_W:0] ri_difference;
-  reg [PX_W-1:0] run_value_q;
 
-  // a copy of Ra for the run, away from the loads of the decode loop
-  always @(posedge clk_i) begin
-    if (d_fire && loop_run) begin
-      run_value_q <= ra_q;
-    end
-  end
-
-  // Rb at the run's end, taken every run cycle and on entry; it serves once the length is known and
-  // the end has not moved since
-  wire run_enter;
-
-  assign run_enter = d_fire && loop_run;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ri_rb_valid_q <= 1'b0;
-    end else begin
-      ri_rb_valid_q <= ((state_q == S_RUN) && ri_word_ok) || run_enter;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if ((state_q == S_RUN) && ri_word_ok) begin
-      ri_rb_q   <= ri_rb_now;
-      ri_rb_x_q <= target_q[X_W-1:0];
-    end else if (run_enter) begin
-      ri_rb_q   <= d_rb_q;
-      ri_rb_x_q <= x_q;
-    end
-  end
-
-  // RItype from |Ra - Rb| against NEAR, with Ra the run value; a run that ends in its entry cycle
-  // has neither registered yet, so both come from the decode stage
-  wire [PX_W-1:0] ri_ra;
-  wire [PX_W-1:0] ri_rb;
-
-  // Rb at the run's end is taken straight from the row above when the registered copy is stale
-  wire ri_rb_ok;
-
-  assign ri_ra = run_enter ? ra_q : run_value_q;
-  assign ri_rb = run_enter ? d_rb_q : (ri_ready ? ri_rb_q : ri_rb_now);
-  assign ri_rb_ok = ri_ready || ri_word_ok;
-  assign ri_difference = (ri_ra > ri_rb) ? ({1'b0, ri_ra} - {1'b0, ri_rb}) :
-      ({1'b0, ri_rb} - {1'b0, ri_ra});
-  assign ri_type = ri_difference <= {{(PX_W + 1 - NEAR_W) {1'b0}}, near_q};
-  assign ri_ready = ri_rb_valid_q && ({{(TARGET_W - X_W) {1'b0}}, ri_rb_x_q} == target_q);
-
-  // interruption set-up in the run's last cycle, which may write the run's last pixels
-  wire run_filled;
-
-  assign run_filled = fill_fire ? ({{(TARGET_W - X_W) {1'b0}}, chunk_end} == target_q) :
-      ({{(TARGET_W - X_W) {1'b0}}, x_q} == target_q);
-  assign ri_setup = (run_enter && run_settle) || ((state_q == S_RUN) && ri_rb_ok && (run_settle ||
-      (run_bits_done_q && !run_end_of_line_q && run_filled)));
   assign ri_code = (state_q == S_RI_CODE) && fetch_ready;
   assign ri_fire = state_q == S_RI_REC;
+  assign ri_write = ri_fire;
 
-  fb_dlane_ri #(
+  fb_dlane_rint #(
       .MAX_BITS(MAX_BITS)
-  ) u_ri (
+  ) u_rint (
       .clk_i(clk_i),
-      .setup_i(ri_setup),
+      .rst_ni(rst_ni),
+      .enter_i(d_fire && loop_run),
+      .running_i(state_q == S_RUN),
       .code_i(ri_code),
-      .ra_i(ri_ra),
-      .rb_i(ri_rb),
-      .ritype_i(ri_type),
+      .ra_i(ra_q),
+      .d_rb_i(d_rb_q),
+      .rb_now_i(ri_rb_now),
+      .word_ok_i(ri_word_ok),
+      .x_i(x_q),
+      .target_i(target_q),
+      .fill_i(fill_fire),
+      .chunk_end_i(chunk_end),
+      .settle_i(run_settle),
+      .bits_done_i(run_bits_done_q),
+      .end_of_line_i(run_end_of_line_q),
       .near_i(near_q),
       .run_j_i(run_j),
       .limit_i(limit_q),
@@ -748,6 +698,7 @@ module fb_dlane #(
       .ri_nn_i(ri_nn),
       .window_i(window[BEAT_W-1-:64]),
       .zeros_i(zeros),
+      .setup_o(ri_setup),
       .rx_o(ri_rx),
       .length_o(ri_length),
       .error_o(ri_error),
@@ -756,8 +707,6 @@ module fb_dlane #(
       .ri_n_o(ri_write_n),
       .ri_nn_o(ri_write_nn)
   );
-
-  assign ri_write = ri_fire;
 
   // raw lines: eight pixels of B bits a cycle
   wire raw_fire;

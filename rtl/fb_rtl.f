@@ -56,6 +56,7 @@ rtl/fb_dlane_code.v
 rtl/fb_dlane_rec.v
 rtl/fb_dlane_loop.v
 rtl/fb_dlane_ri.v
+rtl/fb_dlane_rint.v
 rtl/fb_dlane_run.v
 rtl/fb_dlane_owe.v
 rtl/fb_dlane_seq.v
