@@ -269,7 +269,6 @@ module fb_dlane #(
   wire run_two;
   wire [POS_W-1:0] fetch_pos;
   wire [POS_SUM_W-1:0] fetch_field;
-  wire fetch_escape;
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
   wire [POS_SUM_W-1:0] loop_next_base;
@@ -309,8 +308,6 @@ module fb_dlane #(
       .overrun_o(overrun),
       .pos_o(fetch_pos),
       .field_o(fetch_field),
-      .escape_zeros_i(escape_zeros_q),
-      .escape_o(fetch_escape),
       .consume_i(consume),
       .consume_bits_i(consume_bits),
       .move_bits_i(move_bits),
@@ -397,27 +394,12 @@ module fb_dlane #(
   );
 
   // row read stage and decode stage
-  reg r_valid_q;
-  reg [PX_W-1:0] r_rb_q;
-  reg [PX_W-1:0] r_rc_q;
-  reg [8*CMP_W-1:0] r_threshold_q;
-  reg [3:0] r_q1_q;
-  reg [3:0] r_q2_q;
-  wire [CTX_ROW_W-1:0] r_row;
-  wire r_negative;
-  reg d_valid_q;
-  reg [PX_W-1:0] d_rb_q;
-  reg [PX_W-1:0] d_rc_q;
-  reg [PX_W:0] d_grad_q;
-  reg [8*CMP_W-1:0] d_threshold_q;
-  reg [CTX_ROW_W-1:0] d_row_q;
-  reg d_negative_q;
-
   wire d_fire;
   wire r_move;
+  wire [CTX_ROW_W-1:0] r_row;
+  wire [CTX_ROW_W-1:0] d_row_q;
+  wire [PX_W-1:0] d_rb_q;
   wire loop_run;
-  wire loop_escape;
-  reg escape_ready_q;
   wire [PX_W-1:0] loop_rx;
   wire loop_error;
   wire [CTX_BANK_W-1:0] loop_bank;
@@ -426,19 +408,7 @@ module fb_dlane #(
   wire [SCALED_W-1:0] loop_scaled;
   wire [CTX_BANKS*CTX_W-1:0] cand;
 
-  // row of the read stage from its quantized gradients
-  fb_dlane_row u_row (
-      .q1_i(r_q1_q),
-      .q2_i(r_q2_q),
-      .row_o(r_row),
-      .negative_o(r_negative)
-  );
-
   assign pipe_enable = (state_q == S_REG) || (state_q == S_RI_CODE) || (state_q == S_RI_REC);
-  assign d_fire = (state_q == S_REG) && d_valid_q && fetch_ready && (!loop_escape || escape_ready_q);
-  assign r_move = r_valid_q && (!d_valid_q || d_fire);
-  assign n_fire = pipe_enable && (next_x_q < sw_q) && n_words_ok && (!r_valid_q || r_move);
-  assign regular_done = d_fire && !loop_run;
 
   // context store with the update of the last pixel forwarded
   wire [CTX_BANKS*17-1:0] view_k;
@@ -513,13 +483,18 @@ module fb_dlane #(
       .MAX_BITS(MAX_BITS)
   ) u_loop (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(line_start || (state_q == S_DONE)),
+      .pipe_i(pipe_enable),
+      .room_i((next_x_q < sw_q) && n_words_ok),
+      .decode_i(state_q == S_REG),
+      .fetch_ready_i(fetch_ready),
+      .n_rb_i(n_rb),
+      .n_rc_i(n_rc),
+      .n_threshold_i(n_threshold),
+      .n_q1_i(n_q1),
+      .n_q2_i(n_q2),
       .ra_i(ra_q),
-      .rb_i(d_rb_q),
-      .rc_i(d_rc_q),
-      .grad_i(d_grad_q),
-      .threshold_i(d_threshold_q),
-      .row_i(d_row_q),
-      .negative_i(d_negative_q),
       .view_i(cand),
       .view_k_i(view_k),
       .view_c_i(view_c),
@@ -534,7 +509,6 @@ module fb_dlane #(
       .tail_i(tail),
       .pos_i(fetch_pos),
       .field_i(fetch_field),
-      .escape_i(fetch_escape),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .range_scaled_i(range_scaled_q),
@@ -542,7 +516,13 @@ module fb_dlane #(
       .limit_i(limit_q),
       .escape_zeros_i(escape_zeros_q),
       .escape_shift_i(escape_shift_q),
-      .escape_o(loop_escape),
+      .n_fire_o(n_fire),
+      .d_fire_o(d_fire),
+      .done_o(regular_done),
+      .r_move_o(r_move),
+      .r_row_o(r_row),
+      .d_row_o(d_row_q),
+      .d_rb_o(d_rb_q),
       .run_o(loop_run),
       .rx_o(loop_rx),
       .next_pos_o(loop_next_pos),
@@ -558,54 +538,6 @@ module fb_dlane #(
       .bias_below_o(loop_below),
       .bias_sum_o(loop_bias_sum)
   );
-
-  // an escape is decoded a cycle after its window is in place, once its field is registered
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      escape_ready_q <= 1'b0;
-    end else begin
-      escape_ready_q <= (state_q == S_REG) && d_valid_q && fetch_ready && loop_escape && !d_fire;
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-    end else if (line_start || (d_fire && loop_run) || (state_q == S_DONE)) begin
-      r_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-    end else begin
-      if (n_fire) begin
-        r_valid_q <= 1'b1;
-      end else if (r_move) begin
-        r_valid_q <= 1'b0;
-      end
-      if (r_move) begin
-        d_valid_q <= 1'b1;
-      end else if (d_fire) begin
-        d_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (n_fire) begin
-      r_rb_q <= n_rb;
-      r_rc_q <= n_rc;
-      r_threshold_q <= n_threshold;
-      r_q1_q <= n_q1;
-      r_q2_q <= n_q2;
-    end
-    if (r_move) begin
-      d_rb_q <= r_rb_q;
-      d_rc_q <= r_rc_q;
-      d_grad_q <= {1'b0, r_rb_q} - {1'b0, r_rc_q};
-      d_threshold_q <= r_threshold_q;
-      d_row_q <= r_row;
-      d_negative_q <= r_negative;
-    end
-  end
 
   // run mode
   wire [RUN_J_W-1:0] run_j;

@@ -18,8 +18,6 @@ module fb_dlane_fetch #(
     overrun_o,
     pos_o,
     field_o,
-    escape_zeros_i,
-    escape_o,
     consume_i,
     consume_bits_i,
     move_bits_i,
@@ -74,8 +72,6 @@ module fb_dlane_fetch #(
 
   output wire [POS_W-1:0] pos_o;
   output reg [POS_SUM_W-1:0] field_o;
-  input wire [ZEROS_W-1:0] escape_zeros_i;
-  output reg escape_o;
   input wire consume_i;
   input wire [POS_SUM_W-1:0] consume_bits_i;
   input wire [POS_SUM_W-1:0] move_bits_i;
@@ -133,16 +129,6 @@ module fb_dlane_fetch #(
   wire [JUMPS*BEAT_W-1:0] jump_window;
   wire [JUMPS*ZEROS_W-1:0] jump_zeros;
   wire [JUMPS*POS_SUM_W-1:0] jump_field;
-  wire [JUMPS-1:0] jump_escape;
-  reg escape_jump;
-  wire escape_next;
-
-  // the escape test of the next code is made with its zero count and registered beside it
-  (* keep *) reg [ZEROS_W-1:0] escape_zeros_q;
-
-  always @(posedge clk_i) begin
-    escape_zeros_q <= escape_zeros_i;
-  end
   reg [POS_SUM_W-1:0] field_jump;
   wire [POS_SUM_W-1:0] field_taken;
   wire [POS_SUM_W-1:0] field_plain;
@@ -279,7 +265,6 @@ module fb_dlane_fetch #(
       assign jump_window[j*BEAT_W+:BEAT_W] = window;
       assign jump_zeros[j*ZEROS_W+:ZEROS_W] = zeros;
       assign jump_field[j*POS_SUM_W+:POS_SUM_W] = code_field(jump_base_i + j, zeros);
-      assign jump_escape[j] = zeros >= escape_zeros_q;
       assign jump_tail[j*TAIL_W+:TAIL_W] = shifted[CODE_W-2-:TAIL_W];
       wire unused_shifted;
       assign unused_shifted = ^{shifted[CODE_W-1], shifted[CODE_W-TAIL_W-2:0]};
@@ -290,14 +275,12 @@ module fb_dlane_fetch #(
     window_jump = {BEAT_W{1'b0}};
     zeros_jump = {ZEROS_W{1'b0}};
     field_jump = {POS_SUM_W{1'b0}};
-    escape_jump = 1'b0;
     tail_jump = {TAIL_W{1'b0}};
     for (i = 0; i < JUMPS; i = i + 1) begin
       if (jump_step_i[i]) begin
         window_jump = window_jump | jump_window[i*BEAT_W+:BEAT_W];
         zeros_jump = zeros_jump | jump_zeros[i*ZEROS_W+:ZEROS_W];
         field_jump = field_jump | jump_field[i*POS_SUM_W+:POS_SUM_W];
-        escape_jump = escape_jump | jump_escape[i];
         tail_jump = tail_jump | jump_tail[i*TAIL_W+:TAIL_W];
       end
     end
@@ -306,8 +289,6 @@ module fb_dlane_fetch #(
   assign window_next = jump_i ? window_jump : (consume_i ? window_taken : window_plain);
   assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_taken : zeros_plain);
   assign field_next = jump_i ? field_jump : (consume_i ? field_taken : field_plain);
-  assign escape_next = jump_i ? escape_jump : (consume_i ? (zeros_taken >= escape_zeros_q) :
-      (zeros_plain >= escape_zeros_q));
   assign tail_next = jump_i ? tail_jump : (consume_i ? tail_taken : tail_plain);
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -324,7 +305,6 @@ module fb_dlane_fetch #(
     window_o <= window_next;
     zeros_o  <= zeros_next;
     field_o  <= field_next;
-    escape_o <= escape_next;
     tail_o   <= tail_next;
   end
 

@@ -3,12 +3,17 @@ module fb_dlane_loop #(
 ) (
     clk_i,
     ra_i,
-    rb_i,
-    rc_i,
-    grad_i,
-    threshold_i,
-    row_i,
-    negative_i,
+    rst_ni,
+    flush_i,
+    pipe_i,
+    room_i,
+    decode_i,
+    fetch_ready_i,
+    n_rb_i,
+    n_rc_i,
+    n_threshold_i,
+    n_q1_i,
+    n_q2_i,
     view_i,
     view_k_i,
     view_c_i,
@@ -23,7 +28,6 @@ module fb_dlane_loop #(
     tail_i,
     pos_i,
     field_i,
-    escape_i,
     near_i,
     maxval_i,
     range_scaled_i,
@@ -31,7 +35,13 @@ module fb_dlane_loop #(
     limit_i,
     escape_zeros_i,
     escape_shift_i,
-    escape_o,
+    n_fire_o,
+    d_fire_o,
+    done_o,
+    r_move_o,
+    r_row_o,
+    d_row_o,
+    d_rb_o,
     run_o,
     rx_o,
     next_pos_o,
@@ -64,12 +74,21 @@ module fb_dlane_loop #(
 
   input wire clk_i;
   input wire [PX_W-1:0] ra_i;
-  input wire [PX_W-1:0] rb_i;
-  input wire [PX_W-1:0] rc_i;
-  input wire [PX_W:0] grad_i;
-  input wire [8*CMP_W-1:0] threshold_i;
-  input wire [CTX_ROW_W-1:0] row_i;
-  input wire negative_i;
+  input wire rst_ni;
+
+  // pipeline control
+  input wire flush_i;
+  input wire pipe_i;
+  input wire room_i;
+  input wire decode_i;
+  input wire fetch_ready_i;
+
+  // neighbourhood of the next pixel
+  input wire [PX_W-1:0] n_rb_i;
+  input wire [PX_W-1:0] n_rc_i;
+  input wire [8*CMP_W-1:0] n_threshold_i;
+  input wire [3:0] n_q1_i;
+  input wire [3:0] n_q2_i;
   input wire [CTX_BANKS*CTX_W-1:0] view_i;
   input wire [CTX_BANKS*(K_MAX+1)-1:0] view_k_i;
   input wire [CTX_BANKS*CTX_C_W-1:0] view_c_i;
@@ -84,7 +103,6 @@ module fb_dlane_loop #(
   input wire [K_MAX-1:0] tail_i;
   input wire [POS_W-1:0] pos_i;
   input wire [POS_SUM_W-1:0] field_i;
-  input wire escape_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [SCALED_W-1:0] range_scaled_i;
@@ -93,7 +111,13 @@ module fb_dlane_loop #(
   input wire [ZEROS_W-1:0] escape_zeros_i;
   input wire [ZEROS_W-1:0] escape_shift_i;
 
-  output wire escape_o;
+  output wire n_fire_o;
+  output wire d_fire_o;
+  output wire done_o;
+  output wire r_move_o;
+  output wire [CTX_ROW_W-1:0] r_row_o;
+  output wire [CTX_ROW_W-1:0] d_row_o;
+  output wire [PX_W-1:0] d_rb_o;
   output wire run_o;
   output reg [PX_W-1:0] rx_o;
   output reg [POS_SUM_W-1:0] next_pos_o;
@@ -114,6 +138,95 @@ module fb_dlane_loop #(
   localparam integer HALF_W = ERR_W - 1;
   localparam integer SUM_W = SCALED_W + 2;
 
+  // row read stage and decode stage
+  reg r_valid_q;
+  reg [PX_W-1:0] r_rb_q;
+  reg [PX_W-1:0] r_rc_q;
+  reg [8*CMP_W-1:0] r_threshold_q;
+  reg [3:0] r_q1_q;
+  reg [3:0] r_q2_q;
+  wire [CTX_ROW_W-1:0] r_row;
+  wire r_negative;
+  reg d_valid_q;
+  reg [PX_W-1:0] d_rb_q;
+  reg [PX_W-1:0] d_rc_q;
+  reg [PX_W:0] d_grad_q;
+  reg [8*CMP_W-1:0] d_threshold_q;
+  reg [CTX_ROW_W-1:0] d_row_q;
+  reg d_negative_q;
+  reg escape_ready_q;
+  wire escape;
+  wire d_fire;
+  wire r_move;
+  wire n_fire;
+
+  // row of the read stage from its quantized gradients
+  fb_dlane_row u_row (
+      .q1_i(r_q1_q),
+      .q2_i(r_q2_q),
+      .row_o(r_row),
+      .negative_o(r_negative)
+  );
+
+  assign d_fire = decode_i && d_valid_q && fetch_ready_i && (!escape || escape_ready_q);
+  assign r_move = r_valid_q && (!d_valid_q || d_fire);
+  assign n_fire = pipe_i && room_i && (!r_valid_q || r_move);
+  assign n_fire_o = n_fire;
+  assign d_fire_o = d_fire;
+  assign done_o = d_fire && !run_o;
+  assign r_move_o = r_move;
+  assign r_row_o = r_row;
+  assign d_row_o = d_row_q;
+  assign d_rb_o = d_rb_q;
+
+  // an escape is decoded a cycle after its window is in place, once its field is registered
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      escape_ready_q <= 1'b0;
+    end else begin
+      escape_ready_q <= decode_i && d_valid_q && fetch_ready_i && escape && !d_fire;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+    end else if (flush_i || (d_fire && run_o)) begin
+      r_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+    end else begin
+      if (n_fire) begin
+        r_valid_q <= 1'b1;
+      end else if (r_move) begin
+        r_valid_q <= 1'b0;
+      end
+      if (r_move) begin
+        d_valid_q <= 1'b1;
+      end else if (d_fire) begin
+        d_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (n_fire) begin
+      r_rb_q <= n_rb_i;
+      r_rc_q <= n_rc_i;
+      r_threshold_q <= n_threshold_i;
+      r_q1_q <= n_q1_i;
+      r_q2_q <= n_q2_i;
+    end
+    if (r_move) begin
+      d_rb_q <= r_rb_q;
+      d_rc_q <= r_rc_q;
+      d_grad_q <= {1'b0, r_rb_q} - {1'b0, r_rc_q};
+      d_threshold_q <= r_threshold_q;
+      d_row_q <= r_row;
+      d_negative_q <= r_negative;
+    end
+  end
+
   // line constants, copied beside the positions
   (* keep *) reg [ZEROS_W-1:0] limit_q;
   (* keep *) reg near_zero_q;
@@ -123,7 +236,6 @@ module fb_dlane_loop #(
     near_zero_q <= near_i == {NEAR_W{1'b0}};
   end
 
-  wire escape;
   wire too_long;
   wire [8:0] q3_sel;
   wire row_zero;
@@ -149,6 +261,7 @@ module fb_dlane_loop #(
       .qbpp_i(qbpp_i),
       .escape_zeros_i(escape_zeros_i),
       .escape_shift_i(escape_shift_i),
+      .escape_o(escape),
       .too_long_o(too_long),
       .half_o(slot_half),
       .odd_o(slot_odd),
@@ -159,10 +272,8 @@ module fb_dlane_loop #(
       .product_carry_o(slot_carry)
   );
 
-  assign escape = escape_i;
   assign error_o = !run_o && too_long;
-  assign escape_o = escape;
-  assign row_zero = row_i == {CTX_ROW_W{1'b0}};
+  assign row_zero = d_row_q == {CTX_ROW_W{1'b0}};
 
   // next bit position for every k and for the escape, ahead of the late select
   wire [POS_SUM_W-1:0] pos_base;
@@ -360,7 +471,7 @@ module fb_dlane_loop #(
       assign reached[g] = $signed(
           {{(CMP_W - PX_W) {1'b0}}, ra_i}
       ) >= $signed(
-          threshold_i[g*CMP_W+:CMP_W]
+          d_threshold_q[g*CMP_W+:CMP_W]
       );
       if (g == 0) begin : g_first
         assign q3_sel[g] = reached[g];
@@ -381,10 +492,10 @@ module fb_dlane_loop #(
   wire use_plane;
   wire use_ra;
 
-  assign b_at_least_c = !grad_i[PX_W];
-  assign a_at_most_c = ra_i <= rc_i;
-  assign a_at_least_c = ra_i >= rc_i;
-  assign a_at_least_b = ra_i >= rb_i;
+  assign b_at_least_c = !d_grad_q[PX_W];
+  assign a_at_most_c = ra_i <= d_rc_q;
+  assign a_at_least_c = ra_i >= d_rc_q;
+  assign a_at_least_b = ra_i >= d_rb_q;
   assign use_plane = b_at_least_c ? a_at_most_c : a_at_least_c;
   assign use_ra = !use_plane && (b_at_least_c ? a_at_least_b : !a_at_least_b);
 
@@ -409,22 +520,22 @@ module fb_dlane_loop #(
       wire [2*SUM_W-1:0] product;
       wire error_negative;
 
-      assign negative = row_zero ? (Q3 < 0) : negative_i;
+      assign negative = row_zero ? (Q3 < 0) : d_negative_q;
       assign q3_bank[g*CTX_BANKS+:CTX_BANKS] = row_zero ? HOT_ZERO_ROW :
-          (negative_i ? HOT_NEGATIVE : HOT_POSITIVE);
+          (d_negative_q ? HOT_NEGATIVE : HOT_POSITIVE);
       assign c = row_zero ? bank_c[BANK_ZERO_ROW*CTX_C_W+:CTX_C_W] :
-          (negative_i ? bank_c[BANK_NEGATIVE*CTX_C_W+:CTX_C_W] :
+          (d_negative_q ? bank_c[BANK_NEGATIVE*CTX_C_W+:CTX_C_W] :
            bank_c[BANK_POSITIVE*CTX_C_W+:CTX_C_W]);
       assign product = row_zero ? bank_product[BANK_ZERO_ROW*2*SUM_W+:2*SUM_W] :
-          (negative_i ? bank_product[BANK_NEGATIVE*2*SUM_W+:2*SUM_W] :
+          (d_negative_q ? bank_product[BANK_NEGATIVE*2*SUM_W+:2*SUM_W] :
            bank_product[BANK_POSITIVE*2*SUM_W+:2*SUM_W]);
       assign error_negative = row_zero ? bank_negative[BANK_ZERO_ROW] :
-          (negative_i ? bank_negative[BANK_NEGATIVE] : bank_negative[BANK_POSITIVE]);
+          (d_negative_q ? bank_negative[BANK_NEGATIVE] : bank_negative[BANK_POSITIVE]);
       assign q3_pos[g*POS_SUM_W+:POS_SUM_W] = row_zero ? bank_pos[BANK_ZERO_ROW*POS_SUM_W+:POS_SUM_W] :
-          (negative_i ? bank_pos[BANK_NEGATIVE*POS_SUM_W+:POS_SUM_W] :
+          (d_negative_q ? bank_pos[BANK_NEGATIVE*POS_SUM_W+:POS_SUM_W] :
            bank_pos[BANK_POSITIVE*POS_SUM_W+:POS_SUM_W]);
       assign q3_step[g*STEPS+:STEPS] = row_zero ? bank_step[BANK_ZERO_ROW*STEPS+:STEPS] :
-          (negative_i ? bank_step[BANK_NEGATIVE*STEPS+:STEPS] :
+          (d_negative_q ? bank_step[BANK_NEGATIVE*STEPS+:STEPS] :
            bank_step[BANK_POSITIVE*STEPS+:STEPS]);
 
       fb_dlane_rec #(
@@ -432,8 +543,8 @@ module fb_dlane_loop #(
       ) u_rec (
           .clk_i(clk_i),
           .ra_i(ra_i),
-          .rb_i(rb_i),
-          .grad_i(grad_i),
+          .rb_i(d_rb_q),
+          .grad_i(d_grad_q),
           .use_plane_i(use_plane),
           .use_ra_i(use_ra),
           .c_i(c),

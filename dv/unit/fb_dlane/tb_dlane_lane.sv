@@ -133,8 +133,8 @@ module tb_dlane_lane #(
            ));
     end
     state_cycles[u_dut.state_q]++;
-    if (u_dut.state_q == 2 && u_dut.d_valid_q && !u_dut.fetch_ready) bit_stalls++;
-    if (u_dut.state_q == 2 && !u_dut.d_valid_q) bubbles++;
+    if (u_dut.state_q == 2 && u_dut.u_loop.d_valid_q && !u_dut.fetch_ready) bit_stalls++;
+    if (u_dut.state_q == 2 && !u_dut.u_loop.d_valid_q) bubbles++;
   end
 
   function automatic string profile();
