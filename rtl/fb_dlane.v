@@ -52,12 +52,9 @@ module fb_dlane #(
   `include "fb_dec.vh"
 
   localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
-  localparam integer LANES_LOG2 = (LANES > 1) ? $clog2(LANES) : 0;
   localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
   localparam integer ZEROS_W = 7;
   localparam integer TAIL_W = 16;
-  localparam integer MOD_W = NEAR_W + 1;
-  localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer POS_SUM_W = 8;
   localparam integer X_W = PX_X_W + 1;
@@ -165,75 +162,57 @@ module fb_dlane #(
       .seq_busy_o(seq_busy)
   );
 
-  // packet fields of the line
-  wire [NEAR_W-1:0] desc_near;
-  wire desc_raw;
-  wire desc_band;
-  wire desc_ctx_reset;
-  wire [PKT_LEN_W-1:0] desc_length;
-  wire [WIDTH_W-1:0] desc_width;
-  wire [BITS_W-1:0] desc_bits;
-
-  assign desc_near = desc[PD_NEAR_LSB+:NEAR_W];
-  assign desc_raw = desc[PD_RAW_BIT];
-  assign desc_band = desc[PD_BAND_BIT];
-  assign desc_ctx_reset = desc[PD_CTXRST_BIT];
-  assign desc_length = desc[PD_LEN_LSB+:PKT_LEN_W];
-  assign desc_width = desc[PD_WIDTH_LSB+:WIDTH_W];
-  assign desc_bits = desc[PD_BITS_LSB+:BITS_W];
-
-  // line constants
-  reg line_raw_q;
-  reg line_band_q;
-  reg line_reset_q;
-  reg [PKT_LEN_W-1:0] line_length_q;
-  reg [BITS_W-1:0] bits_q;
-  reg [NEAR_W-1:0] near_q;
-  reg [THRESH_W-1:0] t1_q;
-  reg [THRESH_W-1:0] t2_q;
-  reg [THRESH_W-1:0] t3_q;
-  reg [PX_W-1:0] p0_q;
-  reg [PX_W-1:0] maxval_q;
-  reg [GOLOMB_K_W-1:0] qbpp_q;
-  reg [ZEROS_W-1:0] limit_q;
-  reg [SCALED_W-1:0] range_scaled_q;
-  reg [ZEROS_W-1:0] escape_shift_q;
-  reg [X_W-1:0] sw_q;
-  reg [WORD_ADDR_W:0] words_q;
+  // line constants, taken with the packet
+  wire line_raw_q;
+  wire line_band_q;
+  wire line_reset_q;
+  wire [PKT_LEN_W-1:0] line_length_q;
+  wire [BITS_W-1:0] bits_q;
+  wire [NEAR_W-1:0] near_q;
+  wire [THRESH_W-1:0] t1_q;
+  wire [THRESH_W-1:0] t2_q;
+  wire [THRESH_W-1:0] t3_q;
+  wire [PX_W-1:0] p0_q;
+  wire [PX_W-1:0] maxval_q;
+  wire [GOLOMB_K_W-1:0] qbpp_q;
+  wire [ZEROS_W-1:0] limit_q;
+  wire [SCALED_W-1:0] range_scaled_q;
+  wire [ZEROS_W-1:0] escape_shift_q;
+  wire [ZEROS_W-1:0] escape_zeros_q;
+  wire [CTX_A_W-1:0] line_init_a_q;
+  wire [X_W-1:0] sw_q;
+  wire [WORD_ADDR_W:0] words_q;
   reg error_q;
   reg raw_pending_q;
 
-  wire [PX_W-1:0] table_maxval;
-  wire [MOD_W-1:0] table_mod;
-  wire [RANGE_W-1:0] table_range;
-  wire [RANGE_W-1:0] table_range_half;
-  wire [SCALED_W-1:0] table_range_scaled;
-  wire [SCALED_W-1:0] table_half_scaled;
-  wire [GOLOMB_K_W-1:0] table_qbpp;
-  wire [ZEROS_W-1:0] table_limit;
-  wire [CTX_A_W-1:0] table_init_a;
-  wire [SCALED_W-1:0] table_inverse;
-  reg [ZEROS_W-1:0] escape_zeros_q;
-  wire [WIDTH_W-1:0] stripe_width;
-
-  fb_range #(
+  fb_dlane_line #(
+      .LANES(LANES),
       .MAX_BITS(MAX_BITS)
-  ) u_range (
-      .bits_i(desc_bits),
-      .near_i(desc_near),
-      .maxval_o(table_maxval),
-      .mod_o(table_mod),
-      .range_o(table_range),
-      .range_half_o(table_range_half),
-      .range_scaled_o(table_range_scaled),
-      .half_scaled_o(table_half_scaled),
-      .qbpp_o(table_qbpp),
-      .limit_o(table_limit),
-      .init_a_o(table_init_a),
-      .inverse_o(table_inverse)
+  ) u_line (
+      .clk_i(clk_i),
+      .load_i(load),
+      .desc_i(desc),
+      .raw_pending_i(raw_pending_q),
+      .raw_o(line_raw_q),
+      .band_o(line_band_q),
+      .reset_o(line_reset_q),
+      .length_o(line_length_q),
+      .bits_o(bits_q),
+      .near_o(near_q),
+      .t1_o(t1_q),
+      .t2_o(t2_q),
+      .t3_o(t3_q),
+      .p0_o(p0_q),
+      .maxval_o(maxval_q),
+      .range_scaled_o(range_scaled_q),
+      .qbpp_o(qbpp_q),
+      .limit_o(limit_q),
+      .escape_shift_o(escape_shift_q),
+      .escape_zeros_o(escape_zeros_q),
+      .init_a_o(line_init_a_q),
+      .sw_o(sw_q),
+      .words_o(words_q)
   );
-
-  assign stripe_width = desc_width >> LANES_LOG2;
 
   // line start
   wire line_start;
@@ -433,7 +412,6 @@ module fb_dlane #(
   wire [RUN_INDEX_W-1:0] run_index;
   reg run_index_write;
   reg [RUN_INDEX_W-1:0] run_index_next;
-  reg [CTX_A_W-1:0] line_init_a_q;
 
   fb_dlane_fwd #(
       .MAX_BITS(MAX_BITS)
@@ -861,37 +839,9 @@ module fb_dlane #(
     endcase
   end
 
-  // per-line constants, taken with the packet
-  always @(posedge clk_i) begin
-    if (load) begin
-      line_raw_q <= desc_raw;
-      line_band_q <= desc_band;
-      line_reset_q <= desc_band || desc_ctx_reset || raw_pending_q;
-      line_length_q <= desc_length;
-      bits_q <= desc_bits;
-      near_q <= desc_near;
-      t1_q <= desc[PD_T1_LSB+:THRESH_W];
-      t2_q <= desc[PD_T2_LSB+:THRESH_W];
-      t3_q <= desc[PD_T3_LSB+:THRESH_W];
-      p0_q <= desc[PD_P0_LSB+:PX_W];
-      maxval_q <= table_maxval;
-      range_scaled_q <= table_range_scaled;
-      qbpp_q <= table_qbpp;
-      limit_q <= table_limit;
-      escape_shift_q <= 7'd64 - table_limit;
-      escape_zeros_q <= table_limit - {2'b00, table_qbpp} - 1'b1;
-      line_init_a_q <= table_init_a;
-      sw_q <= stripe_width[X_W-1:0];
-      words_q <= stripe_width[X_W-1:3];
-    end
-  end
-
-
-  // table values and fields this lane has no use for
+  // fields this lane has no use for
   wire unused_fields;
-  assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
-                           table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
-                           target[TARGET_W-1:X_W]};
+  assign unused_fields = ^{lb_word_last_i, overrun, target[TARGET_W-1:X_W]};
   assign dlane_busy_o = (state_q != S_IDLE) || seq_busy;
 
 endmodule

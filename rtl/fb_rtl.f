@@ -59,6 +59,7 @@ rtl/fb_dlane_ri.v
 rtl/fb_dlane_rint.v
 rtl/fb_dlane_run.v
 rtl/fb_dlane_owe.v
+rtl/fb_dlane_line.v
 rtl/fb_dlane_seq.v
 rtl/fb_dlane.v
 rtl/fb_dec_lane.v

@@ -31,6 +31,7 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_dlane_run.v
 ../../../rtl/fb_dlane_ri.v
 ../../../rtl/fb_dlane_rint.v
+../../../rtl/fb_dlane_line.v
 ../../../rtl/fb_dlane_seq.v
 ../../../rtl/fb_dlane.v
 ../../checkers/fb_dlane_chk.sv
