@@ -159,7 +159,7 @@ cycle ahead, and its C comes from C - 1, C and C + 1, registered with the update
 bias flags.
 
 The line constants (NEAR, MAXVAL, the range and scaled range, qbpp, LIMIT and T1 to T3) are registered by
-fb_dlane when the packet is checked. Every group of their readers in the loop sub-modules keeps its own copy,
+fb_dlane_line when the packet is checked. Every group of their readers in the loop sub-modules keeps its own copy,
 loaded each cycle from those registers and held apart through synthesis, so no constant drives the loop from
 afar. The copies lag by one cycle, which the line start covers, because the loop starts a cycle after it.
 
