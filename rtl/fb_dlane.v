@@ -52,18 +52,15 @@ module fb_dlane #(
   `include "fb_dec.vh"
 
   localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
-  localparam integer LANES_LOG2 = (LANES > 1) ? $clog2(LANES) : 0;
   localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
   localparam integer ZEROS_W = 7;
   localparam integer TAIL_W = 16;
-  localparam integer MOD_W = NEAR_W + 1;
-  localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer POS_SUM_W = 8;
   localparam integer X_W = PX_X_W + 1;
   localparam integer TARGET_W = 17;
-  localparam integer POS_W = 7;
   localparam integer BIAS_W = MAX_BITS + 4;
+  localparam integer POS_W = 7;
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_SLOT = 4'd1;
@@ -165,75 +162,57 @@ module fb_dlane #(
       .seq_busy_o(seq_busy)
   );
 
-  // packet fields of the line
-  wire [NEAR_W-1:0] desc_near;
-  wire desc_raw;
-  wire desc_band;
-  wire desc_ctx_reset;
-  wire [PKT_LEN_W-1:0] desc_length;
-  wire [WIDTH_W-1:0] desc_width;
-  wire [BITS_W-1:0] desc_bits;
-
-  assign desc_near = desc[PD_NEAR_LSB+:NEAR_W];
-  assign desc_raw = desc[PD_RAW_BIT];
-  assign desc_band = desc[PD_BAND_BIT];
-  assign desc_ctx_reset = desc[PD_CTXRST_BIT];
-  assign desc_length = desc[PD_LEN_LSB+:PKT_LEN_W];
-  assign desc_width = desc[PD_WIDTH_LSB+:WIDTH_W];
-  assign desc_bits = desc[PD_BITS_LSB+:BITS_W];
-
-  // line constants
-  reg line_raw_q;
-  reg line_band_q;
-  reg line_reset_q;
-  reg [PKT_LEN_W-1:0] line_length_q;
-  reg [BITS_W-1:0] bits_q;
-  reg [NEAR_W-1:0] near_q;
-  reg [THRESH_W-1:0] t1_q;
-  reg [THRESH_W-1:0] t2_q;
-  reg [THRESH_W-1:0] t3_q;
-  reg [PX_W-1:0] p0_q;
-  reg [PX_W-1:0] maxval_q;
-  reg [GOLOMB_K_W-1:0] qbpp_q;
-  reg [ZEROS_W-1:0] limit_q;
-  reg [SCALED_W-1:0] range_scaled_q;
-  reg [ZEROS_W-1:0] escape_shift_q;
-  reg [X_W-1:0] sw_q;
-  reg [WORD_ADDR_W:0] words_q;
+  // line constants, taken with the packet
+  wire line_raw_q;
+  wire line_band_q;
+  wire line_reset_q;
+  wire [PKT_LEN_W-1:0] line_length_q;
+  wire [BITS_W-1:0] bits_q;
+  wire [NEAR_W-1:0] near_q;
+  wire [THRESH_W-1:0] t1_q;
+  wire [THRESH_W-1:0] t2_q;
+  wire [THRESH_W-1:0] t3_q;
+  wire [PX_W-1:0] p0_q;
+  wire [PX_W-1:0] maxval_q;
+  wire [GOLOMB_K_W-1:0] qbpp_q;
+  wire [ZEROS_W-1:0] limit_q;
+  wire [SCALED_W-1:0] range_scaled_q;
+  wire [ZEROS_W-1:0] escape_shift_q;
+  wire [ZEROS_W-1:0] escape_zeros_q;
+  wire [CTX_A_W-1:0] line_init_a_q;
+  wire [X_W-1:0] sw_q;
+  wire [WORD_ADDR_W:0] words_q;
   reg error_q;
   reg raw_pending_q;
 
-  wire [PX_W-1:0] table_maxval;
-  wire [MOD_W-1:0] table_mod;
-  wire [RANGE_W-1:0] table_range;
-  wire [RANGE_W-1:0] table_range_half;
-  wire [SCALED_W-1:0] table_range_scaled;
-  wire [SCALED_W-1:0] table_half_scaled;
-  wire [GOLOMB_K_W-1:0] table_qbpp;
-  wire [ZEROS_W-1:0] table_limit;
-  wire [CTX_A_W-1:0] table_init_a;
-  wire [SCALED_W-1:0] table_inverse;
-  reg [ZEROS_W-1:0] escape_zeros_q;
-  wire [WIDTH_W-1:0] stripe_width;
-
-  fb_range #(
+  fb_dlane_line #(
+      .LANES(LANES),
       .MAX_BITS(MAX_BITS)
-  ) u_range (
-      .bits_i(desc_bits),
-      .near_i(desc_near),
-      .maxval_o(table_maxval),
-      .mod_o(table_mod),
-      .range_o(table_range),
-      .range_half_o(table_range_half),
-      .range_scaled_o(table_range_scaled),
-      .half_scaled_o(table_half_scaled),
-      .qbpp_o(table_qbpp),
-      .limit_o(table_limit),
-      .init_a_o(table_init_a),
-      .inverse_o(table_inverse)
+  ) u_line (
+      .clk_i(clk_i),
+      .load_i(load),
+      .desc_i(desc),
+      .raw_pending_i(raw_pending_q),
+      .raw_o(line_raw_q),
+      .band_o(line_band_q),
+      .reset_o(line_reset_q),
+      .length_o(line_length_q),
+      .bits_o(bits_q),
+      .near_o(near_q),
+      .t1_o(t1_q),
+      .t2_o(t2_q),
+      .t3_o(t3_q),
+      .p0_o(p0_q),
+      .maxval_o(maxval_q),
+      .range_scaled_o(range_scaled_q),
+      .qbpp_o(qbpp_q),
+      .limit_o(limit_q),
+      .escape_shift_o(escape_shift_q),
+      .escape_zeros_o(escape_zeros_q),
+      .init_a_o(line_init_a_q),
+      .sw_o(sw_q),
+      .words_o(words_q)
   );
-
-  assign stripe_width = desc_width >> LANES_LOG2;
 
   // line start
   wire line_start;
@@ -263,12 +242,27 @@ module fb_dlane #(
   wire overrun;
   reg consume;
   reg [POS_SUM_W-1:0] consume_bits;
+  wire [POS_SUM_W-1:0] move_bits;
   wire fetch_active;
+  wire run_pair;
+  wire run_two;
   wire [POS_W-1:0] fetch_pos;
+  wire [POS_SUM_W-1:0] fetch_field;
   wire regular_done;
   wire [POS_SUM_W-1:0] loop_next_pos;
   wire [POS_SUM_W-1:0] loop_next_base;
-  wire [4:0] loop_next_step;
+  wire [16:0] loop_next_step;
+
+  // run symbols move the window by one of two short steps, from the code's first bits and the
+  // registered J
+  wire [4:0] pair_one;
+  wire [4:0] pair_two;
+  wire [RUN_J_W-1:0] run_j_now;
+  wire [RUN_J_W-1:0] run_j_after;
+
+  assign run_pair = (state_q == S_REG) || (state_q == S_RUN);
+  assign pair_one = window[BEAT_W-1] ? 5'd1 : ({1'b0, run_j_now} + 5'd1);
+  assign pair_two = window[BEAT_W-2] ? 5'd2 : ({1'b0, run_j_after} + 5'd2);
 
   assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
       (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
@@ -292,8 +286,14 @@ module fb_dlane #(
       .exhausted_o(exhausted),
       .overrun_o(overrun),
       .pos_o(fetch_pos),
+      .field_o(fetch_field),
       .consume_i(consume),
       .consume_bits_i(consume_bits),
+      .move_bits_i(move_bits),
+      .pair_i(run_pair),
+      .pair_one_i(pair_one),
+      .pair_two_i(pair_two),
+      .pair_second_i(run_two),
       .jump_i(regular_done),
       .jump_pos_i(loop_next_pos),
       .jump_base_i(loop_next_base),
@@ -373,23 +373,11 @@ module fb_dlane #(
   );
 
   // row read stage and decode stage
-  reg r_valid_q;
-  reg [PX_W-1:0] r_rb_q;
-  reg [PX_W-1:0] r_rc_q;
-  reg [8*CMP_W-1:0] r_threshold_q;
-  reg [3:0] r_q1_q;
-  reg [3:0] r_q2_q;
-  wire [CTX_ROW_W-1:0] r_row;
-  wire r_negative;
-  reg d_valid_q;
-  reg [PX_W-1:0] d_rb_q;
-  reg [PX_W-1:0] d_rc_q;
-  reg [8*CMP_W-1:0] d_threshold_q;
-  reg [CTX_ROW_W-1:0] d_row_q;
-  reg d_negative_q;
-
   wire d_fire;
   wire r_move;
+  wire [CTX_ROW_W-1:0] r_row;
+  wire [CTX_ROW_W-1:0] d_row_q;
+  wire [PX_W-1:0] d_rb_q;
   wire loop_run;
   wire [PX_W-1:0] loop_rx;
   wire loop_error;
@@ -399,22 +387,10 @@ module fb_dlane #(
   wire [SCALED_W-1:0] loop_scaled;
   wire [CTX_BANKS*CTX_W-1:0] cand;
 
-  // row of the read stage from its quantized gradients
-  fb_dlane_row u_row (
-      .q1_i(r_q1_q),
-      .q2_i(r_q2_q),
-      .row_o(r_row),
-      .negative_o(r_negative)
-  );
-
   assign pipe_enable = (state_q == S_REG) || (state_q == S_RI_CODE) || (state_q == S_RI_REC);
-  assign d_fire = (state_q == S_REG) && d_valid_q && fetch_ready;
-  assign r_move = r_valid_q && (!d_valid_q || d_fire);
-  assign n_fire = pipe_enable && (next_x_q < sw_q) && n_words_ok && (!r_valid_q || r_move);
-  assign regular_done = d_fire && !loop_run;
 
   // context store with the update of the last pixel forwarded
-  wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k;
+  wire [CTX_BANKS*17-1:0] view_k;
   wire [CTX_BANKS*CTX_C_W-1:0] view_c;
   wire [CTX_BANKS-1:0] view_invert;
   wire [CTX_BANKS-1:0] forward_hit;
@@ -436,7 +412,6 @@ module fb_dlane #(
   wire [RUN_INDEX_W-1:0] run_index;
   reg run_index_write;
   reg [RUN_INDEX_W-1:0] run_index_next;
-  reg [CTX_A_W-1:0] line_init_a_q;
 
   fb_dlane_fwd #(
       .MAX_BITS(MAX_BITS)
@@ -476,6 +451,8 @@ module fb_dlane #(
       .ri_wr_n_i(ri_write_n),
       .ri_wr_nn_i(ri_write_nn),
       .run_index_o(run_index),
+      .run_j_o(run_j_now),
+      .run_j_after_o(run_j_after),
       .run_index_wr_en_i(run_index_write),
       .run_index_i(run_index_next)
   );
@@ -484,12 +461,18 @@ module fb_dlane #(
       .MAX_BITS(MAX_BITS)
   ) u_loop (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(line_start || (state_q == S_DONE)),
+      .pipe_i(pipe_enable),
+      .room_i((next_x_q < sw_q) && n_words_ok),
+      .decode_i(state_q == S_REG),
+      .fetch_ready_i(fetch_ready),
+      .n_rb_i(n_rb),
+      .n_rc_i(n_rc),
+      .n_threshold_i(n_threshold),
+      .n_q1_i(n_q1),
+      .n_q2_i(n_q2),
       .ra_i(ra_q),
-      .rb_i(d_rb_q),
-      .rc_i(d_rc_q),
-      .threshold_i(d_threshold_q),
-      .row_i(d_row_q),
-      .negative_i(d_negative_q),
       .view_i(cand),
       .view_k_i(view_k),
       .view_c_i(view_c),
@@ -503,6 +486,7 @@ module fb_dlane #(
       .zeros_i(zeros),
       .tail_i(tail),
       .pos_i(fetch_pos),
+      .field_i(fetch_field),
       .near_i(near_q),
       .maxval_i(maxval_q),
       .range_scaled_i(range_scaled_q),
@@ -510,6 +494,13 @@ module fb_dlane #(
       .limit_i(limit_q),
       .escape_zeros_i(escape_zeros_q),
       .escape_shift_i(escape_shift_q),
+      .n_fire_o(n_fire),
+      .d_fire_o(d_fire),
+      .done_o(regular_done),
+      .r_move_o(r_move),
+      .r_row_o(r_row),
+      .d_row_o(d_row_q),
+      .d_rb_o(d_rb_q),
       .run_o(loop_run),
       .rx_o(loop_rx),
       .next_pos_o(loop_next_pos),
@@ -525,44 +516,6 @@ module fb_dlane #(
       .bias_below_o(loop_below),
       .bias_sum_o(loop_bias_sum)
   );
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-    end else if (line_start || (d_fire && loop_run) || (state_q == S_DONE)) begin
-      r_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-    end else begin
-      if (n_fire) begin
-        r_valid_q <= 1'b1;
-      end else if (r_move) begin
-        r_valid_q <= 1'b0;
-      end
-      if (r_move) begin
-        d_valid_q <= 1'b1;
-      end else if (d_fire) begin
-        d_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (n_fire) begin
-      r_rb_q <= n_rb;
-      r_rc_q <= n_rc;
-      r_threshold_q <= n_threshold;
-      r_q1_q <= n_q1;
-      r_q2_q <= n_q2;
-    end
-    if (r_move) begin
-      d_rb_q <= r_rb_q;
-      d_rc_q <= r_rc_q;
-      d_threshold_q <= r_threshold_q;
-      d_row_q <= r_row;
-      d_negative_q <= r_negative;
-    end
-  end
 
   // run mode
   wire [RUN_J_W-1:0] run_j;
@@ -609,6 +562,7 @@ module fb_dlane #(
       .fill_mask_o(fill_mask),
       .line_end_o(run_line_end),
       .index_busy_o(run_index_busy_q),
+      .two_o(run_two),
       .run_index_wr_o(run_index_write),
       .run_index_o(run_index_next)
   );
@@ -619,80 +573,30 @@ module fb_dlane #(
   wire ri_error;
   wire ri_setup;
   wire ri_code;
-  reg [PX_W-1:0] ri_rb_q;
-  reg [X_W-1:0] ri_rb_x_q;
-  reg ri_rb_valid_q;
-  wire ri_type;
-  wire ri_ready;
-  wire [PX_W:0] ri_difference;
-  reg [PX_W-1:0] run_value_q;
 
-  // a copy of Ra for the run, away from the loads of the decode loop
-  always @(posedge clk_i) begin
-    if (d_fire && loop_run) begin
-      run_value_q <= ra_q;
-    end
-  end
-
-  // Rb at the run's end, taken every run cycle and on entry; it serves once the length is known and
-  // the end has not moved since
-  wire run_enter;
-
-  assign run_enter = d_fire && loop_run;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ri_rb_valid_q <= 1'b0;
-    end else begin
-      ri_rb_valid_q <= ((state_q == S_RUN) && ri_word_ok) || run_enter;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if ((state_q == S_RUN) && ri_word_ok) begin
-      ri_rb_q   <= ri_rb_now;
-      ri_rb_x_q <= target_q[X_W-1:0];
-    end else if (run_enter) begin
-      ri_rb_q   <= d_rb_q;
-      ri_rb_x_q <= x_q;
-    end
-  end
-
-  // RItype from |Ra - Rb| against NEAR, with Ra the run value; a run that ends in its entry cycle
-  // has neither registered yet, so both come from the decode stage
-  wire [PX_W-1:0] ri_ra;
-  wire [PX_W-1:0] ri_rb;
-
-  // Rb at the run's end is taken straight from the row above when the registered copy is stale
-  wire ri_rb_ok;
-
-  assign ri_ra = run_enter ? ra_q : run_value_q;
-  assign ri_rb = run_enter ? d_rb_q : (ri_ready ? ri_rb_q : ri_rb_now);
-  assign ri_rb_ok = ri_ready || ri_word_ok;
-  assign ri_difference = (ri_ra > ri_rb) ? ({1'b0, ri_ra} - {1'b0, ri_rb}) :
-      ({1'b0, ri_rb} - {1'b0, ri_ra});
-  assign ri_type = ri_difference <= {{(PX_W + 1 - NEAR_W) {1'b0}}, near_q};
-  assign ri_ready = ri_rb_valid_q && ({{(TARGET_W - X_W) {1'b0}}, ri_rb_x_q} == target_q);
-
-  // interruption set-up in the run's last cycle, which may write the run's last pixels
-  wire run_filled;
-
-  assign run_filled = fill_fire ? ({{(TARGET_W - X_W) {1'b0}}, chunk_end} == target_q) :
-      ({{(TARGET_W - X_W) {1'b0}}, x_q} == target_q);
-  assign ri_setup = (run_enter && run_settle) || ((state_q == S_RUN) && ri_rb_ok && (run_settle ||
-      (run_bits_done_q && !run_end_of_line_q && run_filled)));
   assign ri_code = (state_q == S_RI_CODE) && fetch_ready;
   assign ri_fire = state_q == S_RI_REC;
+  assign ri_write = ri_fire;
 
-  fb_dlane_ri #(
+  fb_dlane_rint #(
       .MAX_BITS(MAX_BITS)
-  ) u_ri (
+  ) u_rint (
       .clk_i(clk_i),
-      .setup_i(ri_setup),
+      .rst_ni(rst_ni),
+      .enter_i(d_fire && loop_run),
+      .running_i(state_q == S_RUN),
       .code_i(ri_code),
-      .ra_i(ri_ra),
-      .rb_i(ri_rb),
-      .ritype_i(ri_type),
+      .ra_i(ra_q),
+      .d_rb_i(d_rb_q),
+      .rb_now_i(ri_rb_now),
+      .word_ok_i(ri_word_ok),
+      .x_i(x_q),
+      .target_i(target_q),
+      .fill_i(fill_fire),
+      .chunk_end_i(chunk_end),
+      .settle_i(run_settle),
+      .bits_done_i(run_bits_done_q),
+      .end_of_line_i(run_end_of_line_q),
       .near_i(near_q),
       .run_j_i(run_j),
       .limit_i(limit_q),
@@ -704,6 +608,7 @@ module fb_dlane #(
       .ri_nn_i(ri_nn),
       .window_i(window[BEAT_W-1-:64]),
       .zeros_i(zeros),
+      .setup_o(ri_setup),
       .rx_o(ri_rx),
       .length_o(ri_length),
       .error_o(ri_error),
@@ -712,8 +617,6 @@ module fb_dlane #(
       .ri_n_o(ri_write_n),
       .ri_nn_o(ri_write_nn)
   );
-
-  assign ri_write = ri_fire;
 
   // raw lines: eight pixels of B bits a cycle
   wire raw_fire;
@@ -758,6 +661,10 @@ module fb_dlane #(
       end
     endcase
   end
+
+  // moves other than run symbols
+  assign move_bits = (state_q == S_RI_CODE) ? {1'b0, ri_length} :
+      ((state_q == S_RAW) ? {bits_q, 3'b000} : {POS_SUM_W{1'b0}});
 
   // line state machine
   wire done_ready;
@@ -932,37 +839,9 @@ module fb_dlane #(
     endcase
   end
 
-  // per-line constants, taken with the packet
-  always @(posedge clk_i) begin
-    if (load) begin
-      line_raw_q <= desc_raw;
-      line_band_q <= desc_band;
-      line_reset_q <= desc_band || desc_ctx_reset || raw_pending_q;
-      line_length_q <= desc_length;
-      bits_q <= desc_bits;
-      near_q <= desc_near;
-      t1_q <= desc[PD_T1_LSB+:THRESH_W];
-      t2_q <= desc[PD_T2_LSB+:THRESH_W];
-      t3_q <= desc[PD_T3_LSB+:THRESH_W];
-      p0_q <= desc[PD_P0_LSB+:PX_W];
-      maxval_q <= table_maxval;
-      range_scaled_q <= table_range_scaled;
-      qbpp_q <= table_qbpp;
-      limit_q <= table_limit;
-      escape_shift_q <= 7'd64 - table_limit;
-      escape_zeros_q <= table_limit - {2'b00, table_qbpp} - 1'b1;
-      line_init_a_q <= table_init_a;
-      sw_q <= stripe_width[X_W-1:0];
-      words_q <= stripe_width[X_W-1:3];
-    end
-  end
-
-
-  // table values and fields this lane has no use for
+  // fields this lane has no use for
   wire unused_fields;
-  assign unused_fields = ^{lb_word_last_i, table_mod, table_range, table_range_half, table_half_scaled,
-                           table_inverse, stripe_width[WIDTH_W-1:X_W], overrun,
-                           target[TARGET_W-1:X_W]};
+  assign unused_fields = ^{lb_word_last_i, overrun, target[TARGET_W-1:X_W]};
   assign dlane_busy_o = (state_q != S_IDLE) || seq_busy;
 
 endmodule

@@ -17,8 +17,14 @@ module fb_dlane_fetch #(
     exhausted_o,
     overrun_o,
     pos_o,
+    field_o,
     consume_i,
     consume_bits_i,
+    move_bits_i,
+    pair_i,
+    pair_one_i,
+    pair_two_i,
+    pair_second_i,
     jump_i,
     jump_pos_i,
     jump_base_i,
@@ -37,6 +43,8 @@ module fb_dlane_fetch #(
   localparam integer TAIL_W = 16;
   localparam integer TRIPLE_TOP = SLOTS * BEAT_W - 1;
   localparam integer STEP_W = 5;
+  localparam integer JUMPS = 17;
+  localparam integer JUMP_W = BEAT_W + JUMPS - 1;
   localparam integer STEP_MAX = (1 << STEP_W) - 1;
   localparam integer WIDE_W = BEAT_W + STEP_MAX;
   localparam integer PADDED_TOP = TRIPLE_TOP + STEP_MAX;
@@ -63,12 +71,18 @@ module fb_dlane_fetch #(
   output wire overrun_o;
 
   output wire [POS_W-1:0] pos_o;
+  output reg [POS_SUM_W-1:0] field_o;
   input wire consume_i;
   input wire [POS_SUM_W-1:0] consume_bits_i;
+  input wire [POS_SUM_W-1:0] move_bits_i;
+  input wire pair_i;
+  input wire [STEP_W-1:0] pair_one_i;
+  input wire [STEP_W-1:0] pair_two_i;
+  input wire pair_second_i;
   input wire jump_i;
   input wire [POS_SUM_W-1:0] jump_pos_i;
   input wire [POS_SUM_W-1:0] jump_base_i;
-  input wire [STEP_W-1:0] jump_step_i;
+  input wire [JUMPS-1:0] jump_step_i;
 
   reg [BEAT_W-1:0] slot_q[0:SLOTS-1];
   reg [SLOTS-1:0] slot_valid_q;
@@ -78,21 +92,31 @@ module fb_dlane_fetch #(
   reg [BEAT_IDX_W-1:0] beats_q;
   reg [PKT_LEN_W-1:0] length_q;
   reg inflight_q;
+  reg [BEAT_W-1:0] beat_q;
+  reg beat_valid_q;
 
   wire [POS_SUM_W-1:0] pos_sum;
+  wire [POS_SUM_W-1:0] move_sum;
   wire shift;
   wire [2:0] occupancy;
   wire issue;
   wire [SLOTS*BEAT_W-1:0] triple;
   wire [SLOTS*BEAT_W+STEP_MAX-1:0] padded;
-  wire [WIDE_W-1:0] window_wide;
-  wire [BEAT_W-1:0] window_jump;
+  wire [JUMP_W-1:0] window_wide;
+  reg [BEAT_W-1:0] window_jump;
+  reg [ZEROS_W-1:0] zeros_jump;
+  reg [TAIL_W-1:0] tail_jump;
   wire [WIDE_W-1:0] window_here;
+  wire [BEAT_W-1:0] window_plain;
   wire [BEAT_W-1:0] window_short;
   wire [BEAT_W-1:0] window_long;
   wire short_step;
-  wire [STEP_W-1:0] step_short;
+  wire [BEAT_W-1:0] window_move;
   wire [BEAT_W-1:0] window_next;
+  wire [ZEROS_W-1:0] zeros_move;
+  wire [TAIL_W-1:0] tail_move;
+  wire [ZEROS_W-1:0] zeros_plain;
+  wire [TAIL_W-1:0] tail_plain;
   wire [POS_SUM_W-1:0] pos_next;
   wire [POS_SUM_W-1:0] pos_plain;
   reg [BEAT_W-1:0] slot_placed[0:SLOTS-1];
@@ -100,9 +124,16 @@ module fb_dlane_fetch #(
   wire [BEAT_IDX_W-1:0] base_next;
   wire [1:0] avail_next;
   reg ready_q;
-  reg [ZEROS_W-1:0] zeros_next;
-  wire [CODE_W-1:0] code_shifted;
-  reg zeros_found;
+  wire [ZEROS_W-1:0] zeros_next;
+  wire [TAIL_W-1:0] tail_next;
+  wire [JUMPS*BEAT_W-1:0] jump_window;
+  wire [JUMPS*ZEROS_W-1:0] jump_zeros;
+  wire [JUMPS*POS_SUM_W-1:0] jump_field;
+  reg [POS_SUM_W-1:0] field_jump;
+  wire [POS_SUM_W-1:0] field_taken;
+  wire [POS_SUM_W-1:0] field_plain;
+  wire [POS_SUM_W-1:0] field_next;
+  wire [JUMPS*TAIL_W-1:0] jump_tail;
   wire [PKT_LEN_W:0] position;
   reg [SLOTS-1:0] valid_next;
   reg [BEAT_W-1:0] slot_next[0:SLOTS-1];
@@ -132,40 +163,133 @@ module fb_dlane_fetch #(
   assign pos_next = jump_i ? jump_pos_i : pos_plain;
   assign shift = pos_next[POS_W];
   assign base_next = shift ? base_q + 1'b1 : base_q;
-  assign triple = {
-    (valid_placed[0] ? slot_placed[0] : {BEAT_W{1'b0}}),
-    (valid_placed[1] ? slot_placed[1] : {BEAT_W{1'b0}}),
-    (valid_placed[2] ? slot_placed[2] : {BEAT_W{1'b0}})
-  };
+  // bits of slots not yet filled are not cleared: a window is used only when the fetch is ready, and
+  // then every bit it reads lies in filled slots
+  assign triple = {slot_placed[0], slot_placed[1], slot_placed[2]};
   assign padded = {triple, {STEP_MAX{1'b0}}};
-  assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:WIDE_W];
-  assign window_jump = window_wide[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, jump_step_i}-:BEAT_W];
+  assign window_wide = padded[WINDOW_TOP-{2'b00, jump_base_i}-:JUMP_W];
   assign window_here = padded[WINDOW_TOP-{3'b000, pos_q}-:WIDE_W];
-  assign short_step = consume_bits_i[POS_SUM_W-1:STEP_W] == {(POS_SUM_W - STEP_W) {1'b0}};
-  assign step_short = consume_i ? consume_bits_i[STEP_W-1:0] : {STEP_W{1'b0}};
-  assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, step_short}-:BEAT_W];
-  assign window_long = padded[WINDOW_TOP-{2'b00, pos_sum}-:BEAT_W];
-  assign window_next = jump_i ? window_jump : ((consume_i && !short_step) ? window_long : window_short);
+  assign move_sum = {1'b0, pos_q} + move_bits_i;
+  assign short_step = move_bits_i[POS_SUM_W-1:STEP_W] == {(POS_SUM_W - STEP_W) {1'b0}};
+  assign window_plain = window_here[WIDE_W-1-:BEAT_W];
+  assign window_short = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, move_bits_i[STEP_W-1:0]}-:BEAT_W];
+  assign window_long = padded[WINDOW_TOP-{2'b00, move_sum}-:BEAT_W];
+  assign window_move = short_step ? window_short : window_long;
   assign avail_next[0] = valid_next[0] || (base_next >= beats_q);
   assign avail_next[1] = valid_next[1] || ((base_next + 1'b1) >= beats_q);
   assign ready_o = ready_q;
 
+  // position of the bits after a code's first one, from the position the window is cut at, with the
+  // held beats moved on past a whole beat; it is registered with the zero count
+  // the top bit of the cut position is the beat moved on, which the field drops
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [POS_SUM_W-1:0] code_field;
+    input [POS_SUM_W-1:0] cut;
+    input [ZEROS_W-1:0] zeros;
+    begin
+      code_field = {1'b0, cut[POS_W-1:0]} + {1'b0, zeros} + 1'b1;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // leading zeros of a window and the bits after its first one
+  function automatic [ZEROS_W-1:0] leading_zeros;
+    input [CODE_W-1:0] code;
+    integer b;
+    reg found;
+    begin
+      leading_zeros = CODE_W[ZEROS_W-1:0];
+      found = 1'b0;
+      for (b = 0; b < CODE_W; b = b + 1) begin
+        if (code[CODE_W-1-b] && !found) begin
+          leading_zeros = b[ZEROS_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // the window of a move and the one at the held position are both cut ahead of the late consume; a
+  // run symbol moves by one of two short steps known early, picked late by whether a second symbol fits,
+  // and the other moves (interruption code, raw pixels) come with their own count
+  wire [CODE_W-1:0] move_shifted;
+  wire [CODE_W-1:0] plain_shifted;
+  wire [BEAT_W-1:0] window_one;
+  wire [BEAT_W-1:0] window_two;
+  wire [ZEROS_W-1:0] zeros_one;
+  wire [ZEROS_W-1:0] zeros_two;
+  wire [CODE_W-1:0] one_shifted;
+  wire [CODE_W-1:0] two_shifted;
+  wire [BEAT_W-1:0] window_taken;
+  wire [ZEROS_W-1:0] zeros_taken;
+  wire [TAIL_W-1:0] tail_taken;
+
+  assign window_one = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, pair_one_i}-:BEAT_W];
+  assign window_two = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, pair_two_i}-:BEAT_W];
+  assign zeros_one = leading_zeros(window_one[BEAT_W-1-:CODE_W]);
+  assign zeros_two = leading_zeros(window_two[BEAT_W-1-:CODE_W]);
+  assign one_shifted = window_one[BEAT_W-1-:CODE_W] << zeros_one;
+  assign two_shifted = window_two[BEAT_W-1-:CODE_W] << zeros_two;
+  assign window_taken = pair_i ? (pair_second_i ? window_two : window_one) : window_move;
+  assign zeros_taken = pair_i ? (pair_second_i ? zeros_two : zeros_one) : zeros_move;
+  // a run symbol is never followed by a regular code without the interruption pixel's cycles, which
+  // form the field again, so its field is left as the held one to keep the run steps out of it
+  assign field_taken = pair_i ? field_plain : code_field(move_sum, zeros_move);
+  assign field_plain = code_field({1'b0, pos_q}, zeros_plain);
+  assign tail_taken = pair_i ? (pair_second_i ? two_shifted[CODE_W-2-:TAIL_W] : one_shifted[CODE_W-2-:TAIL_W]) :
+      tail_move;
+
+  assign zeros_move = leading_zeros(window_move[BEAT_W-1-:CODE_W]);
+  assign move_shifted = window_move[BEAT_W-1-:CODE_W] << zeros_move;
+  assign tail_move = move_shifted[CODE_W-2-:TAIL_W];
+  assign zeros_plain = leading_zeros(window_plain[BEAT_W-1-:CODE_W]);
+  assign plain_shifted = window_plain[BEAT_W-1-:CODE_W] << zeros_plain;
+  assign tail_plain = plain_shifted[CODE_W-2-:TAIL_W];
+
+  wire unused_move;
+  assign unused_move = ^{move_shifted[CODE_W-1], move_shifted[CODE_W-TAIL_W-2:0], plain_shifted[CODE_W-1],
+                         plain_shifted[CODE_W-TAIL_W-2:0], one_shifted[CODE_W-1], one_shifted[CODE_W-TAIL_W-2:0],
+                         two_shifted[CODE_W-1], two_shifted[CODE_W-TAIL_W-2:0]};
+
+  // after a decoded pixel every step of k has its window, zeros and tail formed from the position
+  // known early, so the late step only selects
+  genvar j;
+  generate
+    for (j = 0; j < JUMPS; j = j + 1) begin : g_jump
+      wire [BEAT_W-1:0] window;
+      wire [ZEROS_W-1:0] zeros;
+      wire [CODE_W-1:0] shifted;
+      assign window = window_wide[JUMP_W-1-j-:BEAT_W];
+      assign zeros = leading_zeros(window[BEAT_W-1-:CODE_W]);
+      assign shifted = window[BEAT_W-1-:CODE_W] << zeros;
+      assign jump_window[j*BEAT_W+:BEAT_W] = window;
+      assign jump_zeros[j*ZEROS_W+:ZEROS_W] = zeros;
+      assign jump_field[j*POS_SUM_W+:POS_SUM_W] = code_field(jump_base_i + j, zeros);
+      assign jump_tail[j*TAIL_W+:TAIL_W] = shifted[CODE_W-2-:TAIL_W];
+      wire unused_shifted;
+      assign unused_shifted = ^{shifted[CODE_W-1], shifted[CODE_W-TAIL_W-2:0]};
+    end
+  endgenerate
+
   always @(*) begin
-    zeros_next  = CODE_W[ZEROS_W-1:0];
-    zeros_found = 1'b0;
-    for (i = 0; i < CODE_W; i = i + 1) begin
-      if (window_next[BEAT_W-1-i] && !zeros_found) begin
-        zeros_next  = i[ZEROS_W-1:0];
-        zeros_found = 1'b1;
+    window_jump = {BEAT_W{1'b0}};
+    zeros_jump = {ZEROS_W{1'b0}};
+    field_jump = {POS_SUM_W{1'b0}};
+    tail_jump = {TAIL_W{1'b0}};
+    for (i = 0; i < JUMPS; i = i + 1) begin
+      if (jump_step_i[i]) begin
+        window_jump = window_jump | jump_window[i*BEAT_W+:BEAT_W];
+        zeros_jump = zeros_jump | jump_zeros[i*ZEROS_W+:ZEROS_W];
+        field_jump = field_jump | jump_field[i*POS_SUM_W+:POS_SUM_W];
+        tail_jump = tail_jump | jump_tail[i*TAIL_W+:TAIL_W];
       end
     end
   end
 
-  // bits after the code's first one
-  assign code_shifted = window_next[BEAT_W-1-:CODE_W] << zeros_next;
-
-  wire unused_shifted;
-  assign unused_shifted = ^{code_shifted[CODE_W-1], code_shifted[CODE_W-TAIL_W-2:0]};
+  assign window_next = jump_i ? window_jump : (consume_i ? window_taken : window_plain);
+  assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_taken : zeros_plain);
+  assign field_next = jump_i ? field_jump : (consume_i ? field_taken : field_plain);
+  assign tail_next = jump_i ? tail_jump : (consume_i ? tail_taken : tail_plain);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +304,8 @@ module fb_dlane_fetch #(
   always @(posedge clk_i) begin
     window_o <= window_next;
     zeros_o  <= zeros_next;
-    tail_o   <= code_shifted[CODE_W-2-:TAIL_W];
+    field_o  <= field_next;
+    tail_o   <= tail_next;
   end
 
   assign position = {base_q, pos_q};
@@ -188,21 +313,22 @@ module fb_dlane_fetch #(
   assign overrun_o = position > {1'b0, length_q};
 
   // beat reads, at most three beats held or in flight
+  // a returned beat is registered before it is placed, so at most four beats are held or in flight
   assign occupancy = {2'b00, slot_valid_q[0]} + {2'b00, slot_valid_q[1]} + {2'b00, slot_valid_q[2]} +
-      {2'b00, inflight_q};
-  assign issue = active_i && !start_i && (read_q < beats_q) && (occupancy < 3'd3);
+      {2'b00, inflight_q} + {2'b00, beat_valid_q};
+  assign issue = active_i && !start_i && (read_q < beats_q) && (occupancy < 3'd4);
   assign dln_rd_en_o = issue;
   assign dln_rd_addr_o = read_q[PKT_BEAT_ADDR_W-1:0];
 
   always @(*) begin
+    // the beat's data goes to every free slot, its valid bit to the first
     for (i = 0; i < SLOTS; i = i + 1) begin
-      slot_placed[i] = slot_q[i];
+      slot_placed[i] = slot_valid_q[i] ? slot_q[i] : beat_q;
     end
     valid_placed = slot_valid_q;
     placed = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (inflight_q && !placed && !slot_valid_q[i]) begin
-        slot_placed[i] = beat_msb_first(rxp_rd_data_i);
+      if (beat_valid_q && !placed && !slot_valid_q[i]) begin
         valid_placed[i] = 1'b1;
         placed = 1'b1;
       end
@@ -228,6 +354,7 @@ module fb_dlane_fetch #(
       beats_q <= {BEAT_IDX_W{1'b0}};
       length_q <= {PKT_LEN_W{1'b0}};
       inflight_q <= 1'b0;
+      beat_valid_q <= 1'b0;
     end else if (start_i) begin
       slot_valid_q <= {SLOTS{1'b0}};
       pos_q <= {POS_W{1'b0}};
@@ -236,9 +363,11 @@ module fb_dlane_fetch #(
       beats_q <= length_i[PKT_LEN_W-1:7] + (length_i[6:0] != 7'd0);
       length_q <= length_i;
       inflight_q <= 1'b0;
+      beat_valid_q <= 1'b0;
     end else begin
       slot_valid_q <= valid_next;
       inflight_q   <= issue;
+      beat_valid_q <= inflight_q || (beat_valid_q && !placed);
       if (issue) begin
         read_q <= read_q + 1'b1;
       end
@@ -251,6 +380,9 @@ module fb_dlane_fetch #(
 
   // beat slots, data only
   always @(posedge clk_i) begin
+    if (inflight_q) begin
+      beat_q <= beat_msb_first(rxp_rd_data_i);
+    end
     for (i = 0; i < SLOTS; i = i + 1) begin
       slot_q[i] <= slot_next[i];
     end

@@ -36,6 +36,8 @@ module fb_dlane_fwd #(
     ri_wr_n_i,
     ri_wr_nn_i,
     run_index_o,
+    run_j_o,
+    run_j_after_o,
     run_index_wr_en_i,
     run_index_i
 );
@@ -44,6 +46,7 @@ module fb_dlane_fwd #(
 
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer BIAS_W = MAX_BITS + 4;
+  localparam integer K_MAX = 16;
 
   input wire clk_i;
   input wire rst_ni;
@@ -56,7 +59,7 @@ module fb_dlane_fwd #(
   input wire rd_en_i;
   input wire [CTX_ROW_W-1:0] rd_row_i;
   output wire [CTX_BANKS*CTX_W-1:0] view_o;
-  output wire [CTX_BANKS*GOLOMB_K_W-1:0] view_k_o;
+  output wire [CTX_BANKS*(K_MAX+1)-1:0] view_k_o;
   output wire [CTX_BANKS*CTX_C_W-1:0] view_c_o;
   output wire [CTX_BANKS-1:0] view_invert_o;
   input wire [CTX_ROW_W-1:0] d_row_i;
@@ -86,6 +89,8 @@ module fb_dlane_fwd #(
   input wire [CTX_N_W-1:0] ri_wr_nn_i;
 
   output wire [RUN_INDEX_W-1:0] run_index_o;
+  output wire [RUN_J_W-1:0] run_j_o;
+  output wire [RUN_J_W-1:0] run_j_after_o;
   input wire run_index_wr_en_i;
   input wire [RUN_INDEX_W-1:0] run_index_i;
 
@@ -107,6 +112,9 @@ module fb_dlane_fwd #(
   reg [CTX_BANK_W-1:0] pend_bank_q;
   reg [CTX_ROW_W-1:0] pend_row_q;
   reg [CTX_W-1:0] pend_ctx_q;
+  reg [CTX_C_W-1:0] pend_c_down_q;
+  reg [CTX_C_W-1:0] pend_c_up_q;
+  wire signed [CTX_C_W-1:0] upd_c;
   reg [ERR_W-1:0] pend_err_q;
   reg [SCALED_W-1:0] pend_scaled_q;
   reg [ERR_W-1:0] pend_magnitude_q;
@@ -138,6 +146,9 @@ module fb_dlane_fwd #(
   wire forward_invert;
   wire [CTX_W-1:0] forward_ctx;
 
+  // C one step down and one step up, saturated, ahead of the step flags
+  assign upd_c = upd_ctx_i[CTX_C_LSB+:CTX_C_W];
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q <= 1'b0;
@@ -152,6 +163,8 @@ module fb_dlane_fwd #(
     pend_bank_q <= upd_bank_i;
     pend_row_q <= d_row_i;
     pend_ctx_q <= upd_ctx_i;
+    pend_c_down_q <= (upd_c != -128) ? upd_c - 1'b1 : upd_c;
+    pend_c_up_q <= (upd_c != 127) ? upd_c + 1'b1 : upd_c;
     pend_err_q <= upd_err_i;
     pend_scaled_q <= upd_scaled_i;
     pend_magnitude_q <= upd_magnitude_i;
@@ -176,8 +189,7 @@ module fb_dlane_fwd #(
   assign pend_invert = pend_down ? (pend_below[2] || pend_below[3]) :
       (pend_up ? pend_below[4] : pend_below[5]);
   assign pend_c = pend_ctx_q[CTX_C_LSB+:CTX_C_W];
-  assign forward_c = (pend_down && (pend_c != -128)) ? pend_c - 1'b1 :
-      (pend_up && (pend_c != 127)) ? pend_c + 1'b1 : pend_c;
+  assign forward_c = pend_down ? pend_c_down_q : (pend_up ? pend_c_up_q : pend_c);
 
   assign forward_invert = near_zero_q && (forward_k == {GOLOMB_K_W{1'b0}}) && pend_invert;
 
@@ -199,21 +211,23 @@ module fb_dlane_fwd #(
   assign forward_ctx[CTX_C_LSB+:CTX_C_W] = forward_c;
   assign forward_ctx[CTX_N_LSB+:CTX_N_W] = forward_n;
 
-  // the last pixel's update reaches the next pixel here, and the store a cycle later; the row test
-  // is made a cycle ahead, because the decode row only moves to the read row when a read is taken
-  reg [CTX_BANKS-1:0] pend_hot_q;
-  reg pend_row_held_q;
+  // the last pixel's update reaches the next pixel here, and the store a cycle later; the hit is
+  // registered a cycle ahead, because the decode row only moves to the read row when a read is taken
+  reg [CTX_BANKS-1:0] hit_q;
+  wire row_held;
 
-  always @(posedge clk_i) begin
-    pend_row_held_q <= !rd_en_i || (rd_row_i == d_row_i);
-  end
+  assign row_held = !rd_en_i || (rd_row_i == d_row_i);
 
   generate
     for (fb = 0; fb < CTX_BANKS; fb = fb + 1) begin : g_forward
-      always @(posedge clk_i) begin
-        pend_hot_q[fb] <= upd_bank_i == fb;
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          hit_q[fb] <= 1'b0;
+        end else begin
+          hit_q[fb] <= upd_en_i && (upd_bank_i == fb) && row_held;
+        end
       end
-      assign forward_hit_o[fb] = pend_valid_q && pend_hot_q[fb] && pend_row_held_q;
+      assign forward_hit_o[fb] = hit_q[fb];
     end
   endgenerate
 
@@ -296,6 +310,42 @@ module fb_dlane_fwd #(
   );
 
   assign forward_ctx_o = forward_ctx;
+
+  // J of the run index and of the index one step on, registered beside the index as it is written,
+  // so the bit fetch takes the run steps from registers
+  reg [RUN_J_W-1:0] run_j_q;
+  reg [RUN_J_W-1:0] run_j_after_q;
+  wire [RUN_INDEX_W-1:0] index_after;
+  wire [RUN_J_W-1:0] j_written;
+  wire [RUN_J_W-1:0] j_after_written;
+
+  assign index_after = (run_index_i == 5'd31) ? run_index_i : run_index_i + 1'b1;
+
+  fb_jtab u_jtab (
+      .index_i(run_index_i),
+      .j_o(j_written)
+  );
+
+  fb_jtab u_jtab_after (
+      .index_i(index_after),
+      .j_o(j_after_written)
+  );
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_j_q <= {RUN_J_W{1'b0}};
+      run_j_after_q <= {RUN_J_W{1'b0}};
+    end else if (clear_i) begin
+      run_j_q <= {RUN_J_W{1'b0}};
+      run_j_after_q <= {RUN_J_W{1'b0}};
+    end else if (run_index_wr_en_i) begin
+      run_j_q <= j_written;
+      run_j_after_q <= j_after_written;
+    end
+  end
+
+  assign run_j_o = run_j_q;
+  assign run_j_after_o = run_j_after_q;
 
   wire unused_b;
   assign unused_b = ^forward_b[BIAS_W-1:CTX_B_W];

@@ -2,10 +2,14 @@ module fb_dlane_rec #(
     parameter integer MAX_BITS = 16
 ) (
     clk_i,
-    med_i,
+    ra_i,
+    rb_i,
+    grad_i,
+    use_plane_i,
+    use_ra_i,
     c_i,
     sign_i,
-    half_i,
+    product_i,
     negative_i,
     near_i,
     maxval_i,
@@ -16,16 +20,20 @@ module fb_dlane_rec #(
   `include "fb_defs.vh"
 
   localparam integer PX_W = MAX_BITS;
+  localparam integer WIDE_W = PX_W + 2;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer SUM_W = SCALED_W + 2;
-  localparam integer HALF_W = ERR_W - 1;
   localparam integer TERMS = 8;
 
   input wire clk_i;
-  input wire [PX_W-1:0] med_i;
+  input wire [PX_W-1:0] ra_i;
+  input wire [PX_W-1:0] rb_i;
+  input wire [PX_W:0] grad_i;
+  input wire use_plane_i;
+  input wire use_ra_i;
   input wire [CTX_C_W-1:0] c_i;
   input wire sign_i;
-  input wire [HALF_W-1:0] half_i;
+  input wire [2*SUM_W-1:0] product_i;
   input wire negative_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
@@ -43,99 +51,63 @@ module fb_dlane_rec #(
     range_scaled_q <= range_scaled_i;
   end
 
-  // prediction: the median corrected by C with the context's sign, clamped to the range; the test
+  // prediction: the median corrected by C with the context's sign, clamped to the range, formed for
+  // each case of the median; the sums that hold Ra take it as their last operand, and the test
   // against MAXVAL is a second sum beside the first, so both bounds are sign bits
-  wire [PX_W+1:0] c_flipped;
-  wire [PX_W+1:0] sign_wide;
-  wire [PX_W+1:0] over_offset;
-  wire [PX_W+1:0] px_raw;
-  wire [PX_W+1:0] px_over;
-  wire [PX_W-1:0] prediction;
+  wire [WIDE_W-1:0] c_signed;
+  wire [WIDE_W-1:0] not_maxval;
+  wire [WIDE_W-1:0] c_over;
+  wire [WIDE_W-1:0] plane;
+  wire [WIDE_W-1:0] plane_over;
+  wire [WIDE_W-1:0] ra_wide;
+  wire [WIDE_W-1:0] rb_wide;
+  wire [WIDE_W-1:0] raw[0:2];
+  wire [WIDE_W-1:0] over[0:2];
   wire subtract;
 
-  assign c_flipped = {{(PX_W + 2 - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {(PX_W + 2) {sign_i}};
-  assign sign_wide = {{(PX_W + 1) {1'b0}}, sign_i};
-  assign over_offset = ~{2'b00, maxval_q} + sign_wide;
-  assign px_raw = {2'b00, med_i} + c_flipped + sign_wide;
-  assign px_over = {2'b00, med_i} + c_flipped + over_offset;
-  assign prediction = px_raw[PX_W+1] ? {PX_W{1'b0}} :
-      (!px_over[PX_W+1] ? maxval_q : px_raw[PX_W-1:0]);
+  // -C is taken as the inverted C and a carry into each sum
+  wire [WIDE_W-1:0] carry;
+
+  assign c_signed = {{(WIDE_W - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {WIDE_W{sign_i}};
+  assign carry = {{(WIDE_W - 1) {1'b0}}, sign_i};
+  assign not_maxval = ~{2'b00, maxval_q};
+  assign c_over = c_signed + not_maxval + carry;
+  assign plane = {grad_i[PX_W], grad_i} + c_signed + carry;
+  assign plane_over = {grad_i[PX_W], grad_i} + c_signed + not_maxval + carry;
+  assign ra_wide = {2'b00, ra_i};
+  assign rb_wide = {2'b00, rb_i};
+
+  assign raw[0] = rb_wide + c_signed + carry;
+  assign over[0] = rb_wide + c_over;
+  assign raw[1] = ra_wide + c_signed + carry;
+  assign over[1] = ra_wide + c_over;
+  assign raw[2] = ra_wide + plane;
+  assign over[2] = ra_wide + plane_over;
+
   assign subtract = sign_i ^ negative_i;
 
-  wire [SUM_W-1:0] half;
+  // the error times 2 NEAR + 1 comes as sum and carry rows; the sign of the error adds one row of
+  // 2 NEAR + 1, and a subtraction inverts the three rows and adds three
   wire [SUM_W-1:0] flip;
   wire [SUM_W-1:0] step;
-  wire [SUM_W-1:0] row[0:5];
-  wire [SUM_W-1:0] twos;
-  wire [SUM_W-1:0] px;
-  wire [SUM_W-1:0] level1[0:1];
-  wire [SUM_W-1:0] level2[0:1];
-  wire [SUM_W-1:0] level3[0:1];
-  wire [SUM_W-1:0] level4[0:1];
-  wire [SUM_W-1:0] sum_save;
-  wire [SUM_W-1:0] carry_save;
+  wire [SUM_W-1:0] rows[0:2];
+  wire [SUM_W-1:0] error_sum;
+  wire [SUM_W-1:0] error_carry;
   wire [SUM_W-1:0] near;
   wire [SUM_W-1:0] maxval;
   wire [SUM_W-1:0] range;
   wire [SUM_W-1:0] offset[0:TERMS-1];
-  wire [SUM_W-1:0] total[0:TERMS-1];
-  wire [PX_W-1:0] clamped[0:2];
-  wire wrap_up;
-  wire wrap_down;
+  wire [SUM_W-1:0] partial_sum[0:TERMS-1];
+  wire [SUM_W-1:0] partial_carry[0:TERMS-1];
+  wire [3*PX_W-1:0] case_rx;
 
-  function automatic [SUM_W-1:0] full_sum;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input [SUM_W-1:0] c;
-    begin
-      full_sum = a ^ b ^ c;
-    end
-  endfunction
-
-  function automatic [SUM_W-1:0] full_carry;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input [SUM_W-1:0] c;
-    begin
-      full_carry = ((a & b) | (a & c) | (b & c)) << 1;
-    end
-  endfunction
-
-  generate
-    if (SUM_W > HALF_W) begin : g_half_wide
-      assign half = {{(SUM_W - HALF_W) {1'b0}}, half_i};
-    end else if (SUM_W == HALF_W) begin : g_half_equal
-      assign half = half_i;
-    end else begin : g_half_narrow
-      assign half = half_i[SUM_W-1:0];
-      wire unused_half;
-      assign unused_half = ^half_i[HALF_W-1:SUM_W];
-    end
-  endgenerate
-
-  // the error times 2 NEAR + 1 as six rows in carry-save form; the error's sign, the direction and
-  // the prediction come late, so they enter last, and a subtraction inverts both rows and adds two
   assign flip = {SUM_W{subtract}};
   assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
-  assign row[0] = half;
-  assign row[1] = near_q[0] ? (half << 1) : {SUM_W{1'b0}};
-  assign row[2] = near_q[1] ? (half << 2) : {SUM_W{1'b0}};
-  assign row[3] = near_q[2] ? (half << 3) : {SUM_W{1'b0}};
-  assign row[4] = near_q[3] ? (half << 4) : {SUM_W{1'b0}};
-  assign row[5] = negative_i ? step : {SUM_W{1'b0}};
-  assign twos = {{(SUM_W - 2) {1'b0}}, subtract, 1'b0};
-  assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
-
-  assign level1[0] = full_sum(row[0], row[1], row[2]);
-  assign level1[1] = full_carry(row[0], row[1], row[2]);
-  assign level2[0] = full_sum(level1[0], level1[1], row[3]);
-  assign level2[1] = full_carry(level1[0], level1[1], row[3]);
-  assign level3[0] = full_sum(level2[0], level2[1], row[4]);
-  assign level3[1] = full_carry(level2[0], level2[1], row[4]);
-  assign level4[0] = full_sum(level3[0], level3[1], row[5]) ^ flip;
-  assign level4[1] = full_carry(level3[0], level3[1], row[5]) ^ flip;
-  assign sum_save = full_sum(level4[0], level4[1], px);
-  assign carry_save = full_carry(level4[0], level4[1], px);
+  assign rows[0] = product_i[0+:SUM_W] ^ flip;
+  assign rows[1] = product_i[SUM_W+:SUM_W] ^ flip;
+  assign rows[2] = (negative_i ? step : {SUM_W{1'b0}}) ^ flip;
+  assign error_sum = rows[0] ^ rows[1] ^ rows[2];
+  assign error_carry = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
 
   // every sum and bound test of the modulo wrap and clamp, side by side
   assign near = {{(SUM_W - NEAR_W) {1'b0}}, near_q};
@@ -151,29 +123,59 @@ module fb_dlane_rec #(
   assign offset[7] = ~(range + maxval);
 
   genvar g;
+  genvar m;
   generate
-    for (g = 0; g < TERMS; g = g + 1) begin : g_total
-      assign total[g] = sum_save + carry_save + (offset[g] + twos);
+    for (g = 0; g < TERMS; g = g + 1) begin : g_partial
+      wire [SUM_W-1:0] constant;
+      assign constant = subtract ? (offset[g] + {{(SUM_W - 2) {1'b0}}, 2'd3}) : offset[g];
+      assign partial_sum[g] = error_sum ^ error_carry ^ constant;
+      assign partial_carry[g] = ((error_sum & error_carry) | (error_sum & constant) |
+          (error_carry & constant)) << 1;
+    end
+
+    // the reconstruction of each case of the median, so the compares against Ra only select
+    for (m = 0; m < 3; m = m + 1) begin : g_case
+      wire [PX_W-1:0] prediction;
+      wire [SUM_W-1:0] px;
+      wire [SUM_W-1:0] total[0:TERMS-1];
+      wire [PX_W-1:0] clamped[0:2];
+      wire wrap_up;
+      wire wrap_down;
+
+      assign prediction = raw[m][WIDE_W-1] ? {PX_W{1'b0}} :
+          (!over[m][WIDE_W-1] ? maxval_q : raw[m][PX_W-1:0]);
+      assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
+
+      for (g = 0; g < TERMS; g = g + 1) begin : g_total
+        wire [SUM_W-1:0] late_sum;
+        wire [SUM_W-1:0] late_carry;
+        assign late_sum = partial_sum[g] ^ partial_carry[g] ^ px;
+        assign late_carry = ((partial_sum[g] & partial_carry[g]) | (partial_sum[g] & px) |
+            (partial_carry[g] & px)) << 1;
+        assign total[g] = late_sum + late_carry;
+      end
+
+      assign wrap_up = total[1][SUM_W-1];
+      assign wrap_down = !total[2][SUM_W-1];
+
+      assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
+          (!total[3][SUM_W-1] ? maxval_q : total[0][PX_W-1:0]);
+      assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
+          (!total[5][SUM_W-1] ? maxval_q : total[4][PX_W-1:0]);
+      assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
+          (!total[7][SUM_W-1] ? maxval_q : total[6][PX_W-1:0]);
+
+      assign case_rx[m*PX_W+:PX_W] = wrap_up ? clamped[1] : (wrap_down ? clamped[2] : clamped[0]);
     end
   endgenerate
 
-  assign wrap_up = total[1][SUM_W-1];
-  assign wrap_down = !total[2][SUM_W-1];
-
-  assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[3][SUM_W-1] ? maxval_q : total[0][PX_W-1:0]);
-  assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[5][SUM_W-1] ? maxval_q : total[4][PX_W-1:0]);
-  assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
-      (!total[7][SUM_W-1] ? maxval_q : total[6][PX_W-1:0]);
-
   always @(*) begin
-    if (wrap_up) begin
-      rx_o = clamped[1];
-    end else if (wrap_down) begin
-      rx_o = clamped[2];
+    if (use_plane_i) begin
+      rx_o = case_rx[2*PX_W+:PX_W];
+    end else if (use_ra_i) begin
+      rx_o = case_rx[PX_W+:PX_W];
     end else begin
-      rx_o = clamped[0];
+      rx_o = case_rx[0+:PX_W];
     end
   end
 

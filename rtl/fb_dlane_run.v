@@ -25,6 +25,7 @@ module fb_dlane_run (
     fill_mask_o,
     line_end_o,
     index_busy_o,
+    two_o,
     run_index_wr_o,
     run_index_o
 );
@@ -67,6 +68,7 @@ module fb_dlane_run (
   output wire [PX_PER_WORD-1:0] fill_mask_o;
   output wire line_end_o;
   output wire index_busy_o;
+  output wire two_o;
   output reg run_index_wr_o;
   output reg [RUN_INDEX_W-1:0] run_index_o;
 
@@ -145,13 +147,14 @@ module fb_dlane_run (
   assign next_two_run = target_q + step_two;
   assign two_x = one && (next_two_x < sw_wide);
   assign two_run = one && (next_two_run < sw_wide);
-  assign two = enter_i ? two_x : two_run;
+  assign two = active_i ? two_run : two_x;
   assign target_next = enter_i ? next_one_x : next_one_run;
   assign target_two = enter_i ? next_two_x : next_two_run;
   assign overflow = target_next >= sw_wide;
   assign overflow_o = consume_o && overflow;
   assign consume_bits_o = two ? (one_after ? 8'd2 : ({4'd0, j_after} + 8'd2)) :
       (one ? 8'd1 : ({4'd0, run_j_o} + 8'd1));
+  assign two_o = two;
 
   // run ends with no pixel left to write
   assign settle_o = consume_o && !one && !overflow && (target_next == x_wide);

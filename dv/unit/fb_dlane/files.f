@@ -25,10 +25,13 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_dlane_row.v
 ../../../rtl/fb_dlane_kmem.v
 ../../../rtl/fb_dlane_fwd.v
+../../../rtl/fb_dlane_code.v
 ../../../rtl/fb_dlane_rec.v
 ../../../rtl/fb_dlane_loop.v
 ../../../rtl/fb_dlane_run.v
 ../../../rtl/fb_dlane_ri.v
+../../../rtl/fb_dlane_rint.v
+../../../rtl/fb_dlane_line.v
 ../../../rtl/fb_dlane_seq.v
 ../../../rtl/fb_dlane.v
 ../../checkers/fb_dlane_chk.sv
