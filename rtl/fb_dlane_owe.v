@@ -75,53 +75,81 @@ module fb_dlane_owe (
   reg [OWE_RUNS-1:0] zero_d;
   reg [DEC_SLOT_W-1:0] slot_d[0:OWE_RUNS-1];
 
+  // outcome 0 holds the head run, outcome 1 takes its next line
+  reg [OWE_RUNS-1:0] valid_c[0:1];
+  reg [OWE_RUNS-1:0] zero_c[0:1];
+  reg [LINE_W-1:0] next_c[0:2*OWE_RUNS-1];
+  reg [OWE_COUNT_W-1:0] left_c[0:2*OWE_RUNS-1];
+  reg [DEC_SLOT_W-1:0] slot_c[0:2*OWE_RUNS-1];
+
+  integer t;
+  integer b;
+
+  wire head_last;
+
+  assign head_last = left_q[0] == {{(OWE_COUNT_W - 1) {1'b0}}, 1'b1};
+
   // runs are written oldest first; a run that follows the newest with no decoded line between
   // only lengthens it
   always @* begin
-    valid_d = valid_q;
-    zero_d  = zero_q;
+    for (t = 0; t < 2; t = t + 1) begin
+      b = t * OWE_RUNS;
+      valid_c[t] = valid_q;
+      zero_c[t]  = zero_q;
+      for (r = 0; r < OWE_RUNS; r = r + 1) begin
+        next_c[b+r] = next_q[r];
+        left_c[b+r] = left_q[r];
+        slot_c[b+r] = slot_q[r];
+      end
+
+      // head line taken
+      if (t == 1) begin
+        next_c[b] = next_q[0] + 1'b1;
+        left_c[b] = left_q[0] - 1'b1;
+        if (head_last) begin
+          valid_c[t] = {1'b0, valid_q[1]};
+          next_c[b] = next_q[1];
+          left_c[b] = left_q[1];
+          zero_c[t] = {1'b0, zero_q[1]};
+          slot_c[b] = slot_q[1];
+        end
+      end
+
+      // a new frame drops what is still owed
+      if (owe_cancel_i) begin
+        valid_c[t] = {OWE_RUNS{1'b0}};
+      end
+
+      if (owe_i) begin
+        if (owe_extend_i && valid_c[t][1]) begin
+          left_c[b+1] = left_c[b+1] + owe_count_i;
+        end else if (owe_extend_i && valid_c[t][0]) begin
+          left_c[b] = left_c[b] + owe_count_i;
+        end else if (!valid_c[t][0]) begin
+          valid_c[t][0] = 1'b1;
+          next_c[b] = owe_first_i;
+          left_c[b] = owe_count_i;
+          zero_c[t][0] = owe_zero_i;
+          slot_c[b] = above_slot_i;
+        end else begin
+          valid_c[t][1] = 1'b1;
+          next_c[b+1] = owe_first_i;
+          left_c[b+1] = owe_count_i;
+          zero_c[t][1] = owe_zero_i;
+          slot_c[b+1] = above_slot_i;
+        end
+      end
+    end
+  end
+
+  // the take comes late through the write dma's pick, so it selects last
+  always @* begin
+    valid_d = cw_take_i ? valid_c[1] : valid_c[0];
+    zero_d  = cw_take_i ? zero_c[1] : zero_c[0];
     for (r = 0; r < OWE_RUNS; r = r + 1) begin
-      next_d[r] = next_q[r];
-      left_d[r] = left_q[r];
-      slot_d[r] = slot_q[r];
-    end
-
-    // head line taken
-    if (cw_take_i) begin
-      next_d[0] = next_q[0] + 1'b1;
-      left_d[0] = left_q[0] - 1'b1;
-      if (left_q[0] == {{(OWE_COUNT_W - 1) {1'b0}}, 1'b1}) begin
-        valid_d = {1'b0, valid_q[1]};
-        next_d[0] = next_q[1];
-        left_d[0] = left_q[1];
-        zero_d = {1'b0, zero_q[1]};
-        slot_d[0] = slot_q[1];
-      end
-    end
-
-    // a new frame drops what is still owed
-    if (owe_cancel_i) begin
-      valid_d = {OWE_RUNS{1'b0}};
-    end
-
-    if (owe_i) begin
-      if (owe_extend_i && valid_d[1]) begin
-        left_d[1] = left_d[1] + owe_count_i;
-      end else if (owe_extend_i && valid_d[0]) begin
-        left_d[0] = left_d[0] + owe_count_i;
-      end else if (!valid_d[0]) begin
-        valid_d[0] = 1'b1;
-        next_d[0]  = owe_first_i;
-        left_d[0]  = owe_count_i;
-        zero_d[0]  = owe_zero_i;
-        slot_d[0]  = above_slot_i;
-      end else begin
-        valid_d[1] = 1'b1;
-        next_d[1]  = owe_first_i;
-        left_d[1]  = owe_count_i;
-        zero_d[1]  = owe_zero_i;
-        slot_d[1]  = above_slot_i;
-      end
+      next_d[r] = cw_take_i ? next_c[OWE_RUNS+r] : next_c[r];
+      left_d[r] = cw_take_i ? left_c[OWE_RUNS+r] : left_c[r];
+      slot_d[r] = cw_take_i ? slot_c[OWE_RUNS+r] : slot_c[r];
     end
   end
 
@@ -160,13 +188,15 @@ module fb_dlane_owe (
   // a cancel drops the frame's last line when the newest run still holds it untaken
   wire newest;
   wire [OWE_COUNT_W-1:0] newest_end;
-  wire last_taken_now;
+  wire cancel_hold;
+  wire cancel_take;
 
   assign newest = valid_q[1];
   assign newest_end = {{(OWE_COUNT_W - LINE_W) {1'b0}}, next_q[newest]} + left_q[newest];
-  assign last_taken_now = !newest && cw_take_i && (left_q[0] == {{(OWE_COUNT_W - 1) {1'b0}}, 1'b1});
-  assign cancel_last_o = owe_cancel_i && valid_q[newest] && !last_taken_now &&
+  assign cancel_hold = owe_cancel_i && valid_q[newest] &&
       (newest_end == {{(OWE_COUNT_W - HEIGHT_W) {1'b0}}, height_q});
+  assign cancel_take = cancel_hold && !(!newest && head_last);
+  assign cancel_last_o = cw_take_i ? cancel_take : cancel_hold;
 
   assign owe_room_o  = !valid_q[1];
   assign cw_valid_o  = valid_q[0];
