@@ -180,6 +180,8 @@ The line constants (NEAR, MAXVAL, the range and scaled range, qbpp, LIMIT and T1
 fb_dlane_line when the packet is checked. Every group of their readers in the loop sub-modules keeps its own copy,
 loaded each cycle from those registers and held apart through synthesis, so no constant drives the loop from
 afar. The copies lag by one cycle, which the line start covers, because the loop starts a cycle after it.
+MAXVAL's low 8 bits are ones at every depth, so only its bits from 8 upward are copied and the low bits are
+tied to one, which synthesis folds into the sums.
 
 A raw packet is copied at 8 pixels a cycle. The reconstructed words go to the decoder line buffer, which
 hands each finished line to fb_wdma and keeps it as the row above of the next line.
