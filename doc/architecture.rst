@@ -17,8 +17,8 @@ fb_top         Reset synchronizer, fb_csr, fb_rdma, LANES x fb_enc_lane, fb_rate
 fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_seq, fb_ctx_walk, fb_ctx_loop, fb_run and
                fb_ctxmem, fb_genc, fb_pack with fb_pack_coded, fb_pack_raw, fb_pack_header, fb_pack_read and
                fb_crc32
-fb_dec_lane    fb_dlane with its line sequencer fb_dlane_seq, its loop sub-modules and fb_ctxmem,
-               fb_dlane_owe, fb_linebuf (decoder mode)
+fb_dec_lane    fb_dlane with its line sequencer fb_dlane_seq, its line control fb_dlane_ctl, its loop
+               sub-modules and fb_ctxmem, fb_dlane_owe, fb_linebuf (decoder mode)
 =============  =============================================================================================
 
 Shared leaves keep the encoder and the decoder bit-exact. Both lanes instantiate the same gradient quantizer
@@ -183,8 +183,10 @@ afar. The copies lag by one cycle, which the line start covers, because the loop
 MAXVAL's low 8 bits are ones at every depth, so only its bits from 8 upward are copied and the low bits are
 tied to one, which synthesis folds into the sums.
 
-A raw packet is copied at 8 pixels a cycle. The reconstructed words go to the decoder line buffer, which
-hands each finished line to fb_wdma and keeps it as the row above of the next line.
+The line state machine, the Ra register and the writes to the line buffer sit in fb_dlane_ctl, which also
+selects the bits each state takes from the window. A raw packet is copied at 8 pixels a cycle. The
+reconstructed words go to the decoder line buffer, which hands each finished line to fb_wdma and keeps it as
+the row above of the next line.
 
 The decoder line buffer has four reconstructed slots. At any time one slot is the row above, one is being
 written, and the others are free, queued for write-back or held as a concealment copy. A line starts when a

@@ -62,14 +62,6 @@ module fb_dlane #(
   localparam integer BIAS_W = MAX_BITS + 4;
   localparam integer POS_W = 7;
 
-  localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_SLOT = 4'd1;
-  localparam [3:0] S_REG = 4'd2;
-  localparam [3:0] S_RUN = 4'd3;
-  localparam [3:0] S_RI_CODE = 4'd5;
-  localparam [3:0] S_RAW = 4'd6;
-  localparam [3:0] S_DONE = 4'd7;
-  localparam [3:0] S_RI_REC = 4'd10;
 
   input wire clk_i;
   input wire rst_ni;
@@ -88,9 +80,9 @@ module fb_dlane #(
   output wire lb_word_ready_o;
   input wire [WORD_W-1:0] lb_word_above_i;
   input wire lb_word_last_i;
-  output reg lb_wr_en_o;
-  output reg [WORD_ADDR_W-1:0] lb_wr_word_o;
-  output reg [PX_PER_WORD-1:0] lb_wr_mask_o;
+  output wire lb_wr_en_o;
+  output wire [WORD_ADDR_W-1:0] lb_wr_word_o;
+  output wire [PX_PER_WORD-1:0] lb_wr_mask_o;
   output wire [WORD_W-1:0] lb_wr_data_o;
   output wire lb_line_done_o;
   output wire lb_line_abort_o;
@@ -115,7 +107,14 @@ module fb_dlane #(
   output wire evt_lost_o;
   output wire dlane_busy_o;
 
-  reg [3:0] state_q;
+  // line state, seen by every stage
+  wire line_idle;
+  wire decoding;
+  wire running;
+  wire line_done;
+  wire pipe_enable;
+  wire ri_code;
+  wire ri_fire;
 
   // line sequencer: packets, frames, lost lines and their concealment
   wire [PKT_DESC_W-1:0] desc;
@@ -182,8 +181,7 @@ module fb_dlane #(
   wire [CTX_A_W-1:0] line_init_a_q;
   wire [X_W-1:0] sw_q;
   wire [WORD_ADDR_W:0] words_q;
-  reg error_q;
-  reg raw_pending_q;
+  wire raw_pending;
 
   fb_dlane_line #(
       .LANES(LANES),
@@ -192,7 +190,7 @@ module fb_dlane #(
       .clk_i(clk_i),
       .load_i(load),
       .desc_i(desc),
-      .raw_pending_i(raw_pending_q),
+      .raw_pending_i(raw_pending),
       .raw_o(line_raw_q),
       .band_o(line_band_q),
       .reset_o(line_reset_q),
@@ -217,19 +215,7 @@ module fb_dlane #(
   // line start
   wire line_start;
   wire ctx_clear;
-  reg  ctx_clear_q;
 
-  // the context clear follows the line start by a cycle, before the first row read
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_clear_q <= 1'b0;
-    end else begin
-      ctx_clear_q <= line_start && line_reset_q;
-    end
-  end
-
-  assign line_start = (state_q == S_SLOT) && lb_line_valid_i;
-  assign ctx_clear = ctx_clear_q;
   assign lb_line_start_o = line_start;
   assign lb_line_words_o = words_q;
 
@@ -240,8 +226,8 @@ module fb_dlane #(
   wire [TAIL_W-1:0] tail;
   wire exhausted;
   wire overrun;
-  reg consume;
-  reg [POS_SUM_W-1:0] consume_bits;
+  wire consume;
+  wire [POS_SUM_W-1:0] consume_bits;
   wire [POS_SUM_W-1:0] move_bits;
   wire fetch_active;
   wire run_pair;
@@ -260,12 +246,8 @@ module fb_dlane #(
   wire [RUN_J_W-1:0] run_j_now;
   wire [RUN_J_W-1:0] run_j_after;
 
-  assign run_pair = (state_q == S_REG) || (state_q == S_RUN);
   assign pair_one = window[BEAT_W-1] ? 5'd1 : ({1'b0, run_j_now} + 5'd1);
   assign pair_two = window[BEAT_W-2] ? 5'd2 : ({1'b0, run_j_after} + 5'd2);
-
-  assign fetch_active = (state_q == S_REG) || (state_q == S_RUN) ||
-      (state_q == S_RI_CODE) || (state_q == S_RI_REC) || (state_q == S_RAW);
 
   fb_dlane_fetch #(
       .LANES(LANES),
@@ -301,9 +283,9 @@ module fb_dlane #(
   );
 
   // row above and the neighbourhood stage at next_x_q
-  reg [X_W-1:0] x_q;
-  reg [X_W-1:0] next_x_q;
-  reg [PX_W-1:0] ra_q;
+  wire [X_W-1:0] x_q;
+  wire [X_W-1:0] next_x_q;
+  wire [PX_W-1:0] ra_q;
   wire [X_W-1:0] low_x;
   wire word_drop;
   wire [WORD_ADDR_W:0] base_q;
@@ -317,14 +299,13 @@ module fb_dlane #(
   wire [3:0] n_q2;
   wire [8*CMP_W-1:0] n_threshold;
   wire n_fire;
-  wire pipe_enable;
   wire [PX_W-1:0] ri_rb_now;
   wire ri_word_ok;
-  wire [TARGET_W-1:0] target;
+  wire [TARGET_W-1:0] target_q;
 
-  assign low_x = (state_q == S_RUN) ? x_q :
+  assign low_x = running ? x_q :
       ((next_x_q >= 2) ? next_x_q - {{(X_W - 2) {1'b0}}, 2'd2} : {X_W{1'b0}});
-  assign word_drop = line_raw_q || (state_q == S_DONE);
+  assign word_drop = line_raw_q || line_done;
 
   fb_dlane_above #(
       .LANES(LANES),
@@ -338,13 +319,13 @@ module fb_dlane #(
       .words_i(words_q),
       .sw_i(sw_q),
       .drop_i(word_drop),
-      .active_i(fetch_active || (state_q == S_DONE)),
+      .active_i(fetch_active || line_done),
       .lb_word_valid_i(lb_word_valid_i),
       .lb_word_ready_o(lb_word_ready_o),
       .lb_word_above_i(lb_word_above_i),
       .low_x_i(low_x),
       .next_x_i(next_x_q),
-      .target_x_i(target[X_W-1:0]),
+      .target_x_i(target_q[X_W-1:0]),
       .base_o(base_q),
       .shift_o(slot_shift),
       .taken_all_o(words_taken),
@@ -386,8 +367,6 @@ module fb_dlane #(
   wire [ERR_W-1:0] loop_err;
   wire [SCALED_W-1:0] loop_scaled;
   wire [CTX_BANKS*CTX_W-1:0] cand;
-
-  assign pipe_enable = (state_q == S_REG) || (state_q == S_RI_CODE) || (state_q == S_RI_REC);
 
   // context store with the update of the last pixel forwarded
   wire [CTX_BANKS*17-1:0] view_k;
@@ -462,10 +441,10 @@ module fb_dlane #(
   ) u_loop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(line_start || (state_q == S_DONE)),
+      .flush_i(line_start || line_done),
       .pipe_i(pipe_enable),
       .room_i((next_x_q < sw_q) && n_words_ok),
-      .decode_i(state_q == S_REG),
+      .decode_i(decoding),
       .fetch_ready_i(fetch_ready),
       .n_rb_i(n_rb),
       .n_rc_i(n_rc),
@@ -522,7 +501,6 @@ module fb_dlane #(
   wire run_bit_fire;
   wire [POS_SUM_W-1:0] run_bits;
   wire run_overflow;
-  wire [TARGET_W-1:0] target_q;
   wire run_bits_done_q;
   wire run_settle;
   wire run_end_of_line_q;
@@ -531,15 +509,12 @@ module fb_dlane #(
   wire [PX_PER_WORD-1:0] fill_mask;
   wire run_line_end;
   wire run_index_busy_q;
-  wire ri_fire;
-
-  assign target = target_q;
 
   fb_dlane_run u_run (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .enter_i(d_fire && loop_run),
-      .active_i(state_q == S_RUN),
+      .active_i(running),
       .x_i(x_q),
       .sw_i(sw_q),
       .base_i(base_q),
@@ -572,10 +547,7 @@ module fb_dlane #(
   wire [ZEROS_W-1:0] ri_length;
   wire ri_error;
   wire ri_setup;
-  wire ri_code;
 
-  assign ri_code = (state_q == S_RI_CODE) && fetch_ready;
-  assign ri_fire = state_q == S_RI_REC;
   assign ri_write = ri_fire;
 
   fb_dlane_rint #(
@@ -584,7 +556,7 @@ module fb_dlane #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .enter_i(d_fire && loop_run),
-      .running_i(state_q == S_RUN),
+      .running_i(running),
       .code_i(ri_code),
       .ra_i(ra_q),
       .d_rb_i(d_rb_q),
@@ -618,230 +590,72 @@ module fb_dlane #(
       .ri_nn_o(ri_write_nn)
   );
 
-  // raw lines: eight pixels of B bits a cycle
-  wire raw_fire;
-  wire [WORD_W-1:0] raw_word;
-
-  assign raw_fire = (state_q == S_RAW) && fetch_ready;
-
-  genvar m;
-  generate
-    for (m = 0; m < PX_PER_WORD; m = m + 1) begin : g_raw
-      wire [BEAT_W-1:0] aligned;
-      assign aligned = window << (m * bits_q);
-      assign raw_word[m*PX_W+:PX_W] = aligned[BEAT_W-1-:PX_W] >> (PX_W[BITS_W-1:0] - bits_q);
-      wire unused_aligned;
-      assign unused_aligned = ^aligned[BEAT_W-PX_W-1:0];
-    end
-  endgenerate
-
-  // bit consumption
-  always @(*) begin
-    consume = 1'b0;
-    consume_bits = {POS_SUM_W{1'b0}};
-    case (state_q)
-      S_REG: begin
-        consume = run_bit_fire;
-        consume_bits = run_bits;
-      end
-      S_RUN: begin
-        consume = run_bit_fire;
-        consume_bits = run_bits;
-      end
-      S_RI_CODE: begin
-        consume = ri_code;
-        consume_bits = {1'b0, ri_length};
-      end
-      S_RAW: begin
-        consume = raw_fire;
-        consume_bits = {bits_q, 3'b000};
-      end
-      default: begin
-        consume = 1'b0;
-      end
-    endcase
-  end
-
-  // moves other than run symbols
-  assign move_bits = (state_q == S_RI_CODE) ? {1'b0, ri_length} :
-      ((state_q == S_RAW) ? {bits_q, 3'b000} : {POS_SUM_W{1'b0}});
-
-  // line state machine
-  wire done_ready;
-
-  // a payload that cannot be decoded ends the line as lost
-  assign done_ready = words_taken && !run_index_busy_q;
-  assign malformed = error_q || !exhausted;
-  assign line_end = (state_q == S_DONE) && done_ready;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= S_IDLE;
-      raw_pending_q <= 1'b0;
-      error_q <= 1'b0;
-      x_q <= {X_W{1'b0}};
-      next_x_q <= {X_W{1'b0}};
-      lb_wr_en_o <= 1'b0;
-    end else begin
-      lb_wr_en_o <= 1'b0;
-
-      case (state_q)
-        S_IDLE: begin
-          if (line_go) begin
-            state_q <= S_SLOT;
-          end
-        end
-
-        S_SLOT: begin
-          if (line_start) begin
-            raw_pending_q <= 1'b0;
-            error_q <= 1'b0;
-            x_q <= {X_W{1'b0}};
-            next_x_q <= {X_W{1'b0}};
-            state_q <= line_raw_q ? S_RAW : S_REG;
-          end
-        end
-
-        S_REG: begin
-          if (n_fire) begin
-            next_x_q <= next_x_q + 1'b1;
-          end
-          if (d_fire) begin
-            if (loop_run) begin
-              if (run_overflow) begin
-                error_q <= 1'b1;
-                state_q <= S_DONE;
-              end else if (ri_setup) begin
-                next_x_q <= x_q + 1'b1;
-                state_q  <= S_RI_CODE;
-              end else begin
-                state_q <= S_RUN;
-              end
-            end else begin
-              lb_wr_en_o <= 1'b1;
-              x_q <= x_q + 1'b1;
-              if (loop_error) begin
-                error_q <= 1'b1;
-              end
-              if (x_q == sw_q - 1'b1) begin
-                state_q <= S_DONE;
-              end
-            end
-          end
-        end
-
-        S_RUN: begin
-          if (run_overflow) begin
-            error_q <= 1'b1;
-            state_q <= S_DONE;
-          end
-          if (fill_fire) begin
-            lb_wr_en_o <= 1'b1;
-            x_q <= chunk_end;
-          end
-          if (run_line_end) begin
-            state_q <= S_DONE;
-          end
-          if (ri_setup) begin
-            next_x_q <= target_q[X_W-1:0] + 1'b1;
-            state_q  <= S_RI_CODE;
-          end
-        end
-
-        S_RI_CODE: begin
-          if (n_fire) begin
-            next_x_q <= next_x_q + 1'b1;
-          end
-          if (ri_code) begin
-            if (ri_error) begin
-              error_q <= 1'b1;
-            end
-            state_q <= S_RI_REC;
-          end
-        end
-
-        S_RI_REC: begin
-          if (n_fire) begin
-            next_x_q <= next_x_q + 1'b1;
-          end
-          lb_wr_en_o <= 1'b1;
-          x_q <= x_q + 1'b1;
-          state_q <= (x_q == sw_q - 1'b1) ? S_DONE : S_REG;
-        end
-
-        S_RAW: begin
-          if (raw_fire) begin
-            lb_wr_en_o <= 1'b1;
-            x_q <= x_q + {{(X_W - 4) {1'b0}}, 4'd8};
-            if (x_q + {{(X_W - 4) {1'b0}}, 4'd8} == sw_q) begin
-              state_q <= S_DONE;
-            end
-          end
-        end
-
-        S_DONE: begin
-          if (line_close) begin
-            if (line_raw_q && !malformed) begin
-              raw_pending_q <= 1'b1;
-            end
-            state_q <= S_IDLE;
-          end
-        end
-
-        default: begin
-          state_q <= S_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // Ra loop register
-  always @(posedge clk_i) begin
-    if ((state_q == S_REG) && n_fire && (next_x_q == {X_W{1'b0}})) begin
-      ra_q <= n_rb;
-    end else if (regular_done) begin
-      ra_q <= loop_rx;
-    end else if (ri_fire) begin
-      ra_q <= ri_rx;
-    end
-  end
-
-  // reconstructed pixel writes: one pixel value for every position of the mask, or a raw word
-  reg [PX_W-1:0] wr_pixel_q;
-  reg [WORD_W-1:0] wr_raw_word_q;
-  reg wr_raw_q;
-
-  assign lb_wr_data_o = wr_raw_q ? wr_raw_word_q : {PX_PER_WORD{wr_pixel_q}};
-
-  always @(posedge clk_i) begin
-    wr_raw_q <= state_q == S_RAW;
-  end
-
-  always @(posedge clk_i) begin
-    lb_wr_word_o <= x_q[X_W-2:3];
-    case (state_q)
-      S_RUN: begin
-        lb_wr_mask_o <= fill_mask;
-        wr_pixel_q   <= ra_q;
-      end
-      S_RI_REC: begin
-        lb_wr_mask_o <= 8'd1 << x_q[2:0];
-        wr_pixel_q   <= ri_rx;
-      end
-      S_RAW: begin
-        lb_wr_mask_o  <= 8'hff;
-        wr_raw_word_q <= raw_word;
-      end
-      default: begin
-        lb_wr_mask_o <= 8'd1 << x_q[2:0];
-        wr_pixel_q   <= loop_rx;
-      end
-    endcase
-  end
+  // line state machine, Ra and the line buffer writes
+  fb_dlane_ctl #(
+      .MAX_BITS(MAX_BITS)
+  ) u_ctl (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .line_go_i(line_go),
+      .line_valid_i(lb_line_valid_i),
+      .raw_i(line_raw_q),
+      .reset_i(line_reset_q),
+      .sw_i(sw_q),
+      .bits_i(bits_q),
+      .line_close_i(line_close),
+      .fetch_ready_i(fetch_ready),
+      .exhausted_i(exhausted),
+      .window_i(window),
+      .words_taken_i(words_taken),
+      .n_fire_i(n_fire),
+      .n_rb_i(n_rb),
+      .d_fire_i(d_fire),
+      .loop_run_i(loop_run),
+      .loop_error_i(loop_error),
+      .loop_done_i(regular_done),
+      .loop_rx_i(loop_rx),
+      .run_overflow_i(run_overflow),
+      .run_consume_i(run_bit_fire),
+      .run_bits_i(run_bits),
+      .fill_i(fill_fire),
+      .fill_mask_i(fill_mask),
+      .chunk_end_i(chunk_end),
+      .run_line_end_i(run_line_end),
+      .run_index_busy_i(run_index_busy_q),
+      .target_x_i(target_q[X_W-1:0]),
+      .ri_setup_i(ri_setup),
+      .ri_error_i(ri_error),
+      .ri_length_i(ri_length),
+      .ri_rx_i(ri_rx),
+      .line_start_o(line_start),
+      .ctx_clear_o(ctx_clear),
+      .idle_o(line_idle),
+      .decode_o(decoding),
+      .running_o(running),
+      .done_o(line_done),
+      .run_pair_o(run_pair),
+      .fetch_active_o(fetch_active),
+      .pipe_o(pipe_enable),
+      .ri_code_o(ri_code),
+      .ri_fire_o(ri_fire),
+      .raw_pending_o(raw_pending),
+      .malformed_o(malformed),
+      .line_end_o(line_end),
+      .x_o(x_q),
+      .next_x_o(next_x_q),
+      .ra_o(ra_q),
+      .consume_o(consume),
+      .consume_bits_o(consume_bits),
+      .move_bits_o(move_bits),
+      .lb_wr_en_o(lb_wr_en_o),
+      .lb_wr_word_o(lb_wr_word_o),
+      .lb_wr_mask_o(lb_wr_mask_o),
+      .lb_wr_data_o(lb_wr_data_o)
+  );
 
   // fields this lane has no use for
   wire unused_fields;
-  assign unused_fields = ^{lb_word_last_i, overrun, target[TARGET_W-1:X_W]};
-  assign dlane_busy_o = (state_q != S_IDLE) || seq_busy;
+  assign unused_fields = ^{lb_word_last_i, overrun, target_q[TARGET_W-1:X_W]};
+  assign dlane_busy_o = !line_idle || seq_busy;
 
 endmodule

@@ -68,6 +68,7 @@ rtl/fb_dlane_run.v
 rtl/fb_dlane_owe.v
 rtl/fb_dlane_line.v
 rtl/fb_dlane_seq.v
+rtl/fb_dlane_ctl.v
 rtl/fb_dlane.v
 rtl/fb_dec_lane.v
 rtl/fb_wdma_setup.v

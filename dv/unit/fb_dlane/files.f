@@ -33,6 +33,7 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_dlane_rint.v
 ../../../rtl/fb_dlane_line.v
 ../../../rtl/fb_dlane_seq.v
+../../../rtl/fb_dlane_ctl.v
 ../../../rtl/fb_dlane.v
 ../../checkers/fb_dlane_chk.sv
 ../../checkers/fb_dlane_fwd_chk.sv

@@ -132,9 +132,9 @@ module tb_dlane_lane #(
            "forwarded context %h, update leaf %h", u_dut.u_fwd.forward_ctx, u_dut.u_fwd.pend_updated
            ));
     end
-    state_cycles[u_dut.state_q]++;
-    if (u_dut.state_q == 2 && u_dut.u_loop.d_valid_q && !u_dut.fetch_ready) bit_stalls++;
-    if (u_dut.state_q == 2 && !u_dut.u_loop.d_valid_q) bubbles++;
+    state_cycles[u_dut.u_ctl.state_q]++;
+    if (u_dut.u_ctl.state_q == 2 && u_dut.u_loop.d_valid_q && !u_dut.fetch_ready) bit_stalls++;
+    if (u_dut.u_ctl.state_q == 2 && !u_dut.u_loop.d_valid_q) bubbles++;
   end
 
   function automatic string profile();
