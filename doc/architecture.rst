@@ -206,7 +206,9 @@ between them lengthens it. Otherwise a new run takes the row-above slot as its c
 the run's last line has been read, or no slot when no line of the frame was decoded, so the run is written as
 zeros. fb_dlane_owe keeps two runs. The sequencer holds a packet that would start a third until the oldest run
 has been written, which is the only case in which concealment can stall reception. A packet of a new frame
-drops every run at once.
+drops every run at once. fb_dlane_owe forms its next runs both for a take by fb_wdma and for none, each with
+the new run already added, and the take selects between them last, because it arrives late through fb_wdma's
+round-robin pick. The cancel of the frame's last line is formed the same way.
 
 The line buffer offers fb_wdma its decoded lines first, then the next line of the oldest run, with the
 concealed bit set in the descriptor. fb_wdma takes decoded lines before concealed lines across lanes, one line
