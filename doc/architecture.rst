@@ -17,8 +17,8 @@ fb_top         Reset synchronizer, fb_csr, fb_rdma, LANES x fb_enc_lane, fb_rate
 fb_enc_lane    fb_linebuf (encoder mode), fb_ctx with fb_ctx_seq, fb_ctx_walk, fb_ctx_loop, fb_run and
                fb_ctxmem, fb_genc, fb_pack with fb_pack_coded, fb_pack_raw, fb_pack_header, fb_pack_read and
                fb_crc32
-fb_dec_lane    fb_dlane with its line sequencer fb_dlane_seq, its loop sub-modules and fb_ctxmem,
-               fb_dlane_owe, fb_linebuf (decoder mode)
+fb_dec_lane    fb_dlane with its line sequencer fb_dlane_seq, its line control fb_dlane_ctl, its loop
+               sub-modules and fb_ctxmem, fb_dlane_owe, fb_linebuf (decoder mode)
 =============  =============================================================================================
 
 Shared leaves keep the encoder and the decoder bit-exact. Both lanes instantiate the same gradient quantizer
@@ -180,9 +180,13 @@ The line constants (NEAR, MAXVAL, the range and scaled range, qbpp, LIMIT and T1
 fb_dlane_line when the packet is checked. Every group of their readers in the loop sub-modules keeps its own copy,
 loaded each cycle from those registers and held apart through synthesis, so no constant drives the loop from
 afar. The copies lag by one cycle, which the line start covers, because the loop starts a cycle after it.
+MAXVAL's low 8 bits are ones at every depth, so only its bits from 8 upward are copied and the low bits are
+tied to one, which synthesis folds into the sums.
 
-A raw packet is copied at 8 pixels a cycle. The reconstructed words go to the decoder line buffer, which
-hands each finished line to fb_wdma and keeps it as the row above of the next line.
+The line state machine, the Ra register and the writes to the line buffer sit in fb_dlane_ctl, which also
+selects the bits each state takes from the window. A raw packet is copied at 8 pixels a cycle. The
+reconstructed words go to the decoder line buffer, which hands each finished line to fb_wdma and keeps it as
+the row above of the next line.
 
 The decoder line buffer has four reconstructed slots. At any time one slot is the row above, one is being
 written, and the others are free, queued for write-back or held as a concealment copy. A line starts when a
@@ -202,7 +206,9 @@ between them lengthens it. Otherwise a new run takes the row-above slot as its c
 the run's last line has been read, or no slot when no line of the frame was decoded, so the run is written as
 zeros. fb_dlane_owe keeps two runs. The sequencer holds a packet that would start a third until the oldest run
 has been written, which is the only case in which concealment can stall reception. A packet of a new frame
-drops every run at once.
+drops every run at once. fb_dlane_owe forms its next runs both for a take by fb_wdma and for none, each with
+the new run already added, and the take selects between them last, because it arrives late through fb_wdma's
+round-robin pick. The cancel of the frame's last line is formed the same way.
 
 The line buffer offers fb_wdma its decoded lines first, then the next line of the oldest run, with the
 concealed bit set in the descriptor. fb_wdma takes decoded lines before concealed lines across lanes, one line
