@@ -1,0 +1,49 @@
+# synthesis at the slow corner with the inner stages kept for the equivalence check
+# arguments: top, file list or one .v file, output folder, sdc, stages folder, parameters (name=value,...
+# or -), then liberty files (macros last)
+lassign $argv top flist out sdc stages params
+set libs [lrange $argv 6 end]
+set kit $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+
+file mkdir $out
+foreach lib $libs {
+    read_liberty $lib
+}
+read_lef -tech $kit/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef -library $kit/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+set sram_lef [glob -nocomplain $kit/sg13g2_sram/lef/*.lef]
+if {[llength $sram_lef] > 0} {
+    read_lef -library $sram_lef
+}
+
+set files {}
+if {[string match "*.v" $flist]} {
+    lappend files $flist
+} else {
+    set fh [open $flist]
+    foreach line [split [read $fh] "\n"] {
+        set line [string trim $line]
+        if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]
+            || [string match "+incdir+*" $line]} {
+            continue
+        }
+        lappend files $line
+    }
+    close $fh
+}
+
+set overrides {}
+if {$params ne "-"} {
+    foreach pair [split $params ","] {
+        lappend overrides -parameter $pair
+    }
+}
+
+read_rtl -top $top -include rtl/include -library_dir rtl {*}$overrides {*}$files
+set_design_rules -same_polarity
+set_thread_count 8
+read_sdc $sdc
+synthesize -effort 2 -stages $stages
+write_netlist $out/$top.v
+report_results
+report_cell_usage
