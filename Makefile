@@ -82,3 +82,4 @@ clean:
 include tools/syn.mk
 include tools/sim.mk
 include dv/formal/formal.mk
+include tools/eq.mk
