@@ -114,7 +114,8 @@ report = json.load(open(sys.argv[1]))
 counted = report.get("counted", {})
 print(f"{report['comparison']['compare_points_compared']} points compared, "
       f"{counted.get('box_pins_compared', 0)} macro pins, {counted.get('instances_dropped', [0, 0])[1]} netlist "
-      f"instances dropped, {report['resources']['wall_s']:.0f} s")
+      f"instances dropped, {counted.get('sinks_let_off', 0)} load cells let off, "
+      f"{report['resources']['wall_s']:.0f} s")
 PY
 )
 echo "eq $top: netlist $netlist, exit $status, ${summary:-no report}"
