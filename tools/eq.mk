@@ -26,7 +26,7 @@ comma := ,
 eq-syn:
 	@test -n "$(UNIT)" || { echo "eq-syn: UNIT is not set"; exit 1; }
 	@mkdir -p $(EQ_SYN_OUT)
-	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/syn_stages.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
+	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/eqsyn.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
 	    $(EQ_SYN_OUT)/stages $(or $(PARAMS),-) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(EQ_SYN_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(EQ_SYN_OUT)/synth.log; exit 1; }
 	@grep -E '^(cells|registers|area) ' $(EQ_SYN_OUT)/synth.log
