@@ -1,0 +1,219 @@
+`timescale 1ns / 10ps
+
+module tb_netlist_reset;
+
+  localparam realtime HALF_PERIOD = 6.25;
+  localparam int RESET_CYCLES = 8;
+  localparam int CHECK_CYCLES = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // peers held in reset: handshake inputs low, data unknown
+  logic [11:0] paddr = 'x;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'bx;
+  logic [31:0] pwdata = 'x;
+  logic [3:0] pstrb = 'x;
+  logic [2:0] pprot = 'x;
+  logic lines_ready = 1'b0;
+  logic frame_start = 1'b0;
+  logic arready = 1'b0;
+  logic [3:0] rid = 'x;
+  logic [255:0] rdata = 'x;
+  logic [1:0] rresp = 'x;
+  logic rlast = 1'bx;
+  logic rvalid = 1'b0;
+  logic awready = 1'b0;
+  logic wready = 1'b0;
+  logic [3:0] bid = 'x;
+  logic [1:0] bresp = 'x;
+  logic bvalid = 1'b0;
+  logic tx_tready = 1'b0;
+  logic [127:0] rx_tdata = 'x;
+  logic rx_tlast = 1'bx;
+  logic rx_tvalid = 1'b0;
+
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire [3:0] arid;
+  wire [31:0] araddr;
+  wire [7:0] arlen;
+  wire [2:0] arsize;
+  wire [1:0] arburst;
+  wire [3:0] arcache;
+  wire [2:0] arprot;
+  wire arvalid;
+  wire rready;
+  wire [3:0] awid;
+  wire [31:0] awaddr;
+  wire [7:0] awlen;
+  wire [2:0] awsize;
+  wire [1:0] awburst;
+  wire [3:0] awcache;
+  wire [2:0] awprot;
+  wire awvalid;
+  wire [255:0] wdata;
+  wire [31:0] wstrb;
+  wire wlast;
+  wire wvalid;
+  wire bready;
+  wire [127:0] tx_tdata;
+  wire tx_tlast;
+  wire tx_tvalid;
+  wire rx_tready;
+  wire irq;
+
+  // the renamed top of the netlist copy, which the RTL does not define
+  fb_top_netlist dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .paddr_i      (paddr),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (pprot),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .lines_ready_i(lines_ready),
+      .frame_start_i(frame_start),
+      .axi_arid_o   (arid),
+      .axi_araddr_o (araddr),
+      .axi_arlen_o  (arlen),
+      .axi_arsize_o (arsize),
+      .axi_arburst_o(arburst),
+      .axi_arcache_o(arcache),
+      .axi_arprot_o (arprot),
+      .axi_arvalid_o(arvalid),
+      .axi_arready_i(arready),
+      .axi_rid_i    (rid),
+      .axi_rdata_i  (rdata),
+      .axi_rresp_i  (rresp),
+      .axi_rlast_i  (rlast),
+      .axi_rvalid_i (rvalid),
+      .axi_rready_o (rready),
+      .axi_awid_o   (awid),
+      .axi_awaddr_o (awaddr),
+      .axi_awlen_o  (awlen),
+      .axi_awsize_o (awsize),
+      .axi_awburst_o(awburst),
+      .axi_awcache_o(awcache),
+      .axi_awprot_o (awprot),
+      .axi_awvalid_o(awvalid),
+      .axi_awready_i(awready),
+      .axi_wdata_o  (wdata),
+      .axi_wstrb_o  (wstrb),
+      .axi_wlast_o  (wlast),
+      .axi_wvalid_o (wvalid),
+      .axi_wready_i (wready),
+      .axi_bid_i    (bid),
+      .axi_bresp_i  (bresp),
+      .axi_bvalid_i (bvalid),
+      .axi_bready_o (bready),
+      .tx_tdata_o   (tx_tdata),
+      .tx_tlast_o   (tx_tlast),
+      .tx_tvalid_o  (tx_tvalid),
+      .tx_tready_i  (tx_tready),
+      .rx_tdata_i   (rx_tdata),
+      .rx_tlast_i   (rx_tlast),
+      .rx_tvalid_i  (rx_tvalid),
+      .rx_tready_o  (rx_tready),
+      .irq_o        (irq)
+  );
+
+  // handshakes, known at every edge
+  localparam int HANDSHAKES = 10;
+  localparam string HANDSHAKE_NAMES[HANDSHAKES] = '{
+      "pready_o",
+      "pslverr_o",
+      "axi_arvalid_o",
+      "axi_rready_o",
+      "axi_awvalid_o",
+      "axi_wvalid_o",
+      "axi_bready_o",
+      "tx_tvalid_o",
+      "rx_tready_o",
+      "irq_o"
+  };
+  wire [HANDSHAKES-1:0] handshakes = {
+    irq, rx_tready, tx_tvalid, bready, wvalid, awvalid, rready, arvalid, pslverr, pready
+  };
+
+  // last flags, known whenever their valid is high
+  localparam int LASTS = 2;
+  localparam string LAST_NAMES[LASTS] = '{"axi_wlast_o", "tx_tlast_o"};
+  wire [LASTS-1:0] lasts = {tx_tlast, wlast};
+  wire [LASTS-1:0] last_valids = {tx_tvalid, wvalid};
+
+  int unsigned checked = 0;
+  int unsigned unknown = 0;
+  int unsigned first_unknown[HANDSHAKES + LASTS];
+  int unsigned unknown_idle[LASTS];
+  bit seen_unknown[HANDSHAKES + LASTS];
+
+  task automatic count_unknown(input int index, input int cycle);
+    unknown++;
+    if (!seen_unknown[index]) begin
+      seen_unknown[index] = 1'b1;
+      first_unknown[index] = cycle;
+    end
+  endtask
+
+  initial begin
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
+      @(posedge clk);
+      #1;
+      for (int i = 0; i < HANDSHAKES; i++) begin
+        checked++;
+        if ($isunknown(handshakes[i])) count_unknown(i, cycle);
+      end
+      for (int i = 0; i < LASTS; i++) begin
+        if (last_valids[i] !== 1'b0) begin
+          checked++;
+          if ($isunknown(lasts[i])) count_unknown(HANDSHAKES + i, cycle);
+        end else if ($isunknown(lasts[i])) begin
+          unknown_idle[i]++;
+        end
+      end
+    end
+
+    for (int i = 0; i < HANDSHAKES; i++) begin
+      if (seen_unknown[i]) begin
+        $display("unknown: %s from edge %0d after the reset", HANDSHAKE_NAMES[i], first_unknown[i]);
+      end
+    end
+    for (int i = 0; i < LASTS; i++) begin
+      if (seen_unknown[HANDSHAKES + i]) begin
+        $display("unknown: %s with its valid high, from edge %0d after the reset", LAST_NAMES[i],
+                 first_unknown[HANDSHAKES + i]);
+      end
+      if (unknown_idle[i] != 0) begin
+        $display("note: %s is unknown at %0d of %0d edges while its valid is low", LAST_NAMES[i],
+                 unknown_idle[i], CHECK_CYCLES);
+      end
+    end
+    if (checked < HANDSHAKES * CHECK_CYCLES) begin
+      $error("%0d samples taken, at least %0d expected", checked, HANDSHAKES * CHECK_CYCLES);
+      $display("FAIL netlist_reset");
+    end else if (unknown != 0) begin
+      $error("%0d of %0d samples of the control outputs are unknown", unknown, checked);
+      $display("FAIL netlist_reset");
+    end else begin
+      $display("%0d handshake outputs known at each of %0d edges after the reset, %0d samples",
+               HANDSHAKES, CHECK_CYCLES, checked);
+      $display("PASS netlist_reset");
+    end
+    $finish;
+  end
+
+endmodule
