@@ -83,3 +83,4 @@ include tools/syn.mk
 include tools/sim.mk
 include dv/formal/formal.mk
 include tools/eq.mk
+include tools/netsim.mk
