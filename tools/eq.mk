@@ -6,18 +6,28 @@ EQ_BUDGET_S ?= 3600
 PARAMS ?=
 
 # the layout flow leaves synth.v, stages and final.v in build/pnr/UNIT
-EQ_NETLIST = $(or $(NETLIST),build/pnr/$(UNIT)/final.v)
-EQ_STAGES = $(or $(STAGES),build/pnr/$(UNIT)/stages)
+EQ_PNR ?= build/pnr
+EQ_NETLIST = $(or $(NETLIST),$(EQ_PNR)/$(UNIT)/final.v)
+EQ_STAGES = $(or $(STAGES),$(EQ_PNR)/$(UNIT)/stages)
+EQ_UNITS ?= fb_csr fb_rdma fb_linebuf fb_ctx fb_run fb_genc fb_pack fb_rate fb_txmux fb_rxparse fb_dlane fb_wdma
 EQ_OUT = $(BUILD)/eq/$(UNIT)$(EQ_TAG)
 EQ_TAG ?=
 
-.PHONY: eq eq-syn
+.PHONY: eq eq-all eq-syn
 
 eq:
 	@test -n "$(UNIT)" || { echo "eq: UNIT is not set"; exit 1; }
 	@mkdir -p $(dir $(EQ_OUT))
 	@EQ_LIBS=$(EQ_LIB) EQ_MACRO_LIBS="$(EQ_MACRO_LIBS)" EQ_CLOCKS="$(EQ_CLOCKS)" EQ_BUDGET_S=$(EQ_BUDGET_S) \
 	    tools/eq.sh $(UNIT) $(EQ_NETLIST) $(EQ_STAGES) $(EQ_OUT) $(PARAMS) 2>&1 | tee $(EQ_OUT).log
+
+# the routed netlist of every unit, one after the other; a unit without one fails
+eq-all:
+	@failed=""; for unit in $(EQ_UNITS); do \
+	    $(MAKE) --no-print-directory eq UNIT=$$unit EQ_PNR=$(EQ_PNR) NETLIST= STAGES= || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "eq-all: not proved:$$failed"; exit 1; }
+	@echo "eq-all: every routed netlist proved equal to its RTL"
 
 # one unit at the slow corner with its stages, for a check before the layout flow has run
 EQ_SYN_OUT = $(BUILD)/eqsyn/$(UNIT)$(if $(PARAMS),_$(subst =,,$(subst $(comma),_,$(PARAMS))))
