@@ -51,7 +51,7 @@ netsim-reset: netsim-files
 	@echo "netsim: reset from unknown state, $(NETSIM_NETLIST)"
 	@timeout $(NETSIM_TIMEOUT) poppy sim --timescale 1ns/10ps -f $(NETSIM_OUT)/netlist.f \
 	    dv/netlist/tb_netlist_reset.sv --top tb_netlist_reset --seed 1 > $(NETSIM_OUT)/reset.log 2>&1; \
-	    status=$$?; grep -E '^(unknown|note|PASS|FAIL)|outputs known' $(NETSIM_OUT)/reset.log; \
+	    status=$$?; grep -E '^(unknown|not idle|note|PASS|FAIL)|ports idle' $(NETSIM_OUT)/reset.log; \
 	    test $$status = 0 && grep -q '^PASS netlist_reset' $(NETSIM_OUT)/reset.log \
 	    || { tail -20 $(NETSIM_OUT)/reset.log; echo "netsim: the reset check failed (exit $$status)"; exit 1; }
 
