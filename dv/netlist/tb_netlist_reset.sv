@@ -151,6 +151,12 @@ module tb_netlist_reset;
   wire [LASTS-1:0] lasts = {tx_tlast, wlast};
   wire [LASTS-1:0] last_valids = {tx_tvalid, wvalid};
 
+  // ports that the reset holds idle, low until the release has passed the synchronizer
+  localparam int IDLE = 9;
+  wire [IDLE-1:0] idle = {irq, rx_tready, tx_tvalid, bready, rready, wvalid, awvalid, arvalid, pready};
+
+  int unsigned idle_checked = 0;
+  int unsigned not_idle = 0;
   int unsigned checked = 0;
   int unsigned unknown = 0;
   int unsigned first_unknown[HANDSHAKES + LASTS];
@@ -165,14 +171,28 @@ module tb_netlist_reset;
     end
   endtask
 
+  task automatic check_idle(input string when);
+    idle_checked++;
+    if (idle !== '0) begin
+      not_idle++;
+      $display("not idle %s: %b (irq, rx_tready, tx_tvalid, bready, rready, wvalid, awvalid, arvalid, pready)",
+               when, idle);
+    end
+  endtask
+
   initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      @(posedge clk);
+      #1;
+      check_idle($sformatf("at edge %0d in the reset", cycle));
+    end
     @(negedge clk);
     rst_n = 1'b1;
 
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(posedge clk);
       #1;
+      if (cycle == 0) check_idle("at the first edge after the release");
       for (int i = 0; i < HANDSHAKES; i++) begin
         checked++;
         if ($isunknown(handshakes[i])) count_unknown(i, cycle);
@@ -208,9 +228,12 @@ module tb_netlist_reset;
     end else if (unknown != 0) begin
       $error("%0d of %0d samples of the control outputs are unknown", unknown, checked);
       $display("FAIL netlist_reset");
+    end else if (idle_checked != RESET_CYCLES + 1 || not_idle != 0) begin
+      $error("%0d of %0d samples in the reset are not idle", not_idle, idle_checked);
+      $display("FAIL netlist_reset");
     end else begin
-      $display("%0d handshake outputs known at each of %0d edges after the reset, %0d samples",
-               HANDSHAKES, CHECK_CYCLES, checked);
+      $display("%0d ports idle at %0d edges in the reset, %0d handshake outputs known at each of %0d edges after it",
+               IDLE, idle_checked, HANDSHAKES, CHECK_CYCLES);
       $display("PASS netlist_reset");
     end
     $finish;
