@@ -196,3 +196,117 @@ The following were not run, and no figure of this document comes from them:
 * equivalence of a netlist with the RTL;
 * simulation of a netlist;
 * synthesis of any build other than LANES 8 and MAX_BITS 16.
+
+Equivalence and netlist simulation
+----------------------------------
+
+A netlist is signed off by two checks of its own. The equivalence check proves that the netlist of a unit
+computes what the unit's RTL computes, at the unit's ports and at the pins of its SRAM macros. The netlist
+simulation runs the whole block as gates, from unknown state, in the top-level testbench. The tools, their
+versions and the settings of each run are listed in ``tools/README.rst``.
+
+Equivalence
+~~~~~~~~~~~
+
+``make eq UNIT=name`` proves a unit's netlist equal to the RTL of the same unit at its default parameters.
+The netlist defaults to the routed netlist of ``make pnr`` (``build/pnr/UNIT/final.v``), with the stages
+that its synthesis kept, and ``make eq-all`` runs every unit in turn. Registers are matched freely, so
+synthesis may merge, copy or recode them. The SRAM macros are black boxes whose pins are compared. The
+reference of fb_ctx, fb_linebuf, fb_pack, fb_rdma, fb_rxparse and fb_wdma holds unknown values, all of them
+the value that a case statement gives when none of its arms matches (2 to 8 such statements a unit). The
+check lets the netlist put any value there, so it says nothing of what the netlist does when no arm of such a
+case matches. The block has one clock, ``clk_i``, and every register and macro of the reference is
+checked to be clocked by it. An undecided proof, a proof that runs out of its budget of 3,600 s, or a job
+that the tool refuses fails the check.
+
+Until the layout flow had written its netlists, the check was run on netlists that ``make eq-syn`` writes
+with the same script, libraries and constraints as ``make syn-unit``. Each row below is one run of
+``make eq UNIT=name NETLIST=build/eqsyn/name/name.v STAGES=build/eqsyn/name/stages`` on the RTL of commit
+cc62718.
+
+===========  =======  ===========================  ===========  ==========  ========  ==========
+Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
+===========  =======  ===========================  ===========  ==========  ========  ==========
+fb_txmux       1,152  none                                 141           0         3  equivalent
+fb_rate        3,568  none                                  40           0         4  equivalent
+fb_genc        2,710  none                                 134           0         4  equivalent
+fb_csr         5,301  none                                 614           0         9  equivalent
+fb_rdma        7,519  none                                 418           0         7  equivalent
+fb_wdma       22,229  none                                 382           0        17  equivalent
+fb_pack       12,174  4 x 2P_256x32                        160       1,232        23  equivalent
+fb_rxparse    19,783  32 x 2P_256x32                     2,179       9,856        27  equivalent
+fb_linebuf    10,649  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         7  equivalent
+fb_run         6,147  none                                 177           0        54  equivalent
+===========  =======  ===========================  ===========  ==========  ========  ==========
+
+Output bits are the unit's output ports, bit by bit, and macro pins the input pins of its SRAM macros, each
+proved to carry the same value in the netlist as in the RTL at every cycle. The times are wall times on a
+machine shared with other jobs. Two runs on changed copies of a netlist show what the check sees. These
+are deliberate test changes, made to copies and never to the product:
+
+* in a copy of the fb_genc netlist one two-input NAND was made a NOR. ``make eq`` found the difference at
+  ``genc_tok_bits_o[3]`` and failed with exit 1 (not equivalent);
+* in a copy of the fb_txmux netlist a buffer was put behind a register at an output, a clock buffer before
+  three registers, and one antenna, two fill and two decap cells were added, as the layout flow adds them.
+  ``make eq`` proved it equal. The fill and decap cells have no pins and are dropped, and the antenna cell
+  only loads its net.
+
+The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
+checked with ``make eq UNIT=name`` as each became available.
+
+===========  ===========  ==========  ========  ==========
+Unit         Output bits  Macro pins  Time (s)  Result
+===========  ===========  ==========  ========  ==========
+fb_txmux             141           0         5  equivalent
+===========  ===========  ==========  ========  ==========
+
+The routed fb_txmux netlist holds 1,425 buffers and 134 hold delay cells that synthesis did not place.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make netsim`` simulates a synthesized netlist of ``fb_top`` with the PDK's cell models, without their
+timing, and with the SRAM simulation models of ``dv/models``. It runs two checks:
+
+* the reset check of ``dv/netlist``, which starts with every register unknown and ``rst_ni`` low, drives the
+  handshake inputs low and the data inputs unknown, as peers in reset would, and releases the reset after
+  eight cycles. It requires the ports that *Frogbit-LS interface*, section "Reset", holds idle to be low at
+  every edge in the reset and at the first edge after it, and the handshake outputs (``pready_o``,
+  ``pslverr_o``, the AXI valids and readies, ``tx_tvalid_o``, ``rx_tready_o`` and ``irq_o``) to be 0 or 1 at
+  each of the 64 edges after the release. ``axi_wlast_o`` and ``tx_tlast_o`` must be known whenever their
+  valid is high;
+* one top-level test of ``dv/tests/run_tests.py`` with its expected packets and frame from the reference
+  model. The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses a
+  netlist of another build.
+
+The checkers that the testbench binds into the RTL's modules do not exist in a netlist, so they do not run.
+Of the two records of such checkers that the testbench reads, the lengths that each lane reports to rate
+control are taken from the packer's registers in the netlist, and the context stores are not compared.
+
+The whole block at its default parameters has 2.5 million cells, so both checks were first run on a reduced
+build, ``fb_top`` at LANES 1 and MAX_BITS 8, synthesized by ``make netsim-syn`` with the script of
+``make eq-syn`` and the block's constraints (302,390 cells, 51,847 registers, slow corner, on the RTL of
+commit cc62718).
+
+=================================  ===================================================  ======
+Check                              Target                                               Result
+=================================  ===================================================  ======
+Reset from unknown state           ``make netsim-reset``                                pass
+Loopback test ``random_42``        ``make netsim-test``                                 pass
+Register test ``reg_reset_l1_m8``  ``make netsim-test NETSIM_TEST=reg_reset_l1_m8``     pass
+=================================  ===================================================  ======
+
+``random_42`` codes one 72 x 14 frame of 8-bit full-scale checkerboard at NEAR 0, through memory latencies of
+45 to 199 cycles with read, write and stream stalls, and decodes it in loopback: its 14 packets (70 beats)
+and its 1,008 decoded pixels equal the reference model's. ``reg_reset_l1_m8`` checks the reset value, access
+type and writable bits of every register and the BUILD register. The reset check took 5 s and the loopback
+test 43 s.
+
+``axi_wlast_o`` and ``tx_tlast_o`` stay unknown at each of the 64 edges checked after the reset, because they
+are formed from registers without a reset (the transmit mux's last flag, and the burst length at the head of
+the write master's queue). Both are qualified by their valid, which is low, so neither protocol is broken.
+
+Two runs on changed copies of the reduced netlist, made as deliberate test changes, show that both checks
+can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as
+``tx_tvalid_o`` stayed unknown in the reset. With the data input of the register of ``tx_tdata_o[5]`` tied
+low, ``random_42`` failed on the first packet that differed from the model.
