@@ -43,7 +43,15 @@ read_rtl -top $top -include rtl/include -library_dir rtl {*}$overrides {*}$files
 set_design_rules -same_polarity
 set_thread_count 8
 read_sdc $sdc
-synthesize -effort 2 -stages $stages
+
+# EQ_SYN_PROVABLE keeps registers as written and leaves out the rewrites that are hardest to prove, for
+# units whose proof does not close in its budget otherwise
+set provable {}
+if {[info exists ::env(EQ_SYN_PROVABLE)] && $::env(EQ_SYN_PROVABLE) ne ""} {
+    set_register_policy keep
+    set provable -provable
+}
+synthesize -effort 2 -stages $stages {*}$provable
 write_netlist $out/$top.v
 report_results
 report_cell_usage
