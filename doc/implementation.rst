@@ -283,24 +283,30 @@ The checkers that the testbench binds into the RTL's modules do not exist in a n
 Of the two records of such checkers that the testbench reads, the lengths that each lane reports to rate
 control are taken from the packer's registers in the netlist, and the context stores are not compared.
 
-The whole block at its default parameters has 2.5 million cells, so both checks were first run on a reduced
-build, ``fb_top`` at LANES 1 and MAX_BITS 8, synthesized by ``make netsim-syn`` with the script of
-``make eq-syn`` and the block's constraints (302,390 cells, 51,847 registers, slow corner, on the RTL of
-commit cc62718).
+Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BITS 8, synthesized by
+``make netsim-syn`` with the script of ``make eq-syn`` and the block's constraints (302,390 cells, 51,847
+registers), and then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034
+registers, as in run D of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner.
 
-=================================  ===================================================  ======
-Check                              Target                                               Result
-=================================  ===================================================  ======
-Reset from unknown state           ``make netsim-reset``                                pass
-Loopback test ``random_42``        ``make netsim-test``                                 pass
-Register test ``reg_reset_l1_m8``  ``make netsim-test NETSIM_TEST=reg_reset_l1_m8``     pass
-=================================  ===================================================  ======
+==========  =================================  ==================================================================  ======
+Build       Check                              Target                                                              Result
+==========  =================================  ==================================================================  ======
+LANES 1     Reset from unknown state           ``make netsim-reset``                                               pass
+LANES 1     Loopback test ``random_42``        ``make netsim-test``                                                pass
+LANES 1     Register test ``reg_reset_l1_m8``  ``make netsim-test NETSIM_TEST=reg_reset_l1_m8``                    pass
+LANES 8     Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v NETSIM_LANES=8     pass
+                                               NETSIM_MAX_BITS=16``
+LANES 8     Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v NETSIM_LANES=8      pass
+            ``loopback_one_band``              NETSIM_MAX_BITS=16``
+==========  =================================  ==================================================================  ======
 
 ``random_42`` codes one 72 x 14 frame of 8-bit full-scale checkerboard at NEAR 0, through memory latencies of
 45 to 199 cycles with read, write and stream stalls, and decodes it in loopback: its 14 packets (70 beats)
 and its 1,008 decoded pixels equal the reference model's. ``reg_reset_l1_m8`` checks the reset value, access
-type and writable bits of every register and the BUILD register. The reset check took 5 s and the loopback
-test 43 s.
+type and writable bits of every register and the BUILD register. ``loopback_one_band`` codes a 64 x 16 frame
+of the 10-bit phantom as one band with stalls on every port. Its 128 packets (512 beats, 62 of them sent
+raw) and its 1,024 decoded pixels equal the model's. On the reduced build the reset check took 5 s and the
+loopback test 43 s. On the full netlist they took 70 s (3.1 GB) and 225 s (4.3 GB).
 
 ``axi_wlast_o`` and ``tx_tlast_o`` stay unknown at each of the 64 edges checked after the reset, because they
 are formed from registers without a reset (the transmit mux's last flag, and the burst length at the head of
