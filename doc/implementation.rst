@@ -288,17 +288,18 @@ Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BIT
 registers), and then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034
 registers, as in run D of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner.
 
-==========  =================================  ==================================================================  ======
-Build       Check                              Target                                                              Result
-==========  =================================  ==================================================================  ======
-LANES 1     Reset from unknown state           ``make netsim-reset``                                               pass
-LANES 1     Loopback test ``random_42``        ``make netsim-test``                                                pass
-LANES 1     Register test ``reg_reset_l1_m8``  ``make netsim-test NETSIM_TEST=reg_reset_l1_m8``                    pass
-LANES 8     Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v NETSIM_LANES=8     pass
-                                               NETSIM_MAX_BITS=16``
-LANES 8     Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v NETSIM_LANES=8      pass
-            ``loopback_one_band``              NETSIM_MAX_BITS=16``
-==========  =================================  ==================================================================  ======
+====================  =================================  ====================================================  ======
+Build                 Check                              Target                                                Result
+====================  =================================  ====================================================  ======
+LANES 1, MAX_BITS 8   Reset from unknown state           ``make netsim-reset``                                 pass
+LANES 1, MAX_BITS 8   Loopback test ``random_42``        ``make netsim-test``                                  pass
+LANES 1, MAX_BITS 8   Register test ``reg_reset_l1_m8``  ``make netsim-test NETSIM_TEST=reg_reset_l1_m8``      pass
+LANES 8, MAX_BITS 16  Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+LANES 8, MAX_BITS 16  Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+====================  =================================  ====================================================  ======
+
+The two runs of the full netlist also set ``NETSIM_LANES=8 NETSIM_MAX_BITS=16``.
 
 ``random_42`` codes one 72 x 14 frame of 8-bit full-scale checkerboard at NEAR 0, through memory latencies of
 45 to 199 cycles with read, write and stream stalls, and decodes it in loopback: its 14 packets (70 beats)
