@@ -237,7 +237,14 @@ fb_pack       12,174  4 x 2P_256x32                        160       1,232      
 fb_rxparse    19,783  32 x 2P_256x32                     2,179       9,856        27  equivalent
 fb_linebuf    10,649  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         7  equivalent
 fb_run         6,147  none                                 177           0        54  equivalent
+fb_ctx       116,128  none                                 351           0     3,587  no answer
 ===========  =======  ===========================  ===========  ==========  ========  ==========
+
+The proof of fb_ctx did not close within its budget: 46 of its output bits were still open after 3,587 s,
+so the check failed (exit 2). ``make eq-syn UNIT=fb_ctx EQ_SYN_PROVABLE=1`` synthesizes the same unit with
+its registers kept as written and without the rewrites that are hardest to prove (122,221 cells, 4% more area,
+and 0.29 ns of slack by the synthesis estimate against 0.05 ns). That netlist was proved equal to the RTL in
+285 s.
 
 Output bits are the unit's output ports, bit by bit, and macro pins the input pins of its SRAM macros, each
 proved to carry the same value in the netlist as in the RTL at every cycle. The times are wall times on a
@@ -252,15 +259,22 @@ are deliberate test changes, made to copies and never to the product:
   only loads its net.
 
 The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
-checked with ``make eq UNIT=name`` as each became available.
+checked with ``make eq UNIT=name`` as each became available. They hold the buffers, hold delay cells and
+resized cells of layout.
 
-===========  ===========  ==========  ========  ==========
-Unit         Output bits  Macro pins  Time (s)  Result
-===========  ===========  ==========  ========  ==========
-fb_txmux             141           0         5  equivalent
-===========  ===========  ==========  ========  ==========
+===========  ======  ===========  ==========  ========  ==========
+Unit          Cells  Output bits  Macro pins  Time (s)  Result
+===========  ======  ===========  ==========  ========  ==========
+fb_txmux      2,671          141           0         5  equivalent
+fb_rate       4,478           40           0         2  equivalent
+fb_genc       3,898          134           0         2  equivalent
+fb_csr        8,454          614           0         3  equivalent
+fb_rdma      10,934          418           0         7  equivalent
+fb_wdma      34,435          382           0        33  equivalent
+===========  ======  ===========  ==========  ========  ==========
 
-The routed fb_txmux netlist holds 1,425 buffers and 134 hold delay cells that synthesis did not place.
+The cells are those of the routed netlist, as the layout flow reports them, and the RTL is that of commit
+cc62718. The routed fb_txmux netlist holds 1,425 buffers and 134 hold delay cells that synthesis did not place.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
