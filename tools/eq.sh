@@ -37,7 +37,7 @@ out=$(realpath "$out")
 cp "$netlist" "$out/in/net.v"
 cp -r "$stages" "$out/in/stages"
 
-# reference: the RTL as word-level cells, macros as boxes
+# reference: the RTL as word-level cells, macros as library cells
 ref_args=(--top "$top" --lib "$cell_lib")
 for lib in $macro_libs; do
     ref_args+=(--lib "$lib")
