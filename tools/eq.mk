@@ -3,6 +3,7 @@ EQ_LIB := $(SYN_SLOW_LIB)
 EQ_MACRO_LIBS = $(SYN_SRAM_SLOW_LIBS)
 EQ_CLOCKS ?= clk_i
 EQ_BUDGET_S ?= 3600
+EQ_RESET ?=
 PARAMS ?=
 
 # the layout flow leaves synth.v, stages and final.v in build/pnr/UNIT
@@ -18,7 +19,7 @@ EQ_TAG ?=
 eq:
 	@test -n "$(UNIT)" || { echo "eq: UNIT is not set"; exit 1; }
 	@mkdir -p $(dir $(EQ_OUT))
-	@EQ_LIBS=$(EQ_LIB) EQ_MACRO_LIBS="$(EQ_MACRO_LIBS)" EQ_CLOCKS="$(EQ_CLOCKS)" EQ_BUDGET_S=$(EQ_BUDGET_S) \
+	@EQ_LIBS=$(EQ_LIB) EQ_MACRO_LIBS="$(EQ_MACRO_LIBS)" EQ_CLOCKS="$(EQ_CLOCKS)" EQ_BUDGET_S=$(EQ_BUDGET_S) EQ_RESET=$(EQ_RESET) \
 	    tools/eq.sh $(UNIT) $(EQ_NETLIST) $(EQ_STAGES) $(EQ_OUT) $(PARAMS) 2>&1 | tee $(EQ_OUT).log
 
 # the routed netlist of every unit, one after the other; a unit without one fails

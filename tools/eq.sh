@@ -2,7 +2,8 @@
 # equivalence of one netlist with the RTL of its top module, by gatesyn ref and eqcheck
 # usage: tools/eq.sh TOP NETLIST STAGES OUT [PARAMETERS]
 # PARAMETERS: name=value,... as the netlist was synthesized; the environment gives EQ_CLOCKS, EQ_BUDGET_S,
-# EQ_RSS_GB, EQ_LIBS (standard cells, slow corner) and EQ_MACRO_LIBS
+# EQ_RSS_GB, EQ_RESET (input=level, for a proof from a reset), EQ_LIBS (standard cells, slow corner) and
+# EQ_MACRO_LIBS
 set -euo pipefail
 
 top=$1
@@ -15,6 +16,7 @@ budget=${EQ_BUDGET_S:-3600}
 rss=${EQ_RSS_GB:-12}
 cell_lib=${EQ_LIBS:?EQ_LIBS is not set}
 macro_libs=${EQ_MACRO_LIBS:-}
+reset=${EQ_RESET:-}
 
 fail() {
     echo "eq $top: FAIL: $*"
@@ -82,6 +84,14 @@ if [ -n "$x_kinds" ]; then
     echo "$x_kinds" | sed 's/^/    /'
 fi
 
+# with a reset the claim is equality from the reset on, which the verdict line then names
+reset_keys=""
+if [ -n "$reset" ]; then
+    reset_keys="reset: {${reset%%=*}: ${reset##*=}}
+reset_cycles: 2"
+    echo "eq $top: proof from the reset $reset"
+fi
+
 clock_list=$(printf "'%s', " $clocks)
 lib_list=$(printf "'%s', " $cell_lib $macro_libs)
 cat > "$out/job.yaml" <<EOF
@@ -96,6 +106,7 @@ golden_x: $golden_x
 coarse_cells: true
 clock: [${clock_list%, }]
 hints: ['in/stages']
+$reset_keys
 budget_wall_s: $budget
 budget_rss_gb: $rss
 report_json: report.json
