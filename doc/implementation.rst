@@ -262,16 +262,20 @@ The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages
 checked with ``make eq UNIT=name`` as each became available. They hold the buffers, hold delay cells and
 resized cells of layout.
 
-===========  ======  ===========  ==========  ========  ==========
-Unit          Cells  Output bits  Macro pins  Time (s)  Result
-===========  ======  ===========  ==========  ========  ==========
-fb_txmux      2,671          141           0         5  equivalent
-fb_rate       4,478           40           0         2  equivalent
-fb_genc       3,898          134           0         2  equivalent
-fb_csr        8,454          614           0         3  equivalent
-fb_rdma      10,934          418           0         7  equivalent
-fb_wdma      34,435          382           0        33  equivalent
-===========  ======  ===========  ==========  ========  ==========
+===========  ======  ===========================  ===========  ==========  ========  ==========
+Unit          Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
+===========  ======  ===========================  ===========  ==========  ========  ==========
+fb_txmux      2,671  none                                 141           0         5  equivalent
+fb_rate       4,478  none                                  40           0         2  equivalent
+fb_genc       3,898  none                                 134           0         2  equivalent
+fb_csr        8,454  none                                 614           0         3  equivalent
+fb_rdma      10,934  none                                 418           0         7  equivalent
+fb_wdma      34,435  none                                 382           0        33  equivalent
+fb_pack      18,308  4 x 2P_256x32                        160       1,232        21  equivalent
+fb_linebuf   20,296  4 x 2P_256x32, 8 x 2P_64x32          607       1,920        14  equivalent
+fb_rxparse   48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
+fb_run        7,128  none                                 177           0       164  equivalent
+===========  ======  ===========================  ===========  ==========  ========  ==========
 
 The cells are those of the routed netlist, as the layout flow reports them, and the RTL is that of commit
 cc62718. The routed fb_txmux netlist holds 1,425 buffers and 134 hold delay cells that synthesis did not place.
