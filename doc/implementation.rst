@@ -238,13 +238,25 @@ fb_rxparse    19,783  32 x 2P_256x32                     2,179       9,856      
 fb_linebuf    10,649  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         7  equivalent
 fb_run         6,147  none                                 177           0        54  equivalent
 fb_ctx       116,128  none                                 351           0     3,587  no answer
+fb_dlane     163,370  none                                 294           0     1,904  no answer
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 
-The proof of fb_ctx did not close within its budget: 46 of its output bits were still open after 3,587 s,
-so the check failed (exit 2). ``make eq-syn UNIT=fb_ctx EQ_SYN_PROVABLE=1`` synthesizes the same unit with
-its registers kept as written and without the rewrites that are hardest to prove (122,221 cells, 4% more area,
-and 0.29 ns of slack by the synthesis estimate against 0.05 ns). That netlist was proved equal to the RTL in
-285 s.
+Neither lane unit was proved from a netlist of the default synthesis, so both checks failed (exit 2). The
+proof of fb_ctx ran out of its budget with 46 output bits still open. That of fb_dlane stopped on its own,
+because it found no relation between the registers of the two designs from an arbitrary power-up state.
+
+``make eq-syn UNIT=name EQ_SYN_PROVABLE=1`` synthesizes a unit with its registers kept as written and without
+the rewrites that are hardest to prove. Both lane units were proved equal to the RTL from such netlists,
+with the same keys as above.
+
+===========  =======  =============  ================  ========  ==========
+Unit           Cells  Area (mm2)     Slack, estimate   Time (s)  Result
+===========  =======  =============  ================  ========  ==========
+fb_ctx       122,221  1.908 (+3.9%)  0.29 ns (0.05)         285  equivalent
+fb_dlane     162,556  2.435 (-0.4%)  0.004 ns (0.11)      1,672  equivalent
+===========  =======  =============  ================  ========  ==========
+
+The area and slack in parentheses compare with the default synthesis of the table above.
 
 Output bits are the unit's output ports, bit by bit, and macro pins the input pins of its SRAM macros, each
 proved to carry the same value in the netlist as in the RTL at every cycle. The times are wall times on a
