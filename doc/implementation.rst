@@ -243,7 +243,9 @@ fb_dlane     163,370  none                                 294           0     1
 
 Neither lane unit was proved from a netlist of the default synthesis, so both checks failed (exit 2). The
 proof of fb_ctx ran out of its budget with 46 output bits still open. That of fb_dlane stopped on its own,
-because it found no relation between the registers of the two designs from an arbitrary power-up state.
+because it found no relation between the registers of the two designs from an arbitrary power-up state. A
+second run of fb_dlane from a reset (``EQ_RESET=rst_ni=0``, budget 3,000 s) ran out of its budget after
+2,929 s, again without a relation between the registers.
 
 ``make eq-syn UNIT=name EQ_SYN_PROVABLE=1`` synthesizes a unit with its registers kept as written and without
 the rewrites that are hardest to prove. Both lane units were proved equal to the RTL from such netlists,
