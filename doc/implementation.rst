@@ -349,3 +349,16 @@ Two runs on changed copies of the reduced netlist, made as deliberate test chang
 can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as
 ``tx_tvalid_o`` stayed unknown in the reset. With the data input of the register of ``tx_tdata_o[5]`` tied
 low, ``random_42`` failed on the first packet that differed from the model.
+
+Not run
+~~~~~~~
+
+* ``make eq-all`` as one target. The routed units were checked one by one with ``make eq`` as their netlists
+  appeared, on the layout results of commit cc62718.
+* An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
+* A routed netlist of the lane units from a synthesis that keeps its registers (``EQ_SYN_PROVABLE``), which is
+  the only form of fb_ctx and fb_dlane that was proved.
+* Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
+  synthesized netlists without delays.
+* More than one top-level test a build on a netlist, the bound checkers, and the comparison of the context
+  stores.
