@@ -289,7 +289,13 @@ fb_pack      18,308  4 x 2P_256x32                        160       1,232       
 fb_linebuf   20,296  4 x 2P_256x32, 8 x 2P_64x32          607       1,920        14  equivalent
 fb_rxparse   48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
 fb_run        7,128  none                                 177           0       164  equivalent
+fb_ctx      167,552  none                                 351           0     2,984  no answer
+fb_dlane    224,290  none                                 294           0     2,941  no answer
 ===========  ======  ===========================  ===========  ==========  ========  ==========
+
+The routed lane units were run from a reset (``EQ_RESET=rst_ni=0``) with a budget of 3,000 s, and neither
+was proved, so both checks fail. fb_ctx ended with 60 output bits open, and fb_dlane without a relation
+between the registers. Their layout synthesis does not keep the registers as ``EQ_SYN_PROVABLE`` does.
 
 The cells are those of the routed netlist, as the layout flow reports them, and the RTL is that of commit
 cc62718. The routed fb_txmux netlist holds 1,425 buffers and 134 hold delay cells that synthesis did not place.
@@ -354,7 +360,7 @@ Not run
 ~~~~~~~
 
 * ``make eq-all`` as one target. The routed units were checked one by one with ``make eq`` as their netlists
-  appeared, on the layout results of commit cc62718.
+  appeared, on the layout results of commit cc62718, and the routed lane units from a reset only.
 * An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
 * A routed netlist of the lane units from a synthesis that keeps its registers (``EQ_SYN_PROVABLE``), which is
   the only form of fb_ctx and fb_dlane that was proved.
