@@ -368,3 +368,175 @@ The following were not run, and no figure of this document comes from them:
 * equivalence of a netlist with the RTL;
 * simulation of a netlist;
 * synthesis of any build other than LANES 8 and MAX_BITS 16.
+
+Equivalence and netlist simulation
+----------------------------------
+
+A netlist is signed off by two checks of its own. The equivalence check proves that the netlist of a unit
+computes what the unit's RTL computes, at the unit's ports and at the pins of its SRAM macros. The netlist
+simulation runs the whole block as gates, from unknown state, in the top-level testbench. The tools, their
+versions and the settings of each run are listed in ``tools/README.rst``.
+
+Equivalence
+~~~~~~~~~~~
+
+``make eq UNIT=name`` proves a unit's netlist equal to the RTL of the same unit at its default parameters.
+The netlist defaults to the routed netlist of ``make pnr`` (``build/pnr/UNIT/final.v``), with the stages
+that its synthesis kept, and ``make eq-all`` runs every unit in turn. Registers are matched freely, so
+synthesis may merge, copy or recode them. The SRAM macros are black boxes whose pins are compared. The
+reference of fb_ctx, fb_linebuf, fb_pack, fb_rdma, fb_rxparse and fb_wdma holds unknown values, all of them
+the value that a case statement gives when none of its arms matches (2 to 8 such statements a unit). The
+check lets the netlist put any value there, so it says nothing of what the netlist does when no arm of such a
+case matches. The block has one clock, ``clk_i``, and every register and macro of the reference is
+checked to be clocked by it. An undecided proof, a proof that runs out of its budget of 3,600 s, or a job
+that the tool refuses fails the check.
+
+Until the layout flow had written its netlists, the check was run on netlists that ``make eq-syn`` writes
+with the same script, libraries and constraints as ``make syn-unit``. Each row below is one run of
+``make eq UNIT=name NETLIST=build/eqsyn/name/name.v STAGES=build/eqsyn/name/stages`` on the RTL of commit
+cc62718.
+
+===========  =======  ===========================  ===========  ==========  ========  ==========
+Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
+===========  =======  ===========================  ===========  ==========  ========  ==========
+fb_txmux       1,152  none                                 141           0         3  equivalent
+fb_rate        3,568  none                                  40           0         4  equivalent
+fb_genc        2,710  none                                 134           0         4  equivalent
+fb_csr         5,301  none                                 614           0         9  equivalent
+fb_rdma        7,519  none                                 418           0         7  equivalent
+fb_wdma       22,229  none                                 382           0        17  equivalent
+fb_pack       12,174  4 x 2P_256x32                        160       1,232        23  equivalent
+fb_rxparse    19,783  32 x 2P_256x32                     2,179       9,856        27  equivalent
+fb_linebuf    10,649  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         7  equivalent
+fb_run         6,147  none                                 177           0        54  equivalent
+fb_ctx       116,128  none                                 351           0     3,587  no answer
+fb_dlane     163,370  none                                 294           0     1,904  no answer
+===========  =======  ===========================  ===========  ==========  ========  ==========
+
+Neither lane unit was proved from a netlist of the default synthesis, so both checks failed (exit 2). The
+proof of fb_ctx ran out of its budget with 46 output bits still open. That of fb_dlane stopped on its own,
+because it found no relation between the registers of the two designs from an arbitrary power-up state. A
+second run of fb_dlane from a reset (``EQ_RESET=rst_ni=0``, budget 3,000 s) ran out of its budget after
+2,929 s, again without a relation between the registers.
+
+``make eq-syn UNIT=name EQ_SYN_PROVABLE=1`` synthesizes a unit with its registers kept as written and without
+the rewrites that are hardest to prove. Both lane units were proved equal to the RTL from such netlists,
+with the same keys as above.
+
+===========  =======  =============  ================  ========  ==========
+Unit           Cells  Area (mm2)     Slack, estimate   Time (s)  Result
+===========  =======  =============  ================  ========  ==========
+fb_ctx       122,221  1.908 (+3.9%)  0.29 ns (0.05)         285  equivalent
+fb_dlane     162,556  2.435 (-0.4%)  0.004 ns (0.11)      1,672  equivalent
+===========  =======  =============  ================  ========  ==========
+
+The area and slack in parentheses compare with the default synthesis of the table above.
+
+Output bits are the unit's output ports, bit by bit, and macro pins the input pins of its SRAM macros, each
+proved to carry the same value in the netlist as in the RTL at every cycle. The times are wall times on a
+machine shared with other jobs. Two runs on changed copies of a netlist show what the check sees. These
+are deliberate test changes, made to copies and never to the product:
+
+* in a copy of the fb_genc netlist one two-input NAND was made a NOR. ``make eq`` found the difference at
+  ``genc_tok_bits_o[3]`` and failed with exit 1 (not equivalent);
+* in a copy of the fb_txmux netlist a buffer was put behind a register at an output, a clock buffer before
+  three registers, and one antenna, two fill and two decap cells were added, as the layout flow adds them.
+  ``make eq`` proved it equal. The fill and decap cells have no pins and are dropped, and the antenna cell
+  only loads its net.
+
+The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
+checked with ``make eq UNIT=name`` as each became available. They hold the buffers, hold delay cells and
+resized cells of layout.
+
+===========  ======  ===========================  ===========  ==========  ========  ==========
+Unit          Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
+===========  ======  ===========================  ===========  ==========  ========  ==========
+fb_txmux      2,671  none                                 141           0         5  equivalent
+fb_rate       4,478  none                                  40           0         2  equivalent
+fb_genc       3,898  none                                 134           0         2  equivalent
+fb_csr        8,454  none                                 614           0         3  equivalent
+fb_rdma      10,934  none                                 418           0         7  equivalent
+fb_wdma      34,435  none                                 382           0        33  equivalent
+fb_pack      18,308  4 x 2P_256x32                        160       1,232        21  equivalent
+fb_linebuf   20,296  4 x 2P_256x32, 8 x 2P_64x32          607       1,920        14  equivalent
+fb_rxparse   48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
+fb_run        7,128  none                                 177           0       164  equivalent
+fb_ctx      167,552  none                                 351           0     2,984  no answer
+fb_dlane    224,290  none                                 294           0     2,941  no answer
+===========  ======  ===========================  ===========  ==========  ========  ==========
+
+The routed lane units were run from a reset (``EQ_RESET=rst_ni=0``) with a budget of 3,000 s, and neither
+was proved, so both checks fail. fb_ctx ended with 60 output bits open, and fb_dlane without a relation
+between the registers. Their layout synthesis does not keep the registers as ``EQ_SYN_PROVABLE`` does.
+
+The cells are those of the routed netlist, as the layout flow reports them, and the RTL is that of commit
+cc62718. The routed fb_txmux netlist holds 1,425 buffers and 134 hold delay cells that synthesis did not place.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make netsim`` simulates a synthesized netlist of ``fb_top`` with the PDK's cell models, without their
+timing, and with the SRAM simulation models of ``dv/models``. It runs two checks:
+
+* the reset check of ``dv/netlist``, which starts with every register unknown and ``rst_ni`` low, drives the
+  handshake inputs low and the data inputs unknown, as peers in reset would, and releases the reset after
+  eight cycles. It requires the ports that *Frogbit-LS interface*, section "Reset", holds idle to be low at
+  every edge in the reset and at the first edge after it, and the handshake outputs (``pready_o``,
+  ``pslverr_o``, the AXI valids and readies, ``tx_tvalid_o``, ``rx_tready_o`` and ``irq_o``) to be 0 or 1 at
+  each of the 64 edges after the release. ``axi_wlast_o`` and ``tx_tlast_o`` must be known whenever their
+  valid is high;
+* one top-level test of ``dv/tests/run_tests.py`` with its expected packets and frame from the reference
+  model. The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses a
+  netlist of another build.
+
+The checkers that the testbench binds into the RTL's modules do not exist in a netlist, so they do not run.
+Of the two records of such checkers that the testbench reads, the lengths that each lane reports to rate
+control are taken from the packer's registers in the netlist, and the context stores are not compared.
+
+Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BITS 8, synthesized by
+``make netsim-syn`` with the script of ``make eq-syn`` and the block's constraints (302,390 cells, 51,847
+registers), and then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034
+registers, as in run D of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner.
+
+====================  =================================  ====================================================  ======
+Build                 Check                              Target                                                Result
+====================  =================================  ====================================================  ======
+LANES 1, MAX_BITS 8   Reset from unknown state           ``make netsim-reset``                                 pass
+LANES 1, MAX_BITS 8   Loopback test ``random_42``        ``make netsim-test``                                  pass
+LANES 1, MAX_BITS 8   Register test ``reg_reset_l1_m8``  ``make netsim-test NETSIM_TEST=reg_reset_l1_m8``      pass
+LANES 8, MAX_BITS 16  Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+LANES 8, MAX_BITS 16  Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+====================  =================================  ====================================================  ======
+
+The two runs of the full netlist also set ``NETSIM_LANES=8 NETSIM_MAX_BITS=16``.
+
+``random_42`` codes one 72 x 14 frame of 8-bit full-scale checkerboard at NEAR 0, through memory latencies of
+45 to 199 cycles with read, write and stream stalls, and decodes it in loopback: its 14 packets (70 beats)
+and its 1,008 decoded pixels equal the reference model's. ``reg_reset_l1_m8`` checks the reset value, access
+type and writable bits of every register and the BUILD register. ``loopback_one_band`` codes a 64 x 16 frame
+of the 10-bit phantom as one band with stalls on every port. Its 128 packets (512 beats, 62 of them sent
+raw) and its 1,024 decoded pixels equal the model's. On the reduced build the reset check took 5 s and the
+loopback test 43 s. On the full netlist they took 70 s (3.1 GB) and 225 s (4.3 GB).
+
+``axi_wlast_o`` and ``tx_tlast_o`` stay unknown at each of the 64 edges checked after the reset, because they
+are formed from registers without a reset (the transmit mux's last flag, and the burst length at the head of
+the write master's queue). Both are qualified by their valid, which is low, so neither protocol is broken.
+
+Two runs on changed copies of the reduced netlist, made as deliberate test changes, show that both checks
+can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as
+``tx_tvalid_o`` stayed unknown in the reset. With the data input of the register of ``tx_tdata_o[5]`` tied
+low, ``random_42`` failed on the first packet that differed from the model.
+
+Not run
+~~~~~~~
+
+* ``make eq-all`` as one target. The routed units were checked one by one with ``make eq`` as their netlists
+  appeared, on the layout results of commit cc62718, and the routed lane units from a reset only.
+* An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
+* A routed netlist of the lane units from a synthesis that keeps its registers (``EQ_SYN_PROVABLE``), which is
+  the only form of fb_ctx and fb_dlane that was proved.
+* Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
+  synthesized netlists without delays.
+* More than one top-level test a build on a netlist, the bound checkers, and the comparison of the context
+  stores.
