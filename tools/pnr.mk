@@ -12,6 +12,10 @@ PNR_RESULTS = $(PNR_FLOW_DIR)/results/ihp-sg13g2/$(UNIT)/base
 PNR_KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 PNR_SDC := syn/fb.sdc
 
+# the lane units keep their registers as written and skip the rewrites hardest to prove, since eqcheck gave
+# no answer in about 50 minutes on their routed netlists built with free registers
+PNR_PROVABLE_UNITS := fb_ctx fb_dlane
+
 # slow corner cells and every sram macro, technology and cell LEF for the wires, the platform's barred cells
 PNR_SYN_FLAGS = --top $(UNIT) -I rtl/include -y rtl +libext+.v rtl/$(UNIT).v \
     --lib $(PNR_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
@@ -20,7 +24,8 @@ PNR_SYN_FLAGS = --top $(UNIT) -I rtl/include -y rtl +libext+.v rtl/$(UNIT).v \
     $(addprefix --lef ,$(wildcard $(PNR_KIT)/sg13g2_sram/lef/*.lef)) \
     --sdc $(PNR_SDC) --same-polarity \
     --dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
-    --threads $(PNR_CORES) --stages $(PNR_UNIT_DIR)/stages --stat $(PNR_UNIT_DIR)/synth_stat.txt
+    --threads $(PNR_CORES) --stages $(PNR_UNIT_DIR)/stages --stat $(PNR_UNIT_DIR)/synth_stat.txt \
+    $(if $(filter $(UNIT),$(PNR_PROVABLE_UNITS)),--registers keep --provable)
 
 .PHONY: pnr pnr-unit
 
