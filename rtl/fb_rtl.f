@@ -34,6 +34,7 @@ rtl/fb_rdma_burst.v
 rtl/fb_rdma.v
 rtl/fb_linebuf_banks.v
 rtl/fb_linebuf.v
+rtl/fb_run_quot.v
 rtl/fb_run.v
 rtl/fb_ctx_recon.v
 rtl/fb_ctx_fwd.v

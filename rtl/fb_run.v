@@ -347,7 +347,6 @@ module fb_run #(
   wire [PX_W-1:0] ri_rx;
   wire [MOD_W-1:0] ri_rx_res;
   wire [SCALED_W-1:0] ri_err_scaled;
-  reg [SCALED_W-1:0] ri_err_scaled_q;
   reg ri_write_q;
   reg ri_write_type_q;
   reg [ERR_W-1:0] ri_write_err_q;
@@ -370,53 +369,70 @@ module fb_run #(
 
   wire [ERR_W-1:0] ri_err;
   wire [SCALED_W-1:0] quotient;
-  wire [SCALED_W-1:0] fast_step;
-  wire [SCALED_W-1:0] fast_step_negated;
-  wire [SCALED_W-1:0] fast_scaled;
-  wire [SCALED_W-1:0] fast_reduced;
   wire [SCALED_W-1:0] ri_err_wide;
   wire [CTX_A_W-1:0] ri_a_old;
   wire [CTX_N_W-1:0] ri_n_old;
   wire [CTX_N_W-1:0] ri_nn_old;
 
-  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it. The
-  // product is taken of the registered error before its reduction modulo the range, which only
-  // adds or takes away the scaled range; that turns into the range itself in the quotient, so the
-  // reduction is found beside the product and applied after it
-  wire signed [SCALED_W-1:0] ri_error;
-  wire signed [SCALED_W-1:0] ri_lifted;
-  wire ri_error_low;
-  wire ri_lifted_high;
-  wire [SCALED_W-1:0] ri_product;
-  wire [SCALED_W-1:0] ri_range_wide;
-  wire [SCALED_W-1:0] ri_correction;
-
-  assign ri_error = ri_err_scaled_q;
-  assign ri_error_low = ri_error < 0;
-  assign ri_lifted = ri_error_low ? (ri_error + $signed({1'b0, ri_range_scaled_q})) : ri_error;
-  assign ri_lifted_high = ri_lifted >= $signed({1'b0, ri_half_scaled_q});
-  assign ri_product = ri_err_scaled_q * ri_inverse_q;
-  assign ri_range_wide = {{(SCALED_W - RANGE_W) {1'b0}}, ri_range_q};
-  assign ri_correction = (ri_error_low && !ri_lifted_high) ? ri_range_wide :
-      ((!ri_error_low && ri_lifted_high) ? (~ri_range_wide + 1'b1) : {SCALED_W{1'b0}});
-  assign quotient = ri_product + ri_correction;
+  // the reduced error is an exact multiple of 2 * NEAR + 1, so the odd inverse divides it
+  fb_run_quot #(
+      .MAX_BITS(MAX_BITS)
+  ) u_quot (
+      .clk_i(clk_i),
+      .load_i(advance_i && ri_recon_valid_o),
+      .type_i(ri_type_q),
+      .negative_i(ri_negative_q),
+      .ix_i(ri_ix_q),
+      .ix_res_i(ri_ix_res_q),
+      .same_i(value_q),
+      .same_res_i(value_res_q),
+      .above_i(ri_rb_q),
+      .above_res_i(ri_rb_res_q),
+      .near_i(ri_near_q),
+      .inverse_i(ri_inverse_q),
+      .range_i(ri_range_q),
+      .range_scaled_i(ri_range_scaled_q),
+      .half_scaled_i(ri_half_scaled_q),
+      .err_scaled_i(ri_err_scaled),
+      .quotient_o(quotient)
+  );
 
   // a run that stopped at its first pixel at NEAR 0 codes it in the cycle after the start, where
   // the loop has already taken the pixel as Ra; at NEAR 0 the error needs no residues and no
-  // product, which keeps it within that cycle
-  assign fast_step = {2'b00, ri_ix_q} - {2'b00, ri_px};
-  assign fast_step_negated = {2'b00, ri_px} - {2'b00, ri_ix_q};
-  assign fast_scaled = ri_negative_q ? fast_step_negated : fast_step;
+  // product. Both interruption types are reduced at once and the type picks last, because the
+  // type leaves its register late in the whole block
+  wire [SCALED_W-1:0] fast_same;
+  wire [SCALED_W-1:0] fast_above;
+  wire [SCALED_W-1:0] fast_above_negated;
+  wire [SCALED_W-1:0] fast_above_scaled;
+  wire [SCALED_W-1:0] fast_same_reduced;
+  wire [SCALED_W-1:0] fast_above_reduced;
+  wire [SCALED_W-1:0] fast_reduced;
+
+  assign fast_same = {2'b00, ri_ix_q} - {2'b00, value_q};
+  assign fast_above = {2'b00, ri_ix_q} - {2'b00, ri_rb_q};
+  assign fast_above_negated = {2'b00, ri_rb_q} - {2'b00, ri_ix_q};
+  assign fast_above_scaled = ri_negative_q ? fast_above_negated : fast_above;
 
   fb_modred #(
       .WIDTH(SCALED_W)
-  ) u_fast_modred (
-      .err_i  (fast_scaled),
+  ) u_fast_same (
+      .err_i  (fast_same),
       .range_i(ri_range_scaled_q),
       .half_i (ri_half_scaled_q),
-      .err_o  (fast_reduced)
+      .err_o  (fast_same_reduced)
   );
 
+  fb_modred #(
+      .WIDTH(SCALED_W)
+  ) u_fast_above (
+      .err_i  (fast_above_scaled),
+      .range_i(ri_range_scaled_q),
+      .half_i (ri_half_scaled_q),
+      .err_o  (fast_above_reduced)
+  );
+
+  assign fast_reduced = ri_type_q ? fast_same_reduced : fast_above_reduced;
   assign ri_err_wide = emit_merged ? fast_reduced : quotient;
 
   generate
@@ -593,9 +609,6 @@ module fb_run #(
       ri_rb_res_q <= word_above_res_i[stop_pos*MOD_W+:MOD_W];
       ri_type_q <= ri_type;
       ri_negative_q <= ri_negative;
-    end
-    if (advance_i && ri_recon_valid_o) begin
-      ri_err_scaled_q <= ri_err_scaled;
     end
     if (advance_i && emit_interrupt) begin
       ri_write_type_q <= ri_type_q;

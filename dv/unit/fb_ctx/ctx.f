@@ -27,6 +27,7 @@ fb_ctx_model.sv
 ../../../rtl/fb_ctx_recon.v
 ../../../rtl/fb_ctx_fwd.v
 ../../../rtl/fb_ctx_loop.v
+../../../rtl/fb_run_quot.v
 ../../../rtl/fb_run.v
 ../../../rtl/fb_ctx_seq.v
 ../../../rtl/fb_ctx_walk.v
