@@ -69,6 +69,22 @@ module fb_run_quot #(
     end
   endfunction
 
+  // sum of shifted copies of the inverse, written out so that only the offset's own bits are
+  // added
+  function [SCALED_W-1:0] narrow_product;
+    input [NEAR_W-1:0] size;
+    input [SCALED_W-1:0] inverse;
+    integer bit_index;
+    begin
+      narrow_product = {SCALED_W{1'b0}};
+      for (bit_index = 0; bit_index < NEAR_W; bit_index = bit_index + 1) begin
+        if (size[bit_index]) begin
+          narrow_product = narrow_product + (inverse << bit_index);
+        end
+      end
+    end
+  endfunction
+
   // offsets of the reconstruction from Ix, as in the shared quantizer, with their sign kept
   // apart; their size is at most NEAR, so only narrow products are formed
   wire [NEAR_W:0] offset_same;
@@ -78,9 +94,8 @@ module fb_run_quot #(
 
   assign offset_same = offset_of(ix_res_i, same_res_i, near_i);
   assign offset_above = offset_of(ix_res_i, above_res_i, near_i);
-  assign offset_same_term = {{(SCALED_W - NEAR_W) {1'b0}}, offset_same[NEAR_W-1:0]} * inverse_i;
-  assign offset_above_term = {{(SCALED_W - NEAR_W) {1'b0}}, offset_above[NEAR_W-1:0]} *
-      inverse_i;
+  assign offset_same_term = narrow_product(offset_same[NEAR_W-1:0], inverse_i);
+  assign offset_above_term = narrow_product(offset_above[NEAR_W-1:0], inverse_i);
 
   // pixel terms, each held in its own register, so that the choices below act on registers
   // and cannot be moved ahead of the products
