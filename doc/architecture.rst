@@ -101,8 +101,9 @@ the residue of MAXVAL last, because its sum of bit weights takes a cycle of its 
 of readers then loads its own copy of them in the next cycle: the word residues and the gradient quantizers
 of fb_ctx_walk, the bounds and residues of fb_ctx_loop's first stage, its loop stage, its update stage, and
 the scan and the interruption pixel of fb_run. The copies are marked ``keep``, so synthesis does not merge
-them, and no single register drives the residue units of the whole lane. A copy follows its source one
-cycle later. The first pixel of a line is issued five cycles after the line start at the earliest, when every
+them, and no single register drives the residue units of the whole lane. The copies of MAXVAL in
+fb_ctx_loop and fb_run hold only its bits from 8 upward and tie its low byte to ones, because the depth is at
+least 8 bits. A copy follows its source one cycle later. The first pixel of a line is issued five cycles after the line start at the earliest, when every
 copy read at the issue has settled, and it reaches the loop stage two cycles after its issue, when the copies
 of MAXVAL and its residue have settled too. The lane's checker asserts that every copy equals its source
 where it is read. fb_ctx_walk keeps two further copies of its pixel pointer and of its ahead flag, one for the

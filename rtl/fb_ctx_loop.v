@@ -57,6 +57,7 @@ module fb_ctx_loop #(
   `include "fb_sym.vh"
 
   localparam integer PX_W = MAX_BITS;
+  localparam integer MAXVAL_LOW_W = 8;
   localparam integer MOD_W = NEAR_W + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer RANGE_W = MAX_BITS + 1;
@@ -151,7 +152,6 @@ module fb_ctx_loop #(
   (* keep *) reg [THRESH_W-1:0] bound_t2_q;
   (* keep *) reg [THRESH_W-1:0] bound_t3_q;
   (* keep *) reg [NEAR_W-1:0] loop_near_q;
-  (* keep *) reg [PX_W-1:0] loop_maxval_q;
   (* keep *) reg [MOD_W-1:0] loop_maxval_res_q;
   (* keep *) reg [SCALED_W-1:0] update_range_q;
   (* keep *) reg [SCALED_W-1:0] update_half_q;
@@ -166,13 +166,33 @@ module fb_ctx_loop #(
     bound_t2_q <= t2_i;
     bound_t3_q <= t3_i;
     loop_near_q <= near_i;
-    loop_maxval_q <= maxval_i;
     loop_maxval_res_q <= maxval_res_i;
     update_range_q <= range_scaled_i;
     update_half_q <= half_scaled_i;
     update_plain_range_q <= range_i;
     update_inverse_q <= inverse_i;
   end
+
+  // MAXVAL is 2^B - 1 with B at least 8, so its low byte is always ones and only the bits above
+  // it are copied; synthesis folds the constant into the clamps
+  wire [PX_W-1:0] loop_maxval;
+  wire [MAXVAL_LOW_W-1:0] unused_loop_maxval_low;
+
+  assign unused_loop_maxval_low = maxval_i[MAXVAL_LOW_W-1:0];
+
+  generate
+    if (PX_W > MAXVAL_LOW_W) begin : g_loop_maxval_high
+      (* keep *) reg [PX_W-1:MAXVAL_LOW_W] loop_maxval_high_q;
+
+      always @(posedge clk_i) begin
+        loop_maxval_high_q <= maxval_i[PX_W-1:MAXVAL_LOW_W];
+      end
+
+      assign loop_maxval = {loop_maxval_high_q, {MAXVAL_LOW_W{1'b1}}};
+    end else begin : g_loop_maxval_low
+      assign loop_maxval = {PX_W{1'b1}};
+    end
+  endgenerate
 
   // residue arithmetic modulo 2 * NEAR + 1
   wire [MOD_W-1:0] bound_modulus;
@@ -491,7 +511,7 @@ module fb_ctx_loop #(
       .rb_res_i(l_rb_res_q),
       .bc_res_i(l_bc_res_q),
       .near_i(loop_near_q),
-      .maxval_i(loop_maxval_q),
+      .maxval_i(loop_maxval),
       .maxval_res_i(loop_maxval_res_q),
       .cand_c_i(cand_c),
       .cand_c_res_i(cand_c_res),

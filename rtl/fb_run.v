@@ -58,6 +58,7 @@ module fb_run #(
   `include "fb_sym.vh"
 
   localparam integer PX_W = MAX_BITS;
+  localparam integer MAXVAL_LOW_W = 8;
   localparam integer MOD_W = NEAR_W + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer RANGE_W = MAX_BITS + 1;
@@ -137,7 +138,6 @@ module fb_run #(
   // the line head and kept apart from the copies of the loop
   (* keep *) reg [NEAR_W-1:0] scan_near_q;
   (* keep *) reg [NEAR_W-1:0] ri_near_q;
-  (* keep *) reg [PX_W-1:0] ri_maxval_q;
   (* keep *) reg [MOD_W-1:0] ri_maxval_res_q;
   (* keep *) reg [SCALED_W-2:0] ri_range_scaled_q;
   (* keep *) reg [SCALED_W-2:0] ri_half_scaled_q;
@@ -147,13 +147,33 @@ module fb_run #(
   always @(posedge clk_i) begin
     scan_near_q <= near_i;
     ri_near_q <= near_i;
-    ri_maxval_q <= maxval_i;
     ri_maxval_res_q <= maxval_res_i;
     ri_range_scaled_q <= range_scaled_i;
     ri_half_scaled_q <= half_scaled_i;
     ri_range_q <= range_i;
     ri_inverse_q <= inverse_i;
   end
+
+  // MAXVAL is 2^B - 1 with B at least 8, so its low byte is always ones and only the bits above
+  // it are copied; synthesis folds the constant into the clamps
+  wire [PX_W-1:0] ri_maxval;
+  wire [MAXVAL_LOW_W-1:0] unused_ri_maxval_low;
+
+  assign unused_ri_maxval_low = maxval_i[MAXVAL_LOW_W-1:0];
+
+  generate
+    if (PX_W > MAXVAL_LOW_W) begin : g_ri_maxval_high
+      (* keep *) reg [PX_W-1:MAXVAL_LOW_W] ri_maxval_high_q;
+
+      always @(posedge clk_i) begin
+        ri_maxval_high_q <= maxval_i[PX_W-1:MAXVAL_LOW_W];
+      end
+
+      assign ri_maxval = {ri_maxval_high_q, {MAXVAL_LOW_W{1'b1}}};
+    end else begin : g_ri_maxval_low
+      assign ri_maxval = {PX_W{1'b1}};
+    end
+  endgenerate
 
   reg [1:0] state_q;
   reg [1:0] ri_phase_q;
@@ -360,7 +380,7 @@ module fb_run #(
       .px_res_i(ri_px_res),
       .negative_i(ri_negative_q),
       .near_i(ri_near_q),
-      .maxval_i(ri_maxval_q),
+      .maxval_i(ri_maxval),
       .maxval_res_i(ri_maxval_res_q),
       .rx_o(ri_rx),
       .rx_res_o(ri_rx_res),

@@ -326,7 +326,7 @@ bind fb_ctx fb_ctx_chk #(
     .loop_bound_near(u_loop.bound_near_q),
     .l_valid(u_loop.l_valid_q),
     .loop_near_copy(u_loop.loop_near_q),
-    .loop_maxval_copy(u_loop.loop_maxval_q),
+    .loop_maxval_copy(u_loop.loop_maxval),
     .loop_maxval_res_copy(u_loop.loop_maxval_res_q),
     .run_start(run_taken),
     .walk_pos(u_walk.pos_q),
@@ -337,7 +337,7 @@ bind fb_ctx fb_ctx_chk #(
     .walk_ahead_above(u_walk.ahead_above_q),
     .run_scan_near(u_run.scan_near_q),
     .run_ri_near(u_run.ri_near_q),
-    .run_maxval_copy(u_run.ri_maxval_q),
+    .run_maxval_copy(u_run.ri_maxval),
     .*
 );
 bind fb_ctx_loop fb_ctx_loop_chk #(.MAX_BITS(MAX_BITS)) u_loop_chk (.*);
