@@ -115,10 +115,10 @@ run that reaches the end of the stripe-line only advances RUNindex. The interrup
 two run-interruption contexts, which fb_ctxmem keeps beside the regular ones. The interruption pixel is
 reconstructed in the cycle after the run stops. In that cycle fb_run_quot registers the products of Ix, Ra,
 Rb and the size of the reconstruction's offset with the inverse of 2 x NEAR + 1, each in its own register,
-beside the error times 2 x NEAR + 1. The symbol follows at the earliest one cycle later. There the
-interruption type and the sign pick among the registered products, and their sum is the quantized error,
-because the error before its reduction is Ix - Px less the offset. The reduction modulo the range is
-applied to that sum by adding or taking away the range, as the registered error decides. At NEAR 0 a run
+and whether the error times 2 x NEAR + 1 must be raised or lowered by the scaled range. The symbol follows
+at the earliest one cycle later. There the interruption type and the sign pick among the registered
+products, and their sum is the quantized error, because the error before its reduction is Ix - Px less the
+offset. The reduction modulo the range is applied to that sum by adding or taking away the range itself. At NEAR 0 a run
 that stops at its first pixel is handled in the loop's own cycle, and its run end and interruption pixel
 travel as one merged symbol, so a band-start line of a pixel checkerboard still codes one pixel a cycle.
 The error of the merged symbol is reduced for both interruption types at once, and the type picks last.

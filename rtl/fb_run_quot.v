@@ -114,7 +114,16 @@ module fb_run_quot #(
   reg [SCALED_W-1:0] offset_above_q;
   reg offset_same_low_q;
   reg offset_above_low_q;
+
+  // the reduction modulo the range adds or takes away the scaled range, which is the range
+  // itself in the quotient. The bound below which the error is raised is a line constant, kept
+  // in a register of its own, so that only two compares of the registered error remain
   reg [SCALED_W-1:0] err_scaled_q;
+  reg signed [SCALED_W-1:0] low_value_q;
+
+  always @(posedge clk_i) begin
+    low_value_q <= $signed({1'b0, half_scaled_i}) - $signed({1'b0, range_scaled_i});
+  end
 
   always @(posedge clk_i) begin
     if (load_i) begin
@@ -141,22 +150,17 @@ module fb_run_quot #(
   assign offset_term = type_i ? offset_same_q : offset_above_q;
   assign offset_add = (type_i ? offset_same_low_q : offset_above_low_q) ^ negative_i;
 
-  // the reduction modulo the range adds or takes away the scaled range, which is the range
-  // itself in the quotient
   wire signed [SCALED_W-1:0] error;
-  wire signed [SCALED_W-1:0] lifted;
-  wire error_low;
-  wire lifted_high;
+  wire raise;
+  wire lower;
   wire [SCALED_W-1:0] range_wide;
   wire [SCALED_W-1:0] correction;
 
   assign error = err_scaled_q;
-  assign error_low = error < 0;
-  assign lifted = error_low ? (error + $signed({1'b0, range_scaled_i})) : error;
-  assign lifted_high = lifted >= $signed({1'b0, half_scaled_i});
+  assign raise = (error < 0) && (error < low_value_q);
+  assign lower = (error >= 0) && (error >= $signed({1'b0, half_scaled_i}));
   assign range_wide = {{(SCALED_W - RANGE_W) {1'b0}}, range_i};
-  assign correction = (error_low && !lifted_high) ? range_wide :
-      ((!error_low && lifted_high) ? (~range_wide + 1'b1) : {SCALED_W{1'b0}});
+  assign correction = raise ? range_wide : (lower ? (~range_wide + 1'b1) : {SCALED_W{1'b0}});
   assign quotient_o = plus_term - minus_term + (offset_add ? offset_term : (~offset_term + 1'b1)) +
       correction;
 

@@ -702,11 +702,9 @@ module tb_fb_ctx;
       if (u_dut.u_loop.l_regular && u_dut.u_loop.hit_w && !u_dut.u_loop.hit_u) seen_write_forward++;
       if (u_dut.u_loop.u_valid_q && u_dut.u_loop.u_err_scaled_q != u_dut.u_loop.u_fwd.err_reduced)
         seen_reduction++;
-      if (u_dut.u_run.emit_interrupt && !u_dut.u_run.emit_merged && u_dut.u_run.u_quot.error_low &&
-          !u_dut.u_run.u_quot.lifted_high)
+      if (u_dut.u_run.emit_interrupt && !u_dut.u_run.emit_merged && u_dut.u_run.u_quot.raise)
         seen_ri_reduction[0]++;
-      if (u_dut.u_run.emit_interrupt && !u_dut.u_run.emit_merged && !u_dut.u_run.u_quot.error_low &&
-          u_dut.u_run.u_quot.lifted_high)
+      if (u_dut.u_run.emit_interrupt && !u_dut.u_run.emit_merged && u_dut.u_run.u_quot.lower)
         seen_ri_reduction[1]++;
       if (u_dut.run_eol) seen_line_end_run++;
       if (u_dut.run_sym_valid && u_dut.run_sym[59:57] == 3'd4) seen_interrupt[u_dut.run_sym[52]]++;
