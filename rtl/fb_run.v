@@ -218,8 +218,11 @@ module fb_run #(
   assign pos_now = scan_mode ? pos_i : start_pos_i;
   assign last_now = scan_mode ? word_last_i : start_last_i;
   assign index_after_interrupt = (index_q == {RUN_INDEX_W{1'b0}}) ? index_q : (index_q - 1'b1);
-  // a run may start while the last one emits its interruption, which lowers RUNindex
-  assign index_now = scan_mode ? index_q : (emit_interrupt ? index_after_interrupt : run_index_i);
+  // a run may start while the last one emits its interruption, which lowers RUNindex. A start
+  // outside the idle state comes only with that emission, so the state picks the index and the
+  // emission's own terms stay off the segment arithmetic
+  assign index_now = scan_mode ? index_q :
+      ((state_q == RUN_TAIL) ? index_after_interrupt : run_index_i);
   assign segment_now = scan_mode ? segment_q : {SEGMENT_W{1'b0}};
 
   // matches from the position to the end of the word
