@@ -101,8 +101,9 @@ the residue of MAXVAL last, because its sum of bit weights takes a cycle of its 
 of readers then loads its own copy of them in the next cycle: the word residues and the gradient quantizers
 of fb_ctx_walk, the bounds and residues of fb_ctx_loop's first stage, its loop stage, its update stage, and
 the scan and the interruption pixel of fb_run. The copies are marked ``keep``, so synthesis does not merge
-them, and no single register drives the residue units of the whole lane. A copy follows its source one
-cycle later. The first pixel of a line is issued five cycles after the line start at the earliest, when every
+them, and no single register drives the residue units of the whole lane. The copies of MAXVAL in
+fb_ctx_loop and fb_run hold only its bits from 8 upward and tie its low byte to ones, because the depth is at
+least 8 bits. A copy follows its source one cycle later. The first pixel of a line is issued five cycles after the line start at the earliest, when every
 copy read at the issue has settled, and it reaches the loop stage two cycles after its issue, when the copies
 of MAXVAL and its residue have settled too. The lane's checker asserts that every copy equals its source
 where it is read. fb_ctx_walk keeps two further copies of its pixel pointer and of its ahead flag, one for the
@@ -112,12 +113,15 @@ fb_run takes over when the gradients quantize to zero. It compares up to 8 sourc
 run value, completes up to 8 run segments a cycle, and ends a run inside its first word without a rewind. A
 run that reaches the end of the stripe-line only advances RUNindex. The interruption pixel is coded with the
 two run-interruption contexts, which fb_ctxmem keeps beside the regular ones. The interruption pixel is
-reconstructed in the cycle after the run stops, and its error times 2 x NEAR + 1 is registered there. Its
-symbol follows at the earliest one cycle later. The registered error is multiplied by the inverse of
-2 x NEAR + 1 at once, and its reduction modulo the range is applied to the product by adding or taking away
-the range. At NEAR 0 a run that stops at its
-first pixel is handled in the loop's own cycle, and its run end and interruption pixel travel as one merged
-symbol, so a band-start line of a pixel checkerboard still codes one pixel a cycle.
+reconstructed in the cycle after the run stops. In that cycle fb_run_quot registers the products of Ix, Ra,
+Rb and the size of the reconstruction's offset with the inverse of 2 x NEAR + 1, each in its own register,
+and whether the error times 2 x NEAR + 1 must be raised or lowered by the scaled range. The symbol follows
+at the earliest one cycle later. There the interruption type and the sign pick among the registered
+products, and their sum is the quantized error, because the error before its reduction is Ix - Px less the
+offset. The reduction modulo the range is applied to that sum by adding or taking away the range itself. At NEAR 0 a run
+that stops at its first pixel is handled in the loop's own cycle, and its run end and interruption pixel
+travel as one merged symbol, so a band-start line of a pixel checkerboard still codes one pixel a cycle.
+The error of the merged symbol is reduced for both interruption types at once, and the type picks last.
 
 Coder and packer
 ~~~~~~~~~~~~~~~~
