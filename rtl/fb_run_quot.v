@@ -52,8 +52,8 @@ module fb_run_quot #(
   // Ra or Rb by the interruption type, which picks among the products last because it
   // leaves its register late
   function [NEAR_W:0] offset_of;
-    input [MOD_W-1:0] ix_res;
-    input [MOD_W-1:0] px_res;
+    input [MOD_W-1:0] pixel_res;
+    input [MOD_W-1:0] pred_res;
     input [NEAR_W-1:0] near;
     reg signed [RES_W-1:0] modulus;
     reg signed [RES_W-1:0] res_diff;
@@ -61,7 +61,7 @@ module fb_run_quot #(
     reg low;
     begin
       modulus = {1'b0, near, 1'b1};
-      res_diff = $signed({1'b0, ix_res}) - $signed({1'b0, px_res});
+      res_diff = $signed({1'b0, pixel_res}) - $signed({1'b0, pred_res});
       res_wrapped = (res_diff < 0) ? (res_diff + modulus) : res_diff;
       low = res_wrapped > $signed({2'b00, near});
       offset_of = {low, low ? (modulus[NEAR_W-1:0] - res_wrapped[NEAR_W-1:0]) :
