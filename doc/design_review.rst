@@ -53,8 +53,9 @@ that the architecture took and the test or run that covers it. Tests are named a
        in the loop.
      - medium
      - The loop is stated with both registers, lengths and windows are formed per candidate and selected late.
-     - ``make syn-unit UNIT=fb_dlane`` and ``UNIT=fb_dec_lane`` (met alone; the whole block misses, see known
-       issues)
+     - ``make syn-unit UNIT=fb_dlane`` and ``UNIT=fb_dec_lane`` (met alone by 0.04 ns), ``make pnr
+       UNIT=fb_dlane`` (laid out, met at both corners), ``make synth`` (the whole block misses by 0.68 ns on
+       the decoder loop, listed in the known issues)
    * - DR6
      - Reset in mid-traffic with 5 of 16 write beats sent: the interconnect still waits for 11 beats and the next
        burst completes the old one, and read data in flight is taken for new requests.

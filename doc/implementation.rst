@@ -45,37 +45,49 @@ run checks.
 Full design
 -----------
 
-``make synth`` reads the whole design at its default parameters in one run. The table gives four runs. Each
-column names the commit of this repository whose RTL was read.
+``make synth`` reads the whole design at its default parameters in one run. The table gives seven runs.
+Each column names the commit of this repository whose RTL was read.
 
 * Run A, commit bcc2eec: the design before the timing work described here.
 * Run B, RTL of commit c8f648d: the read DMA with its registered sideband, the split packer, and the first
   constant copies of the encoder's and the decoder's loops merged in.
 * Run C, commit ff81449: run B plus the later loop changes of both lanes (the encoder loop's offset formed from
   prepared residues, the decoder's window picked after the shifts) and the packer's coded room.
-* Run D, commit 85e3678: the RTL of this release. Run C plus the decoder's concealment (a line buffer of four
-  slots a lane, the write master's two-word read), its line sequencer, and the decoder's short window moves.
+* Run D, commit 85e3678: run C plus the decoder's concealment (a line buffer of four slots a lane, the write
+  master's two-word read), its line sequencer, and the decoder's short window moves.
+* Run E, commit 6d62991: run D plus the encoder loop that picks its reconstruction among values formed for
+  every candidate context, with the residues formed in a stage in front of the walker, and the split line
+  buffer.
+* Run F, commit 50a7b45: run E plus the decoder loop that forms its code values and their products once a k,
+  reconstructs every case of the median before Ra selects it, and registers the returned payload beat before
+  the bit fetch places it.
+* Run G, commit 9631a2b: run F plus the late take select of the concealment writer, the split of the
+  decoder's line control, the run interruption's quotient formed from products registered a cycle ahead,
+  and MAXVAL copies that keep only the bits from 8 upward. The release differs from this commit only by the
+  names of two function inputs in ``fb_run_quot``.
 
-=====================================  =============  =============  =============  =============
-Figure                                 Run A          Run B          Run C          Run D
-=====================================  =============  =============  =============  =============
-Cells                                  2,287,302      2,437,803      2,447,694      2,486,981
-Registers                              385,546        394,443        394,880        398,034
-Area, cells and macros (mm\ :sup:`2`)  52.17          53.91          53.93          57.47
-Slack, estimate of the layout (ns)     -3.83          -4.75          -4.15          -3.54
-Worst slack, ideal clocks, unrepaired  -8.38          -9.87          -9.66          -8.77
-Processor time (minutes)               16             18             22             25
-Wall time (minutes)                    15             36             32             16
-Peak memory (GB)                       7.3            7.9            8.2            9.0
-=====================================  =============  =============  =============  =============
+=====================================  =========  =========  =========  =========  =========  =========  =========
+Figure                                 Run A      Run B      Run C      Run D      Run E      Run F      Run G
+=====================================  =========  =========  =========  =========  =========  =========  =========
+Cells                                  2,287,302  2,437,803  2,447,694  2,486,981  2,596,759  2,987,469  2,984,745
+Registers                              385,546    394,443    394,880    398,034    409,524    411,211    411,283
+Area, cells and macros (mm\ :sup:`2`)  52.17      53.91      53.93      57.47      59.05      62.62      62.85
+Slack, estimate of the layout (ns)     -3.83      -4.75      -4.15      -3.54      -1.68      -0.13      -0.68
+Worst slack, ideal clocks, unrepaired  -8.38      -9.87      -9.66      -8.77      -5.86      -4.05      -4.57
+Processor time (minutes)               16         18         22         25         15         21         24
+Wall time (minutes)                    15         36         32         16         9          13         12
+Peak memory (GB)                       7.3        7.9        8.2        9.0        8.4        9.1        9.3
+=====================================  =========  =========  =========  =========  =========  =========  =========
 
-Runs A to C use 128 x 2P_256x32 (12.32 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros. Run D
-uses 160 x 2P_256x32 (15.40 mm\ :sup:`2`), because every decoder lane's line buffer holds four reconstructed
-slots, and the same 64 x 2P_64x32. The wall times of runs B to D were taken while the machine was shared with
+Runs A to C use 128 x 2P_256x32 (12.32 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros. Runs
+D to G use 160 x 2P_256x32 (15.40 mm\ :sup:`2`), because every decoder lane's line buffer holds four
+reconstructed slots, and the same 64 x 2P_64x32. The wall times were taken while the machine was shared with
 other jobs, so only the processor time compares between runs.
 
-The clock is missed in every run, so the block does not yet meet its timing requirement. The worst paths are
-listed under `Worst paths`_.
+The clock is missed in every run, so the block does not meet its timing requirement in synthesis. The best
+run is F, 0.13 ns (1.1% of the period) short on the estimate of the layout. Run G, with more of the loops' work moved ahead, came out 0.68 ns
+short. Runs of nearly the same RTL differ by up to about 0.5 ns, because synthesis chooses its structures
+afresh each time. The worst paths of runs E to G are listed under `Worst paths`_.
 
 Most registers are the context stores. Every lane keeps its 9 banks of 41 contexts in flip-flops, and every
 decoder lane keeps k beside them in a second store of the same shape. The loop reads a whole row of 9
@@ -173,32 +185,59 @@ meet the clock in the whole block.
 Units
 -----
 
-Each unit was synthesized alone by ``make syn-unit UNIT=name``. The rows of fb_dlane, fb_enc_lane and
-fb_dec_lane were measured on the RTL of this release (commit 85e3678, run D above). The rows of fb_rdma, fb_genc
-and fb_txmux were measured on the RTL of commit ff81449 (run C), and those of fb_pack and fb_ctx on commit
-f3f55f4, which differs from ff81449 only by a copy of one register in fb_pack. The other rows (fb_csr,
-fb_linebuf, fb_rate, fb_rxparse, fb_wdma) are from earlier runs and were not run again on the RTL of this
-release, in which fb_linebuf, fb_rxparse and fb_wdma have changed. ``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are
-one whole lane each. Ports of a unit carry the 2.5 ns delays of the block's own ports, so a path that enters or
-leaves a unit is timed more strictly than it is inside the block.
+Each unit was synthesized alone by ``make syn-unit UNIT=name``, every row on the RTL of this release. The rows
+of fb_run, fb_ctx, fb_dlane, fb_enc_lane and fb_dec_lane were measured on commit 9631a2b (run G above), and
+the other rows on commit 50a7b45 (run F), whose RTL of those units is the same as the release's.
+``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each.
+The ports of a unit carry the 2.5 ns delays of the block's own ports. Inside the block a path between two
+units has one period for both parts, which no unit run checks.
 
 ===========  =======  ===================  ===========================  ==========
 Unit           Cells  Area (mm\ :sup:`2`)  SRAM macros                  Slack (ns)
 ===========  =======  ===================  ===========================  ==========
 fb_csr         5,301                0.096  none                               0.48
 fb_rdma        7,519                0.121  none                               2.36
-fb_linebuf    10,661                0.983  4 x 2P_256x32, 8 x 2P_64x32        0.45
-fb_ctx       116,128                1.835  none                               0.05
+fb_linebuf    10,649                0.981  4 x 2P_256x32, 8 x 2P_64x32        1.03
+fb_ctx       124,080                1.978  none                              -1.54
+fb_run         7,383                0.083  none                               0.08
 fb_genc        2,710                0.042  none                               0.25
 fb_pack       12,174                0.569  4 x 2P_256x32                      0.47
 fb_rate        3,568                0.044  none                               1.25
 fb_txmux       1,152                0.017  none                               3.89
-fb_rxparse    19,789                3.402  32 x 2P_256x32                     0.49
-fb_dlane     163,370                2.445  none                               0.11
-fb_wdma       18,932                0.301  none                               0.60
-fb_enc_lane  142,689                3.441  8 x 2P_256x32, 8 x 2P_64x32        0.05
-fb_dec_lane  171,057                3.337  8 x 2P_256x32                      0.02
+fb_rxparse    19,783                3.402  32 x 2P_256x32                     0.88
+fb_dlane     198,205                2.760  none                               0.04
+fb_wdma       22,229                0.339  none                               0.43
+fb_enc_lane  149,930                3.576  8 x 2P_256x32, 8 x 2P_64x32        0.22
+fb_dec_lane  205,746                3.660  8 x 2P_256x32                      0.04
 ===========  =======  ===================  ===========================  ==========
+
+The fb_ctx row is not a timing of the unit by the estimate of the layout. In that run synthesis kept the RAM
+wrapper of the context store as a module of its own and then timed the whole unit with longer wires and less
+repair, which puts the loop's path from Ra into the update stage's scaled error
+(``u_loop.ra_bound_q`` to ``u_loop.u_err_scaled_q``) 1.54 ns short. The same unit meets inside fb_enc_lane by
+0.22 ns, and laid out alone by ``make pnr`` it meets by 0.60 ns at the slow corner (see `Layout`_).
+
+Margin of the loops
+~~~~~~~~~~~~~~~~~~~
+
+A lane that meets 80 MHz alone by a few hundredths of a nanosecond misses inside the block (see `Whole block
+against one lane`_), so each lane was also synthesized at a period of 10.5 ns, with the same libraries and
+constraints otherwise. These probes ran ``make syn-unit UNIT=name`` with ``SYN_SDC`` pointing at a copy of
+``syn/fb.sdc`` whose period was changed, and no such copy is part of the repository.
+
+===========  ===========  ===========  ===============  ================================================
+Unit         Commit       Slack        Commit           Worst path of the later run
+             cc62718      later
+===========  ===========  ===========  ===============  ================================================
+fb_enc_lane  -1.31 ns     -1.05 ns     4e4f3c4          loop stage, Ra to the update stage's scaled error
+fb_dec_lane  -2.08 ns     -0.07 ns     1da4044          zero count and forwarded bias flags into Ra
+fb_dlane     -1.71 ns     +0.009 ns    5f03b94          zero count into the forwarded k
+===========  ===========  ===========  ===============  ================================================
+
+Commits 4e4f3c4 and 1da4044 hold the release's logic of their lane. Commit 5f03b94 is fb_dlane before the
+late take select and the split of its line control, which were not probed again. The best figure of the
+encoder lane was +0.49 ns, on commit d29530f, before the later changes of the run unit and the residues.
+Neither lane meets the probe on the release RTL.
 
 Worst paths
 -----------
@@ -206,7 +245,20 @@ Worst paths
 Paths of the full design
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-In run D, on the RTL of this release, one group misses the clock: the encoder loop, from the update stage's
+In run G, on the RTL of this release, only the decoder loop misses the clock. Its worst path runs from the
+registered zero count of the bit fetch (``g_dec[7].u_dec_lane.u_dlane.u_fetch.zeros_o``) to the reconstructed
+pixel (``u_dlane.u_ctl.wr_pixel_q``) at -0.68 ns, and the next ones from the Rb copy of the read stage
+(``u_dlane.u_loop.d_rb_q``) to ``wr_pixel_q`` and ``u_dlane.u_ctl.ra_q`` at -0.66 ns. Every other group of the
+run's list meets: the receive port into the parser's header check by 0.04 ns and the receive port into a
+lane's packet descriptor by 0.35 ns. No encoder path is among the worst. With ideal clocks and before repair
+the worst endpoint is the decoder's run index (``u_dlane.u_fwd.u_ctxmem.run_index_q`` to
+``u_fwd.run_j_after_q``, -4.57 ns). In run F the worst path was the decoder loop from ``u_dlane.ra_q`` to
+``u_dlane.wr_pixel_q`` (-0.13 ns), followed by the forwarded bias flags (``u_fwd.pend_below_q``) into Ra
+(-0.05 ns). In run E it was the receive store's read data, from a macro of ``u_rxparse`` into the decoder's bit
+fetch (``u_dlane.u_fetch.tail_o``, -1.68 ns), which run F removed by registering the payload beat before it
+is placed. The encoder loop's forwarded context into Ra, the worst path of runs A to D, left the list in run E.
+
+In run D one group misses the clock: the encoder loop, from the update stage's
 copy of the range (``g_enc[3].u_enc_lane.u_ctx.u_loop.update_range_q``) through the forwarded context of the
 next pixel to the Ra register (``u_ctx.u_loop.ra_q``) and the reconstructed pixel (``u_ctx.px_data_q``), at
 -3.54 ns. Every other group of the run's list meets: the receive port path into the parser by 0.64 ns and the
@@ -248,28 +300,16 @@ followed by the receive port path (-0.67 ns). In run A it was the encoder loop f
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
 
-Every unit meets the clock alone. On commit f3f55f4, before the decoder's last loop change, fb_dlane and
-fb_dec_lane missed by 0.05 ns and 0.09 ns; on the RTL of this release they meet by 0.11 ns and 0.02 ns, with
-``ra_q`` to ``u_fetch.tail_o`` and ``u_fwd.written_k_q`` to ``u_fwd.pend_below_q`` as their worst paths. The
-paths under 0.3 ns of slack on commit f3f55f4 are these.
-
-===========  ===========================  ============================  ===================================================  =====
-Unit         From                         To                            Logic                                                Slack
-===========  ===========================  ============================  ===================================================  =====
-fb_dec_lane  ``u_dlane.d_rb_q``           ``u_dlane.ra_q``              decoder loop from the Rb copy to the reconstruction  -0.09
-fb_dlane     ``d_rb_q``                   ``ra_q``                      decoder loop from the Rb copy to the reconstruction  -0.05
-fb_ctx       ``u_walk.res_near_q``        ``u_loop.p1_rc_res_q``        residue of Rc modulo 2 NEAR + 1                       0.05
-fb_enc_lane  ``u_ctx.u_walk.pos_src_q``   ``u_ctx.u_loop.p1_ix_res_q``  pixel select by the walker and its residue            0.05
-fb_wdma      ``u_pack.lane_q``            ``u_pack.u_beats`` store      lane select, shift into the beat store                0.01
-fb_genc      ``pack_tok_ready_i`` (port)  ``map_payload_q``             enable of the output stage                            0.25
-===========  ===========================  ============================  ===================================================  =====
-
-The fb_genc row was measured on commit ff81449, the fb_wdma row in an earlier run, and the others on commit
-f3f55f4. fb_rdma and fb_pack have left the list. The worst path of fb_rdma is now one lane's own burst length
-and address add, with 2.36 ns to spare by the estimate and 1.18 ns with ideal clocks before repair. The worst
-path of fb_pack runs from the ``genc_tok_len_i`` port through the token shift into the coded accumulator, with
-0.47 ns by the estimate and 0.12 ns with ideal clocks before repair. Inside the lane that port is driven by a
-register of fb_genc.
+On the RTL of this release fb_dec_lane and fb_dlane meet by 0.04 ns, with the zero count of the bit fetch
+into the reconstructed pixel (``u_dlane.u_fetch.zeros_o`` to ``u_dlane.u_ctl.wr_pixel_q``) and the k store's
+override into the forwarded k (``u_fwd.u_kmem.override_valid_q`` to ``u_fwd.pend_k_q``) as their worst paths.
+fb_enc_lane meets by 0.22 ns, with the loop's select of the next pixel into the run unit's interruption type
+(``u_ctx.u_loop.l_x_q`` to ``u_ctx.u_run.ri_type_q``) as its worst path. fb_run alone meets by 0.08 ns, from
+the interruption pixel (``ri_ix_q``) to its symbol output port, which inside the lane is a register of fb_ctx.
+The worst path of fb_wdma runs from its container register through the shift into the beat store, that of
+fb_genc from the ``pack_tok_ready_i`` port into the output stage, and that of fb_pack from the
+``genc_tok_len_i`` port through the token shift into the coded accumulator. Inside the lane both ports are
+driven by registers.
 
 The two loops are the paths that limit the clock. The others are a shift, an add or a select, well short of
 the period, and sit near zero because synthesis spends the spare time on area (see `Timing figures`_).

@@ -10,18 +10,22 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Item
      - Reason
    * - Full-design timing
-     - ``make synth`` misses 80 MHz at the slow corner by 3.54 ns on the synthesis estimate of the layout, on the
-       RTL of this release (*Frogbit-LS implementation*, section "Full design", run D). The per-line constants
-       of both loops are now held in copies beside their readers, the read DMA registers its sideband, and every
-       unit meets alone, but with the longer wires of the whole block the encoder loop still misses: the
-       forwarded context of the next pixel through the reconstruction to Ra. With ideal clocks the decoder loop
-       is as far out. Two whole-block attempts on merged changes (-4.75 ns and -4.15 ns) came before the release
-       run; the fix that would close the block, more of each loop's work moved ahead of it, is not made.
-   * - Unit timing margin of the loops
-     - ``make syn-unit`` meets 80 MHz for fb_dlane, fb_dec_lane, fb_ctx and fb_enc_lane by 0.11 ns or less.
-       Synthesis spends spare time on area, so a probe at 11.5 ns was run on the branches before the release:
-       the encoder lane met it, the decoder lane missed it by 0.38 ns, so the decoder loop has less than 1 ns
-       of margin for the wires of the whole block.
+     - ``make synth`` misses 80 MHz at the slow corner on the synthesis estimate of the layout. The best of the
+       three runs made on the redesigned loops is 0.13 ns short (run F, commit 50a7b45), and the release RTL is
+       0.68 ns short (run G), both on the decoder loop's path into the reconstructed pixel (*Frogbit-LS
+       implementation*, sections "Full design" and "Worst paths"). The earlier release was 3.54 ns short. After
+       these attempts the miss stands at its best figure. The layout of each unit meets timing at both corners,
+       but the block is not laid out whole.
+   * - Margin of the loops
+     - At a 10.5 ns probe of ``make syn-unit`` the encoder lane misses by 1.05 ns (the loop stage, Ra to the
+       update stage's scaled error) and the decoder lane by 0.07 ns (*Frogbit-LS implementation*, section
+       "Margin of the loops"). The update stage's A path needs the quotient of an error formed from Px in the
+       loop stage, so moving it ahead would put a multiplier behind Px.
+   * - Context unit alone
+     - ``make syn-unit UNIT=fb_ctx`` reports 1.54 ns short, because in that run synthesis keeps the context
+       store's RAM wrapper as a module of its own and times the unit as a whole with longer wires and less
+       repair. The same unit meets by 0.22 ns inside ``make syn-unit UNIT=fb_enc_lane`` and by 0.60 ns at the
+       slow corner when laid out by ``make pnr``.
    * - Compression at RESTART_LINES 16
      - Measured by ``make compression`` at NEAR 0: the payload is above 105% of the JPEG-LS encoder's scan data
        on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%) and phantom (106.0%). With one
@@ -65,6 +69,11 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        is waived, because no test can observe it and no proof was made. The reason is in
        ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of ``conceal_meets_decode``, not
        by a data check.
-   * - Module size
-     - fb_dlane.v (968 lines), fb_ctx_loop.v (722) and fb_linebuf.v (687) are above the guide of about 600
-       lines. Most of fb_dlane.v is declarations and the port lists of its ten sub-modules.
+   * - Sign-off checks of the layouts
+     - Only the router's DRC count was checked. The PDK's own DRC and LVS decks were not run on any unit, the
+       block is laid out unit by unit and never whole, and no routed netlist was simulated.
+   * - Netlist simulation
+     - ``make netsim`` runs the reset check and one loopback test on a synthesized netlist of the whole block,
+       without the bound checkers and without the comparison of the context stores, which need the RTL's
+       hierarchy. ``axi_wlast_o`` and ``tx_tlast_o`` are unknown after a reset until the first beat, because
+       their registers have no reset. Both are qualified by their valid, which is low.
