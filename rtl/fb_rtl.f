@@ -11,7 +11,6 @@ rtl/fb_jtab.v
 rtl/fb_gradq.v
 rtl/fb_gradq_bound.v
 rtl/fb_gradq_sel.v
-rtl/fb_med.v
 rtl/fb_ksel.v
 rtl/fb_modred.v
 rtl/fb_resid_table.v

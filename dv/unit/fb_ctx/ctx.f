@@ -5,7 +5,6 @@ fb_ctx_model.sv
 ../../../rtl/fb_gradq.v
 ../../../rtl/fb_gradq_bound.v
 ../../../rtl/fb_gradq_sel.v
-../../../rtl/fb_med.v
 ../../../rtl/fb_ksel.v
 ../../../rtl/fb_jtab.v
 ../../../rtl/fb_resid_table.v

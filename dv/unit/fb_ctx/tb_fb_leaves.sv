@@ -34,14 +34,6 @@ module tb_fb_leaves;
     return 4;
   endfunction
 
-  function automatic int ref_med(input int a, input int b, input int c);
-    int mx = (a > b) ? a : b;
-    int mn = (a < b) ? a : b;
-    if (c >= mx) return mn;
-    if (c <= mn) return mx;
-    return a + b - c;
-  endfunction
-
   function automatic int ref_k(input longint a, input int n);
     int k = 0;
     while ((longint'(n) << k) < a) k++;
@@ -129,7 +121,6 @@ module tb_fb_leaves;
   logic [15:0] ra, rb, rc;
   logic [8*CMP_W-1:0] bounds;
   logic [3:0] q_late;
-  logic [15:0] px_med;
 
   fb_gradq #(
       .MAX_BITS(MAX_BITS)
@@ -159,15 +150,6 @@ module tb_fb_leaves;
       .value_i(ra),
       .bounds_i(bounds),
       .q_o(q_late)
-  );
-
-  fb_med #(
-      .MAX_BITS(MAX_BITS)
-  ) u_med (
-      .ra_i(ra),
-      .rb_i(rb),
-      .rc_i(rc),
-      .px_o(px_med)
   );
 
   logic [21:0] k_a;
@@ -405,7 +387,6 @@ module tb_fb_leaves;
       #1;
       check("gradq", sext(q_direct, 4), ref_quant(int'(rc) - int'(ra), n, t1, t2, t3));
       check("gradq late", sext(q_late, 4), ref_quant(int'(rc) - int'(ra), n, t1, t2, t3));
-      check("med", px_med, ref_med(ra, rb, rc));
 
       // k and J
       k_n = rand_range(1, 64);

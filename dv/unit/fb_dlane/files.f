@@ -9,7 +9,6 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_range.v
 ../../../rtl/fb_ksel.v
 ../../../rtl/fb_jtab.v
-../../../rtl/fb_med.v
 ../../../rtl/fb_gradq.v
 ../../../rtl/fb_gradq_bound.v
 ../../../rtl/fb_gradq_sel.v
