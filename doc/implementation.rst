@@ -345,8 +345,12 @@ and no setup or hold slack is negative at either corner. ``syn/pnr/results.py`` 
 each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a report that is missing or
 cannot be read.
 
-Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), on
-the RTL of commit cc62718, and every unit passes. Each row was measured by ``make pnr UNIT=name``. Cells are
+Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
+every unit passes. Each row was measured by ``make pnr UNIT=name`` on RTL that is the release's. The rows of
+fb_run, fb_ctx and fb_linebuf were laid out on commit 9631a2b, that of fb_dlane on commit f35bec0, and the
+other rows on commit cc62718, whose RTL of those units is the same as the release's. The lane units fb_ctx and
+fb_dlane are synthesized for layout with their registers kept as written and without the rewrites that are
+hardest to prove, so that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Cells are
 counted after layout without fill cells, so they include the flow's port, repair, clock tree and hold
 buffers, tie cells and antenna diodes. Area is that of the cells and macros, and utilization is that area
 over the core. Slack is in nanoseconds. Time is the wall time of synthesis and layout together, taken while
@@ -363,30 +367,28 @@ fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.25
 fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    1.5
 fb_wdma     full     22,261   34,435       0           0.463   61.6  3.343  0.411  5.916  0.197    0    2.3
 fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0    2.3
-fb_linebuf  full     10,645   21,332      12           1.101   33.8  4.654  0.461  7.200  0.203    0    2.2
+fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    3.5
 fb_rxparse  full     19,782   48,170      32           3.697   32.6  0.918  0.192  6.140  0.077    0    5.6
-fb_run      full      6,117    7,128       0           0.075   50.3  0.414  0.243  4.416  0.193    0    1.8
-fb_ctx      full    116,207  167,552       0           2.378   58.3  0.427  0.498  6.656  0.156    0    5.5
-fb_dlane    full    163,533  224,290       0           3.062   56.4  0.018  0.759  5.796  0.153    0    5.6
+fb_run      full      7,357    8,773       0           0.096   52.4  1.330  0.310  4.777  0.193    0    2.7
+fb_ctx      full    126,600  183,513       0           2.593   58.4  0.159  0.556  6.264  0.171    0    5.9
+fb_dlane    full    213,941  281,208       0           3.588   55.5  0.265  0.683  5.537  0.168    0   11.6
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 
 The units with SRAM macros hold the least hold slack at the fast corner, because the macros' own hold times
-at their pins (0.31 ns at the fast corner) must be covered by buffers. In the first run of fb_linebuf the
-hold repair after global routing met 0.2 ns on its estimate of the wires, but the routed layout missed hold
-at a macro address pin by 0.035 ns at the fast corner. Hold is therefore checked on the extracted routed
-layout before fill, and where it is missed it is repaired there and the layout is routed again
-(``syn/pnr/route_hold.tcl``). The row above is the second run, in which this step inserted hold buffers at 122
-ends and the router then reached no violation. In every other unit the routed layout met hold, so the step
-changed nothing. fb_txmux to fb_pack and fb_rxparse were laid out before the step was added. Their hold
-slack on the finished layout is positive, so the step would not have acted on them.
+at their pins (0.31 ns at the fast corner) must be covered by buffers. In a first run of fb_linebuf, on
+commit cc62718, the hold repair after global routing met 0.2 ns on its estimate of the wires, but the routed
+layout missed hold at a macro address pin by 0.035 ns at the fast corner. Hold is therefore checked on the
+extracted routed layout before fill, and where it is missed it is repaired there and the layout is routed
+again (``syn/pnr/route_hold.tcl``). In the run of the table the routed layout of fb_linebuf met hold with
+0.068 ns before fill, so the step changed nothing, as in every other unit. fb_txmux to fb_pack and
+fb_rxparse were laid out before the step was added. Their hold slack on the finished layout is positive, so
+the step would not have acted on them.
 
-The least setup slack is that of fb_dlane, 0.018 ns at the slow corner. Its worst path enters at the packet
-read data (``rxp_rd_data_i``) and runs through the bit fetch's slot placement and window to
-``u_fetch.tail_o``, about 50 cells after the port. The unit's ports carry the 2.5 ns delay of the block's
-ports, but inside the block this port is the read data of the receive parser's SRAM macro, which arrives about
-7.2 ns after the clock at the slow corner. By that figure the path would miss the clock inside the block; this
-is reasoned from the macro's timing and was not measured, because the block is not laid out whole. fb_ctx and fb_dlane hold the loops
-that set the clock and are being redesigned, so their rows describe the RTL of commit cc62718 only.
+The least setup slack is that of fb_ctx, 0.16 ns at the slow corner, and then that of fb_dlane, 0.27 ns.
+These two units hold the loops that set the clock. The packet read data of fb_dlane (``rxp_rd_data_i``),
+which inside the block is the read data of the receive parser's SRAM macro and arrives about 7.2 ns after
+the clock, is registered before the bit fetch places it, so no path from that port runs through the fetch's
+logic.
 
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
@@ -403,11 +405,12 @@ Not run
 
 The following were not run, and no figure of this document comes from them:
 
-* place and route, and timing after it;
-* the fast corner, hold timing and power;
-* equivalence of a netlist with the RTL;
-* simulation of a netlist;
-* synthesis of any build other than LANES 8 and MAX_BITS 16.
+* layout of the whole block, and timing between units after layout;
+* power analysis beyond the layout flow's own reports;
+* the PDK's own DRC and LVS decks;
+* synthesis by ``make synth`` of any build other than LANES 8 and MAX_BITS 16 (the builds at fewer lanes of
+  `Whole block against one lane`_ and the reduced build of `Netlist simulation`_ used the same script by
+  hand or by their own targets).
 
 Equivalence and netlist simulation
 ----------------------------------
@@ -498,19 +501,28 @@ fb_csr        8,454  none                                 614           0       
 fb_rdma      10,934  none                                 418           0         7  equivalent
 fb_wdma      34,435  none                                 382           0        33  equivalent
 fb_pack      18,308  4 x 2P_256x32                        160       1,232        21  equivalent
-fb_linebuf   20,296  4 x 2P_256x32, 8 x 2P_64x32          607       1,920        14  equivalent
+fb_linebuf   20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         5  equivalent
 fb_rxparse   48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
-fb_run        7,128  none                                 177           0       164  equivalent
-fb_ctx      167,552  none                                 351           0     2,984  no answer
-fb_dlane    224,290  none                                 294           0     2,941  no answer
+fb_run        8,773  none                                 177           0        55  equivalent
+fb_ctx      183,513  none                                 351           0     2,320  equivalent
+fb_dlane    281,208  none                                 294           0     3,600  no answer
 ===========  ======  ===========================  ===========  ==========  ========  ==========
 
-The routed lane units were run from a reset (``EQ_RESET=rst_ni=0``) with a budget of 3,000 s, and neither
-was proved, so both checks fail. fb_ctx ended with 60 output bits open, and fb_dlane without a relation
-between the registers. Their layout synthesis does not keep the registers as ``EQ_SYN_PROVABLE`` does.
+The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
+were not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s. fb_ctx ended with 60 output
+bits open, and fb_dlane without a relation between the registers. ``make pnr`` therefore synthesizes the two
+lane units with their registers kept as written and without the rewrites that are hardest to prove, as
+``EQ_SYN_PROVABLE`` does. The rows of fb_ctx and fb_dlane above are the routed netlists of that synthesis on
+the release RTL, checked from a reset with the budget of 3,600 s. fb_ctx was proved in 2,320 s. fb_dlane was
+not proved, because the search found no relation between the registers within the budget, so its check
+fails. A netlist of fb_dlane from ``make eq-syn`` with the registers kept, on the RTL of commit cc62718
+before the loop redesign, was proved in 1,672 s (the table above), but the routed netlist of the release was
+not.
 
-The cells are those of the routed netlist, as the layout flow reports them, and the RTL is that of commit
-cc62718. The routed fb_txmux netlist holds 1,425 buffers and 134 hold delay cells that synthesis did not place.
+The cells are those of the routed netlist, as the layout flow reports them. The rows of fb_run, fb_linebuf,
+fb_ctx and fb_dlane are from the layouts of `Layout`_ on the release RTL, and the other rows from the
+layouts of commit cc62718, whose RTL of those units is the same. The routed fb_txmux netlist holds 1,425
+buffers and 134 hold delay cells that synthesis did not place.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -537,6 +549,8 @@ Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BIT
 ``make netsim-syn`` with the script of ``make eq-syn`` and the block's constraints (302,390 cells, 51,847
 registers), and then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034
 registers, as in run D of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner.
+The full-size checks were run again on the netlist of run G (2,984,745 cells, 411,283 registers), whose RTL is
+the release's, and both passed.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
@@ -546,6 +560,9 @@ LANES 1, MAX_BITS 8   Loopback test ``random_42``        ``make netsim-test``   
 LANES 1, MAX_BITS 8   Register test ``reg_reset_l1_m8``  ``make netsim-test NETSIM_TEST=reg_reset_l1_m8``      pass
 LANES 8, MAX_BITS 16  Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
 LANES 8, MAX_BITS 16  Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+Run G, release RTL    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run G, release RTL    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``loopback_one_band``
 ====================  =================================  ====================================================  ======
 
@@ -572,11 +589,9 @@ Not run
 ~~~~~~~
 
 * ``make eq-all`` as one target. The routed units were checked one by one with ``make eq`` as their netlists
-  appeared, on the layout results of commit cc62718, and the routed lane units from a reset only.
+  appeared, and the routed lane units from a reset only.
 * An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
-* A routed netlist of the lane units from a synthesis that keeps its registers (``EQ_SYN_PROVABLE``), which is
-  the only form of fb_ctx and fb_dlane that was proved.
 * Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
   synthesized netlists without delays.
-* More than one top-level test a build on a netlist, the bound checkers, and the comparison of the context
-  stores.
+* More than one top-level test a build on a netlist, the bound checkers other than the receive wait checker,
+  which sees only the block's ports, and the comparison of the context stores.

@@ -1013,15 +1013,13 @@ finding.
 ===============  ==============  ==============  ===========
 Measure          Hit             Total           Coverage
 ===============  ==============  ==============  ===========
-Lines            3,038           3,058           99.3%
-Branches         1,743           1,761           99.0%
-Cover points     27              28              the other is waived
+Lines            3,217           3,238           99.4%
+Branches         1,826           1,845           99.0%
+Cover points     28              29              the other is waived
 Covergroup bins  13              13              all
 ===============  ==============  ==============  ===========
 
-These figures are from a run of the script of ``make coverage`` on this release, with three simulations at a
-time. The lines
-still missed are the decoder lane's exits on a run or an interruption error out of range (``malformed_payload``
+These figures are from a run of ``make coverage`` on the RTL of this release. The lines still missed are the decoder lane's exits on a run or an interruption error out of range (``malformed_payload``
 reaches only the exhausted payload), two arms of the read sequencer (an encoder start while it is busy and one
 path of the configuration error), the virtual buffer's saturation at its top, a read of the context store in the cycle of
 a reset, and the default arms of state registers.
