@@ -357,8 +357,8 @@ over the core. Slack is in nanoseconds. Time is the wall time of synthesis and l
 other heavy jobs shared the machine.
 
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
-Unit        Size  Synthesis    Cells  Macros            Area  Util.  Setup   Hold  Setup   Hold  DRC   Time
-                      cells                   (mm\ :sup:`2`)    (%)   slow   slow   fast   fast       (min)
+Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
+                  cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 fb_txmux    full      1,152    2,671       0           0.029   25.7  6.244  0.259  6.805  0.197    0    1.8
 fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.2
@@ -491,22 +491,22 @@ The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages
 checked with ``make eq UNIT=name`` as each became available. They hold the buffers, hold delay cells and
 resized cells of layout.
 
-===========  ======  ===========================  ===========  ==========  ========  ==========
-Unit          Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
-===========  ======  ===========================  ===========  ==========  ========  ==========
-fb_txmux      2,671  none                                 141           0         5  equivalent
-fb_rate       4,478  none                                  40           0         2  equivalent
-fb_genc       3,898  none                                 134           0         2  equivalent
-fb_csr        8,454  none                                 614           0         3  equivalent
-fb_rdma      10,934  none                                 418           0         7  equivalent
-fb_wdma      34,435  none                                 382           0        33  equivalent
-fb_pack      18,308  4 x 2P_256x32                        160       1,232        21  equivalent
-fb_linebuf   20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         5  equivalent
-fb_rxparse   48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
-fb_run        8,773  none                                 177           0        55  equivalent
-fb_ctx      183,513  none                                 351           0     2,320  equivalent
-fb_dlane    281,208  none                                 294           0     3,600  no answer
-===========  ======  ===========================  ===========  ==========  ========  ==========
+===========  =======  ===========================  ===========  ==========  ========  ==========
+Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
+===========  =======  ===========================  ===========  ==========  ========  ==========
+fb_txmux       2,671  none                                 141           0         5  equivalent
+fb_rate        4,478  none                                  40           0         2  equivalent
+fb_genc        3,898  none                                 134           0         2  equivalent
+fb_csr         8,454  none                                 614           0         3  equivalent
+fb_rdma       10,934  none                                 418           0         7  equivalent
+fb_wdma       34,435  none                                 382           0        33  equivalent
+fb_pack       18,308  4 x 2P_256x32                        160       1,232        21  equivalent
+fb_linebuf    20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         5  equivalent
+fb_rxparse    48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
+fb_run         8,773  none                                 177           0        55  equivalent
+fb_ctx       183,513  none                                 351           0     2,320  equivalent
+fb_dlane     281,208  none                                 294           0     3,600  no answer
+===========  =======  ===========================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
 were not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s. fb_ctx ended with 60 output
