@@ -57,7 +57,6 @@ module fb_ctx_loop #(
   `include "fb_sym.vh"
 
   localparam integer PX_W = MAX_BITS;
-  localparam integer MAXVAL_LOW_W = 8;
   localparam integer MOD_W = NEAR_W + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer RANGE_W = MAX_BITS + 1;
@@ -173,26 +172,16 @@ module fb_ctx_loop #(
     update_inverse_q <= inverse_i;
   end
 
-  // MAXVAL is 2^B - 1 with B at least 8, so its low byte is always ones and only the bits above
-  // it are copied; synthesis folds the constant into the clamps
+  // MAXVAL copy beside the clamps
   wire [PX_W-1:0] loop_maxval;
-  wire [MAXVAL_LOW_W-1:0] unused_loop_maxval_low;
 
-  assign unused_loop_maxval_low = maxval_i[MAXVAL_LOW_W-1:0];
-
-  generate
-    if (PX_W > MAXVAL_LOW_W) begin : g_loop_maxval_high
-      (* keep *) reg [PX_W-1:MAXVAL_LOW_W] loop_maxval_high_q;
-
-      always @(posedge clk_i) begin
-        loop_maxval_high_q <= maxval_i[PX_W-1:MAXVAL_LOW_W];
-      end
-
-      assign loop_maxval = {loop_maxval_high_q, {MAXVAL_LOW_W{1'b1}}};
-    end else begin : g_loop_maxval_low
-      assign loop_maxval = {PX_W{1'b1}};
-    end
-  endgenerate
+  fb_maxval_copy #(
+      .MAX_BITS(PX_W)
+  ) u_loop_maxval (
+      .clk_i(clk_i),
+      .maxval_i(maxval_i),
+      .maxval_o(loop_maxval)
+  );
 
   // residue arithmetic modulo 2 * NEAR + 1
   wire [MOD_W-1:0] bound_modulus;

@@ -77,28 +77,15 @@ module fb_dlane_ri #(
     range_scaled_q <= range_scaled_i;
   end
 
-  // MAXVAL holds at least BITS_MIN low ones, so only its bits above them are copied and the
-  // low ones are tied, which lets synthesis fold them
-  localparam integer MAXVAL_HIGH_W = PX_W - BITS_MIN;
-
   wire [PX_W-1:0] maxval_q;
-  wire [BITS_MIN-1:0] unused_maxval_low;
 
-  assign unused_maxval_low = maxval_i[BITS_MIN-1:0];
-
-  generate
-    if (MAXVAL_HIGH_W > 0) begin : g_maxval_high
-      (* keep *) reg [MAXVAL_HIGH_W-1:0] maxval_high_q;
-
-      always @(posedge clk_i) begin
-        maxval_high_q <= maxval_i[PX_W-1:BITS_MIN];
-      end
-
-      assign maxval_q = {maxval_high_q, {BITS_MIN{1'b1}}};
-    end else begin : g_maxval_ones
-      assign maxval_q = {PX_W{1'b1}};
-    end
-  endgenerate
+  fb_maxval_copy #(
+      .MAX_BITS(PX_W)
+  ) u_maxval (
+      .clk_i(clk_i),
+      .maxval_i(maxval_i),
+      .maxval_o(maxval_q)
+  );
 
   // set up in the first cycle of the interruption pixel
   reg ritype_q;

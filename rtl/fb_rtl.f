@@ -7,6 +7,7 @@ rtl/fb_ram_1r1w.v
 rtl/fb_fifo.v
 rtl/fb_csr.v
 rtl/fb_range.v
+rtl/fb_maxval_copy.v
 rtl/fb_jtab.v
 rtl/fb_gradq.v
 rtl/fb_gradq_bound.v

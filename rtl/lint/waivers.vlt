@@ -35,3 +35,6 @@ lint_off -rule PINCONNECTEMPTY -file "*/fb_dec_lane.v"
 
 // reads are issued only with room counted in the output fifo, so its ready is not needed
 lint_off -rule PINCONNECTEMPTY -file "*/fb_pack_read.v" -match "*'in_ready_o'*"
+
+// at MAX_BITS 8 MAXVAL is all ones, so its copy holds no register and takes no clock
+lint_off -rule UNUSEDSIGNAL -file "*/fb_maxval_copy.v" -match "*'clk_i'*"

@@ -2,6 +2,7 @@
 ../../tb/fb_tb_pkg.sv
 fb_ctx_model.sv
 ../../../rtl/fb_range.v
+../../../rtl/fb_maxval_copy.v
 ../../../rtl/fb_gradq.v
 ../../../rtl/fb_gradq_bound.v
 ../../../rtl/fb_gradq_sel.v

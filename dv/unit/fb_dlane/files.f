@@ -7,6 +7,7 @@ tb_dlane_pkg.sv
 ../../../rtl/fb_ram_macros.v
 ../../../rtl/fb_ram_1r1w.v
 ../../../rtl/fb_range.v
+../../../rtl/fb_maxval_copy.v
 ../../../rtl/fb_ksel.v
 ../../../rtl/fb_jtab.v
 ../../../rtl/fb_gradq.v
