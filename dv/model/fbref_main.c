@@ -12,7 +12,7 @@ static void usage(void) {
           "  fbref encode --cfg CFG --in FRAME.pgm|FRAME.raw --out PACKETS.hex [--recon RECON.raw]\n"
           "               [--ctxdump FILE] [--near-from PACKETS.hex] [--near-map FILE] [--counters FILE]\n"
           "  fbref decode --in PACKETS.hex --out FRAMES.raw [--counters FILE] [--lines FILE] [--ctxdump FILE]\n"
-          "               [--lanes LANES] [--max-bits MAX_BITS] [--stop]\n"
+          "               [--geometry FILE] [--lanes LANES] [--max-bits MAX_BITS] [--stop]\n"
           "  fbref line --bits B --near NEAR --pixels P,P,.. [--above P,P,..] [--t1 T --t2 T --t3 T]\n"
           "  fbref selftest [-v]\n");
 }
@@ -264,6 +264,7 @@ static int command_decode(int argc, char **argv) {
   const char *counters_path = option(argc, argv, "--counters");
   const char *lines_path = option(argc, argv, "--lines");
   const char *dump_path = option(argc, argv, "--ctxdump");
+  const char *geometry_path = option(argc, argv, "--geometry");
   fb_packet_list_t packets;
   fb_decoded_frame_t *frames;
   fb_counters_t counters;
@@ -308,6 +309,14 @@ static int command_decode(int argc, char **argv) {
         for (s = 0; s < frames[i].lanes; s++)
           fprintf(f, "%d %d %d %d %d\n", frames[i].frame, y, s, frames[i].near_used[y * frames[i].lanes + s],
                   frames[i].concealed[y * frames[i].lanes + s]);
+    fclose(f);
+  }
+  if (geometry_path) {
+    f = fopen(geometry_path, "w");
+    if (!f) return 1;
+    for (i = 0; i < frame_count; i++)
+      fprintf(f, "%d %d %d %d %d\n", frames[i].frame, frames[i].width, frames[i].height, frames[i].bits,
+              frames[i].lanes);
     fclose(f);
   }
   for (i = 0; i < frame_count; i++) fb_decoded_free(&frames[i]);
