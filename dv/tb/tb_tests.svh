@@ -531,6 +531,85 @@ task automatic test_decode_loss();
   report_counters();
 endtask
 
+// a planned frame compared in its destination, with the NEAR of each stripe-line from its own packets
+task automatic check_planned_frame(input int index, ref logic [127:0] beats[$], ref bit lasts[$], ref int packet_start[$],
+                                   input string when);
+  select_planned_frame(index);
+  expected_beats.delete();
+  expected_last.delete();
+  for (int i = packet_start[frame_plan[index].first_packet]; i < packet_start[frame_plan[index].end_packet]; i++) begin
+    expected_beats.push_back(beats[i]);
+    expected_last.push_back(lasts[i]);
+  end
+  fb_tb_pkg::note("frames", $sformatf("frame %0d %s: %0d x %0d at %0d bits, destination %h stride %0d container %0d",
+                                      index, when, width, height, bits, dst_base, dst_stride, container_bits(dst_fmt)));
+  check_destination(1'b1);
+endtask
+
+// frames of their own geometry in one stream, each with its destination settings. Before the packets of each
+// frame the testbench waits until the writes have settled, reads the counters, checks the frame before and
+// programs the destination, as software would between frames. At the end every frame whose destination no
+// later frame shares is checked again, against the model's decode of the whole stream
+task automatic test_decode_frames();
+  string plan_path;
+  string input_path;
+  logic [127:0] beats[$];
+  bit lasts[$];
+  int packet_start[$];
+  int unsigned outside;
+  if (!$value$plusargs("frame_plan=%s", plan_path) || !$value$plusargs("input=%s", input_path)) begin
+    fb_tb_pkg::fail("top", "+frame_plan= and +input= are needed by this test");
+    return;
+  end
+  load_frame_plan(plan_path);
+  if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
+  if (frame_plan.size() == 0) return;
+
+  // beat index of every packet start, and of the end of the stream
+  packet_start.push_back(0);
+  foreach (lasts[i]) if (lasts[i]) packet_start.push_back(i + 1);
+  foreach (frame_plan[k]) begin
+    if (frame_plan[k].first_packet != (k == 0 ? 0 : frame_plan[k-1].end_packet) ||
+        frame_plan[k].end_packet < frame_plan[k].first_packet || frame_plan[k].end_packet >= packet_start.size()) begin
+      fb_tb_pkg::fail("top", $sformatf("planned frame %0d names packets the stream does not hold in order", k));
+      return;
+    end
+  end
+  if (frame_plan[$].end_packet != packet_start.size() - 1) fb_tb_pkg::fail("top", "the plan leaves packets out");
+
+  take_planned_destination(0);
+  program_decoder();
+  set_enables(1'b0, 1'b1);
+  foreach (frame_plan[k]) begin
+    if (k != 0) wait_writes_done(3000);
+    check_counter(REG_DEC_LINES, frame_plan[k].lines_before, $sformatf("DEC_LINES before frame %0d", k));
+    check_counter(REG_LOST_LINES, frame_plan[k].lost_before, $sformatf("LOST_LINES before frame %0d", k));
+    check_counter(REG_CONCEALED_LINES, frame_plan[k].concealed_before, $sformatf("CONCEALED_LINES before frame %0d", k));
+    check_counter(REG_DEC_FRAMES, frame_plan[k].frames_before, $sformatf("DEC_FRAMES before frame %0d", k));
+    if (k != 0) begin
+      check_planned_frame(k - 1, beats, lasts, packet_start, $sformatf("before frame %0d", k));
+      // a frame over the destination of the one before finds it empty, so its own checks see only its writes
+      if (frame_plan[k].dst_base == frame_plan[k-1].dst_base)
+        u_mem.clear_region(frame_plan[k-1].dst_base, longint'(frame_plan[k-1].height) * frame_plan[k-1].dst_stride);
+      take_planned_destination(k);
+      program_decoder();
+    end
+    for (int i = packet_start[frame_plan[k].first_packet]; i < packet_start[frame_plan[k].end_packet]; i++)
+      u_source.push_beat(beats[i], lasts[i]);
+  end
+  wait_writes_done(20000);
+  check_loss_counters(1'b0);
+
+  foreach (frame_plan[k]) begin
+    bit shared = 1'b0;
+    for (int later = k + 1; later < frame_plan.size(); later++) shared |= frame_plan[later].dst_base == frame_plan[k].dst_base;
+    if (!shared) check_planned_frame(k, beats, lasts, packet_start, "at the end");
+  end
+  outside = writes_outside_plan();
+  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines of every frame", outside));
+  report_counters();
+endtask
+
 // reset of the block and its bus models in mid-traffic, an access right after, then a clean frame
 task automatic test_reset_mid();
   string side;
@@ -816,6 +895,7 @@ task automatic run_test(input string name);
     "encode": test_encode();
     "decode": test_decode();
     "decode_loss": test_decode_loss();
+    "decode_frames": test_decode_frames();
     "loopback": test_loopback();
     "reset_mid": test_reset_mid();
     "pulse_in_reset": test_pulse_in_reset();

@@ -584,6 +584,115 @@ module tb_top;
     end
   endtask
 
+  // frames of a decode_frames test, each with its own geometry and destination, in stream order. Each entry
+  // names its packets [first, end) of the stream, its files, and the counters the model gives before them
+  typedef struct {
+    int first_packet;
+    int end_packet;
+    int width;
+    int height;
+    int bits;
+    logic [ADDR_W-1:0] dst_base;
+    int dst_stride;
+    int dst_fmt;
+    string source_path;
+    string recon_path;
+    string line_state_path;
+    int lines_before;
+    int lost_before;
+    int concealed_before;
+    int frames_before;
+  } frame_plan_t;
+
+  frame_plan_t frame_plan[$];
+
+  task automatic load_frame_plan(input string path);
+    int fd;
+    int fields;
+    frame_plan_t entry;
+    int first, end_packet, plan_width, plan_height, plan_bits, stride, fmt;
+    int lines_before, lost_before, concealed_before, frames_before;
+    logic [ADDR_W-1:0] base;
+    string source, recon, states;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fb_tb_pkg::fail("top", {"cannot read ", path});
+      return;
+    end
+    forever begin
+      fields = $fscanf(fd, "%d %d %d %d %d %h %d %d %s %s %s %d %d %d %d", first, end_packet, plan_width,
+                       plan_height, plan_bits, base, stride, fmt, source, recon, states, lines_before, lost_before,
+                       concealed_before, frames_before);
+      if (fields != 15) break;
+      entry.first_packet = first;
+      entry.end_packet = end_packet;
+      entry.width = plan_width;
+      entry.height = plan_height;
+      entry.bits = plan_bits;
+      entry.dst_base = base;
+      entry.dst_stride = stride;
+      entry.dst_fmt = fmt;
+      entry.source_path = source;
+      entry.recon_path = recon;
+      entry.line_state_path = states;
+      entry.lines_before = lines_before;
+      entry.lost_before = lost_before;
+      entry.concealed_before = concealed_before;
+      entry.frames_before = frames_before;
+      frame_plan.push_back(entry);
+    end
+    $fclose(fd);
+    if (frame_plan.size() == 0) fb_tb_pkg::fail("top", {"no frames in ", path});
+  endtask
+
+  // the destination settings of a planned frame, for the register writes and the checks
+  function automatic void take_planned_destination(input int index);
+    dst_base = frame_plan[index].dst_base;
+    dst_stride = frame_plan[index].dst_stride;
+    dst_fmt = frame_plan[index].dst_fmt;
+  endfunction
+
+  // a planned frame becomes the frame that the destination checks compare
+  task automatic select_planned_frame(input int index);
+    int file_width, file_height, file_bits;
+    take_planned_destination(index);
+    width = frame_plan[index].width;
+    height = frame_plan[index].height;
+    bits = frame_plan[index].bits;
+    stripe_width = width / LANES;
+    void'(fb_tb_pkg::load_pixels(frame_plan[index].source_path, source_pixels, file_width, file_height, file_bits));
+    if (file_width != width || file_height != height || file_bits != bits)
+      fb_tb_pkg::fail("top", $sformatf("source of planned frame %0d differs in size", index));
+    void'(fb_tb_pkg::load_pixels(frame_plan[index].recon_path, recon_pixels, file_width, file_height, file_bits));
+    if (file_width != width || file_height != height || file_bits != bits)
+      fb_tb_pkg::fail("top", $sformatf("reconstruction of planned frame %0d differs in size", index));
+    line_state_path = frame_plan[index].line_state_path;
+    load_line_state();
+  endtask
+
+  // bytes written on the bus outside the lines of every planned frame
+  function automatic int unsigned writes_outside_plan();
+    int unsigned outside = 0;
+    foreach (u_mem.written[index]) begin
+      for (int i = 0; i < AXI_W / 8; i++) begin
+        longint address;
+        bit in_frame;
+        if (!u_mem.written[index][i]) continue;
+        address = longint'(index) * (AXI_W / 8) + i;
+        in_frame = 1'b0;
+        foreach (frame_plan[k]) begin
+          longint offset = address - longint'(frame_plan[k].dst_base);
+          int used = (frame_plan[k].width * container_bits(frame_plan[k].dst_fmt) + 7) / 8;
+          if (offset >= 0 && offset < longint'(frame_plan[k].height) * frame_plan[k].dst_stride &&
+              offset % frame_plan[k].dst_stride < used)
+            in_frame = 1'b1;
+        end
+        if (!in_frame) outside++;
+      end
+    end
+    return outside;
+  endfunction
+
   // lines in a little-endian bit stream, with random bits above BITS and in the stride padding
   task automatic store_source_frame();
     int bits_per_pixel = container_bits(src_fmt);

@@ -237,6 +237,30 @@ def test_list():
              segments=[dict(frame=5, image="frame", start=0, end=8),
                        dict(frame=5, image="frame", start=8, end=16, bits=12)],
              plusargs=("+dst_fmt=3", "+period=300")),
+        # frame 5 to line 7, then the same FRAME from line 8 with another WIDTH, HEIGHT or BITS: the lanes start a
+        # new frame, and each frame goes to a destination of its own, checked with its own geometry, with the
+        # counters read before the new frame's destination is programmed and at the end
+        test("geometry_width", "decode_frames", seed=171, frame="phantom_s64_b10", restart=4,
+             segments=[dict(frame=5, start=0, end=8), dict(frame=5, source="phantom_s128_b10", start=8, end=16)]),
+        test("geometry_height", "decode_frames", seed=173, frame="phantom_s64_b10", restart=4,
+             segments=[dict(frame=5, start=0, end=8), dict(frame=5, source=("phantom", 64, 24, 10), start=8,
+                                                           end=24)]),
+        test("geometry_bits_frames", "decode_frames", seed=175, frame="phantom_s64_b10", restart=4,
+             segments=[dict(frame=5, start=0, end=8), dict(frame=5, start=8, end=16, bits=12)]),
+        # the same changes with the new frame over the old frame's destination, a stride that holds both, so the
+        # old frame is checked before the new one arrives and the new one at the end
+        test("geometry_width_shared", "decode_frames", seed=176, frame="phantom_s64_b10", restart=4,
+             segments=[dict(frame=5, start=0, end=8, dst_stride=192),
+                       dict(frame=5, source="phantom_s128_b10", start=8, end=16, shared=True)]),
+        test("geometry_width_narrower_shared", "decode_frames", seed=172, frame="phantom_s128_b12", restart=4,
+             segments=[dict(frame=5, start=0, end=8),
+                       dict(frame=5, source="phantom_s64_b12", start=8, end=16, shared=True)]),
+        test("geometry_height_shared", "decode_frames", seed=177, frame="phantom_s64_b10", restart=4,
+             segments=[dict(frame=5, start=0, end=8),
+                       dict(frame=5, source=("phantom", 64, 24, 10), start=8, end=24, shared=True)]),
+        test("geometry_height_shorter_shared", "decode_frames", seed=174, frame="phantom_s64_b10", restart=4,
+             segments=[dict(frame=5, start=0, end=8),
+                       dict(frame=5, source=("phantom", 64, 12, 10), start=8, end=12, shared=True)]),
         # a payload cut short with a matching LENGTH and CRC passes the receive checks and cannot be decoded
         test("malformed_payload", "decode_loss", seed=167, frame="noise_low_s960_b12", restart=4,
              shorten=((2 * lane + 3, 128), (9 * lane + 6, 256))),
@@ -615,6 +639,158 @@ def model_decode(model, work, entry, faulty, width, height, stop, tag):
     return values, frames
 
 
+DESTINATION_BASE = 0x4000_0000
+DESTINATION_SPACING = 0x0100_0000
+
+
+def container_of(bits):
+    """The smallest destination container that holds BITS, as the testbench picks it by default."""
+    return next(code for code, size in enumerate(CONTAINER_BITS) if size >= bits)
+
+
+def segment_source(entry, segment):
+    """Name of the frame that a segment codes in place of the test's frame, or None."""
+    source = segment.get("source")
+    if isinstance(source, tuple):
+        return GENERATOR_MODULE.drawn_name(*source, entry["lanes"])
+    return source
+
+
+def decode_frames(model, work, entry, packets, tag):
+    """Model decode of a packet list: its counters and its frames, each with the geometry of its packets."""
+    stream = work / f"stream{tag}.hex"
+    write_packets(packets, stream)
+    counters = work / f"counters{tag}.txt"
+    decoded = work / f"decoded{tag}.raw"
+    lines = work / f"lines{tag}.txt"
+    geometry = work / f"geometry{tag}.txt"
+    command = [str(model), "decode", "--in", str(stream), "--out", str(decoded), "--lanes", str(entry["lanes"]),
+               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
+               "--geometry", str(geometry), "--ctxdump", str(work / f"ctx_dec{tag}.txt")]
+    if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
+        raise RuntimeError("the model could not decode the stream")
+    values = {key: int(value) for key, value in
+              (line.split() for line in counters.read_text().splitlines() if line.strip())}
+    states = [[int(field) for field in line.split()] for line in lines.read_text().splitlines() if line.strip()]
+    data = decoded.read_bytes()
+    frames_out = []
+    at_state = 0
+    at_byte = 0
+    for line in geometry.read_text().splitlines():
+        number, width, height, bits, lanes = (int(field) for field in line.split())
+        status = {}
+        for frame, y, stripe, _, state in states[at_state:at_state + height * lanes]:
+            if frame != number:
+                raise RuntimeError(f"the model's line states of frame {number} are out of order")
+            status[(y, stripe)] = state
+        at_state += height * lanes
+        size = width * height * 2
+        frames_out.append(dict(frame=number, width=width, height=height, bits=bits, status=status,
+                               pixels=data[at_byte:at_byte + size]))
+        at_byte += size
+    if at_state != len(states) or at_byte != len(data):
+        raise RuntimeError("the model's decoded frames do not match its geometry file")
+    return values, frames_out
+
+
+def frames_ended(frames_out, lanes):
+    """Decoder frames that every lane has finished, by writing its last line or by moving on to a newer frame."""
+    joined = [{s for (_, s), state in f["status"].items() if state >= 0} for f in frames_out]
+    ended = 0
+    for index, f in enumerate(frames_out):
+        later = set().union(*joined[index + 1:]) if index + 1 < len(frames_out) else set()
+        if all(f["status"][(f["height"] - 1, s)] >= 0 or s in later for s in range(lanes)):
+            ended += 1
+    return ended
+
+
+def prepare_frames(entry, work, frames, model):
+    """A decode_frames test: each segment is a frame with a destination of its own.
+
+    A segment gives frame, start and end as for build_segments, and may give source, a frame of the catalogue or
+    a drawn frame as (class, width, height, bits), in place of the test's frame, bits, dst_fmt and dst_stride,
+    the destination container and stride (by default the smallest container that holds BITS and a line plus 32
+    bytes), and shared, which writes the frame over the destination of the segment before it, with that
+    segment's settings. Each other segment has a destination of its own. The model decodes the whole stream,
+    and each of its frames, with its own geometry, is the expected content of its destination. The model's decode of the packets before each segment gives the counters that software
+    reads before the testbench programs that segment's destination. Returns the plusargs.
+    """
+    if entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"] or entry["shorten"] or \
+            entry["stop_after"] is not None:
+        raise RuntimeError("a decode_frames test takes no link faults and no stop")
+    lanes = entry["lanes"]
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+    stream = []
+    plan = []
+    for index, segment in enumerate(entry["segments"]):
+        name = segment_source(entry, segment) or entry["frame"]
+        if isinstance(segment.get("source"), tuple):
+            width, height, image_bits = segment["source"][1:]
+        else:
+            width, height, image_bits = frame_geometry(dict(frame=name))
+        pixels = read_pgm(frames / f"{name}.pgm")
+        if segment.get("image", "frame") == "inverted":
+            pixels = [(1 << image_bits) - 1 - value for value in pixels]
+        bits = segment.get("bits", image_bits)
+        if bits < image_bits:
+            raise RuntimeError(f"segment {index} codes {image_bits}-bit pixels at BITS {bits}")
+        raw = work / f"segment{index}.raw"
+        write_raw_frames(pixels, 1, raw)
+        source_hex = work / f"segment{index}_source.hex"
+        raw_to_hex(raw, source_hex, width, height, bits)
+        packets_path, _ = model_encode(model, work, f"segment{index}", entry, settings, width, height, bits, raw,
+                                       segment["frame"])
+        starts = segment.get("starts", [segment["start"]] * lanes)
+        ends = segment.get("ends", [segment["end"]] * lanes)
+        chosen = [packet for number, packet in enumerate(read_packets(packets_path))
+                  if starts[number % lanes] <= number // lanes < ends[number % lanes]]
+        base = DESTINATION_BASE + index * DESTINATION_SPACING
+        fmt = segment.get("dst_fmt", container_of(bits))
+        stride = segment.get("dst_stride", ((width * CONTAINER_BITS[fmt] + 7) // 8 + 31) // 32 * 32 + 32)
+        if segment.get("shared"):
+            base, stride, fmt = plan[-1]["base"], plan[-1]["stride"], plan[-1]["fmt"]
+        if (width * CONTAINER_BITS[fmt] + 7) // 8 > stride or CONTAINER_BITS[fmt] < bits:
+            raise RuntimeError(f"segment {index}'s lines do not fit its destination")
+        plan.append(dict(first=len(stream), end=len(stream) + len(chosen), width=width, height=height, bits=bits,
+                         base=base, stride=stride, fmt=fmt, frame=segment["frame"] & 0xFFFF, source=source_hex))
+        stream += chosen
+
+    values, decoded = decode_frames(model, work, entry, stream, "")
+    if len(decoded) != len(plan):
+        raise RuntimeError(f"the model decodes {len(decoded)} frames from {len(plan)} segments")
+    rows = []
+    for index, (step, result) in enumerate(zip(plan, decoded)):
+        shape = (step["frame"], step["width"], step["height"], step["bits"])
+        if (result["frame"], result["width"], result["height"], result["bits"]) != shape:
+            raise RuntimeError(f"the model's frame {index} is not segment {index}'s frame")
+        recon_raw = work / f"recon_frame{index}.raw"
+        recon_raw.write_bytes(result["pixels"])
+        recon_hex = work / f"recon_frame{index}.hex"
+        raw_to_hex(recon_raw, recon_hex, step["width"], step["height"], step["bits"])
+        states = work / f"line_state_frame{index}.txt"
+        states.write_text("".join(f"{y} {s} {result['status'][(y, s)]}\n"
+                                  for y in range(step["height"]) for s in range(lanes)))
+        before = dict(lines_written=0, lost_lines=0, concealed_lines=0)
+        ended = 0
+        if step["first"]:
+            before, earlier = decode_frames(model, work, entry, stream[:step["first"]], f"_before{index}")
+            ended = frames_ended(earlier, lanes)
+        rows.append(f"{step['first']} {step['end']} {step['width']} {step['height']} {step['bits']} "
+                    f"{step['base']:x} {step['stride']} {step['fmt']} {step['source']} {recon_hex} {states} "
+                    f"{before['lines_written']} {before['lost_lines']} {before['concealed_lines']} {ended}\n")
+    plan_path = work / "frame_plan.txt"
+    plan_path.write_text("".join(rows))
+    return [f"+frame_plan={plan_path}", f"+input={work / 'stream.hex'}",
+            f"+exp_crc={values['crc_errors']}", f"+exp_hdr={values['header_errors']}",
+            f"+exp_lost={values['lost_lines']}", f"+exp_concealed={values['concealed_lines']}",
+            f"+exp_dec_lines={values['lines_written']}", f"+exp_near_max={values['near_max_seen']}",
+            f"+exp_dec_frames={frames_ended(decoded, lanes)}",
+            f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}",
+            f"+frame={frames / (entry['frame'] + '.hex')}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+            f"+restart={entry['restart']}"] + [f"+t{index + 1}={value}"
+                                               for index, value in enumerate(entry["thresholds"])]
+
+
 def expected_destination(model, work, entry, runs, width, height, bits):
     """Model decode of the faulty stream, run by run (a stream and whether the decoder is stopped after it; every
     run starts with lanes that hold no frame): the destination after the test, the state of every stripe-line in
@@ -683,6 +859,8 @@ def prepare(entry, work, frames, model):
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
     if entry["frame"] is None:
         return plusargs
+    if entry["kind"] == "decode_frames":
+        return plusargs + prepare_frames(entry, work, frames, model)
     width, height, bits = frame_geometry(entry)
     frame_hex = frames / f"{entry['frame']}.hex"
     pixels = read_pgm(frames / f"{entry['frame']}.pgm")
@@ -1007,8 +1185,14 @@ def make_frames(tests, frames):
     for drawn in sorted({(entry["drawn"], entry["lanes"]) for entry in tests if entry["drawn"]}):
         (kind, width, height, bits), lanes = drawn
         GENERATOR_MODULE.write_drawn(frames, kind, width, height, bits, lanes)
+    for drawn in sorted({(segment["source"], entry["lanes"]) for entry in tests for segment in entry["segments"] or []
+                         if isinstance(segment.get("source"), tuple)}):
+        (kind, width, height, bits), lanes = drawn
+        GENERATOR_MODULE.write_drawn(frames, kind, width, height, bits, lanes)
     wanted = sorted({name for entry in tests if not entry["drawn"]
-                     for name in [entry["frame"]] + (entry["sequence"] or []) if name})
+                     for name in [entry["frame"]] + (entry["sequence"] or []) if name} |
+                    {segment["source"] for entry in tests for segment in entry["segments"] or []
+                     if isinstance(segment.get("source"), str)})
     if not wanted:
         return []
     return [run([sys.executable, str(GENERATOR), "--out", str(frames), "--only"] + wanted)]
