@@ -71,22 +71,26 @@ any class at any width, height and depth, which is written under a name that giv
 count, and seeded from that name in the same way.
 
 ``dv/tests/run_tests.py`` holds the test list. For each test it writes the model configuration, runs the
-reference model on the frame, applies the link faults of the test to the model's packets and decodes them
-with the model where the test has faults, then runs the simulator with the files and the test's seed. The
-stream source applies the same faults by packet index, so the device sees the stream that the model decoded.
-From the model's decode the script builds the destination as it must stand after the run, a later frame
-overwriting an earlier one line by line, and the state of each stripe-line in it: decoded in the last frame,
-concealed, left from an earlier frame, or never written. It passes the model's counters on as the expected
-register values. A ``decode_loss`` test sends a packet file to the receive port instead of running the
-encoder. Its stream can be built from pieces of frames that the model codes with chosen frame numbers, and
-it can end early, after which the decoder is disabled and the model conceals the rest of each lane's frame
-(``fbref decode --stop``). A rate test may send a sequence of different frames of one size, and the testbench
-stores each of them in memory once the packets of the one before have been sent. For the monitor tests the model
-codes the frame with a NEAR pattern of 0 to the ceiling and decodes its own packets, with the test's faults
-applied, to give the expected frame and status. The script prints one line per test and closes with
-``N passed, N failed``. A failure listed in
-``dv/known_failures.txt`` with a reason is reported but does not fail the run. Any other failure, or a test
-that could not run, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
+reference model on the frame, applies the link faults of the test to the model's packets and decodes them with
+the model where the test has faults, then runs the simulator with the files and the test's seed. The stream
+source applies the same faults by packet index, so the device sees the stream that the model decoded. From the
+model's decode the script builds the destination as it must stand after the run, a later frame overwriting an
+earlier one line by line, and the state of each stripe-line in it: decoded in the last frame, concealed, left
+from an earlier frame, or never written. It passes the model's counters on as the expected register values. A
+``decode_loss`` test sends a packet file to the receive port instead of running the encoder. Its stream can be
+built from pieces of frames that the model codes with chosen frame numbers, and it can end early, after which the
+decoder is disabled and the model conceals the rest of each lane's frame (``fbref decode --stop``). A
+``decode_frames`` test sends a stream of frames that may differ in WIDTH, HEIGHT and BITS, each with destination
+settings of its own. Before each frame's packets the testbench waits until the writes have settled, reads
+DEC_LINES, LOST_LINES, CONCEALED_LINES and DEC_FRAMES against the model's decode of the packets sent so far,
+checks the frame before and programs the next destination. At the end it checks the counters and every frame in
+its own geometry against the model's decode of the whole stream, and that no byte was written outside the frames'
+lines. A rate test may send a sequence of different frames of one size, and the testbench stores each of them in
+memory once the packets of the one before have been sent. For the monitor tests the model codes the frame with a
+NEAR pattern of 0 to the ceiling and decodes its own packets, with the test's faults applied, to give the
+expected frame and status. The script prints one line per test and closes with ``N passed, N failed``. A failure
+listed in ``dv/known_failures.txt`` with a reason is reported but does not fail the run. Any other failure, or a
+test that could not run, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
 ``--group random`` holds the random tests that are not in the quick group, ``--sim verilator`` runs the same
 tests in Verilator, and ``--only`` takes test names as regular expressions. ``make test-random`` runs every
 random test (``--group all --only 'random_[0-9]+'``). ``make sim-selftest`` runs the models against each other
@@ -418,7 +422,20 @@ Test or group                      Purpose
                                    the next band start
 ``geometry_change``                Frame 5 at 10 bits up to line 7, then the same FRAME at 12 bits from
                                    line 8: the lanes start a new frame, whose lines 0 to 7 are lost and
-                                   concealed as zeros, and the old frame's lines 8 to 15 stay unwritten
+                                   concealed as zeros, and the old frame's lines 8 to 15 stay unwritten.
+                                   One destination is checked, as the new frame leaves it
+``geometry_width``,                Frame 5 (64 x 16, 10 bits) up to line 7, then the same FRAME from
+``geometry_height``,               line 8 at WIDTH 128, at HEIGHT 24 or at BITS 12, each frame with a
+``geometry_bits_frames``           destination of its own that is programmed before the new frame's
+                                   first packet (a ``decode_frames`` test). The old frame is checked
+                                   before and after the new frame, the new one in its own geometry, and
+                                   LOST_LINES (the old frame's 8 lines a lane and the new frame's lines 0
+                                   to 7), CONCEALED_LINES, DEC_LINES and DEC_FRAMES before and after it.
+                                   The three are known failures, listed in the known issues
+``geometry_width_shared``,         The same new-frame rule at WIDTH 64 to 128 and 128 to 64 and HEIGHT
+``_width_narrower_shared``,        16 to 24 and 16 to 12, the new frame written over the old frame's
+``geometry_height_shared``,        destination with settings that hold both. The old frame is checked
+``_height_shorter_shared``         before the new one arrives, the new one at the end
 ``owed_at_new_frame``              Lines 4 to 11 of a frame lost on every lane, then a new frame at once
                                    through a slow memory. Every owed line is written whole or not at
                                    all, in line order, and the lines left unwritten are taken off the
@@ -587,9 +604,11 @@ frames.
 The loss tests run on the default build (LANES 8, MAX_BITS 16), and two of them at LANES 2. The reference model
 has no timing, so most loss tests leave a lane time to write its owed lines before its next frame starts.
 ``owed_at_new_frame`` is the exception, and it checks the owed lines only as written whole or not at all.
-``geometry_change`` changes BITS with the same FRAME. A change of WIDTH or HEIGHT alone is not sent, because the
-testbench checks one destination geometry, and a change of LANES fails the receive checks. The decoder is
-stopped only with the link quiet, not while packets still arrive.
+``geometry_change`` changes BITS with the same FRAME, and the ``geometry_*`` tests of the ``decode_frames`` kind
+change WIDTH, HEIGHT or BITS with the same FRAME and check each frame in its own geometry. A change of LANES
+fails the receive checks. The testbench lets the old frame's writes settle before the new frame's first packet,
+so a change of geometry while the old frame still has lines to write is not sent. The decoder is stopped only
+with the link quiet, not while packets still arrive.
 
 Reference model
 ---------------
@@ -622,6 +641,8 @@ Command                                                     Effect
                                                             frames
 ``--counters FILE``, ``--lines FILE``, ``--ctxdump FILE``   Also writes the counters, the state of every
                                                             stripe-line and the decoder's context stores
+``--geometry FILE``                                         Also writes the frame number, WIDTH, HEIGHT, BITS and
+                                                            LANES of every decoded frame, one frame a line
 ``--lanes N``, ``--max-bits N``                             The build's LANES and MAX_BITS for the header checks
 ``--stop``                                                  The decoder is disabled after the last packet, so the
                                                             rest of every lane's current frame is concealed
