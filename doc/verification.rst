@@ -618,6 +618,8 @@ Command                                                     Effect
 ``--near-map FILE``                                         Takes the NEAR of every stripe-line from a text file of
                                                             frames x HEIGHT x LANES numbers in line order
 ``--counters FILE``                                         Also writes ``frames``, ``packets`` and ``raw_lines``
+``--trace FILE``                                            Also writes every pixel's coding step, one a line, as
+                                                            ``fbref line`` prints them
 ``fbref decode --in PACKETS --out FRAMES``                  Decodes a packet file, with losses and errors, into
                                                             frames
 ``--counters FILE``, ``--lines FILE``, ``--ctxdump FILE``   Also writes the counters, the state of every

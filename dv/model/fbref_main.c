@@ -11,6 +11,7 @@ static void usage(void) {
           "usage:\n"
           "  fbref encode --cfg CFG --in FRAME.pgm|FRAME.raw --out PACKETS.hex [--recon RECON.raw]\n"
           "               [--ctxdump FILE] [--near-from PACKETS.hex] [--near-map FILE] [--counters FILE]\n"
+          "               [--trace FILE]\n"
           "  fbref decode --in PACKETS.hex --out FRAMES.raw [--counters FILE] [--lines FILE] [--ctxdump FILE]\n"
           "               [--lanes LANES] [--max-bits MAX_BITS] [--stop]\n"
           "  fbref line --bits B --near NEAR --pixels P,P,.. [--above P,P,..] [--t1 T --t2 T --t3 T]\n"
@@ -145,6 +146,7 @@ static int command_encode(int argc, char **argv) {
   const char *near_from = option(argc, argv, "--near-from");
   const char *near_map_path = option(argc, argv, "--near-map");
   const char *counters_path = option(argc, argv, "--counters");
+  const char *trace_path = option(argc, argv, "--trace");
   long raw_lines = 0;
   fb_frame_config_t cfg;
   fb_packet_list_t packets, reference;
@@ -223,6 +225,13 @@ static int command_encode(int argc, char **argv) {
   }
   if (dump_path) dump = fopen(dump_path, "w");
   if (recon_path) recon_file = fopen(recon_path, "wb");
+  if (trace_path) {
+    fb_trace = fopen(trace_path, "w");
+    if (!fb_trace) {
+      fprintf(stderr, "cannot write %s\n", trace_path);
+      return 1;
+    }
+  }
   for (n = 0; n < frame_count; n++) {
     fb_frame_config_t frame_cfg = cfg;
     frame_cfg.frame_number = (cfg.frame_number + n) & 0xFFFF;
@@ -234,6 +243,10 @@ static int command_encode(int argc, char **argv) {
     }
     raw_lines += raw;
     if (recon_file) write_raw(recon_file, recon, pixels);
+  }
+  if (fb_trace) {
+    fclose(fb_trace);
+    fb_trace = NULL;
   }
   out = fopen(out_path, "w");
   if (!out) {
