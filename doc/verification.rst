@@ -372,6 +372,26 @@ Test or group                      Purpose
                                    edge, one pixel before it or over the whole line, at 8 bits and NEAR
                                    0, and at 16 bits, NEAR 2 and bands of 4 lines
 ``escape_16bit``                   Length-limited escapes at 16 bits
+``loop_b16_near*``, ``_m8_near*``  The decoder's loop at MAX_BITS 16 with 16-bit frames and at MAX_BITS
+                                   8 with 8-bit frames, one test for each ceiling from 0 to 15, half of
+                                   the stripes locked at NEAR 0 and bands of 4 lines, on lines of
+                                   texture, values near 0 and near MAXVAL with spikes to half scale and
+                                   to the other end, a sawtooth and alternating ends. Each test fails
+                                   before the simulation unless the model's coding, in its coded lines
+                                   at each of the two NEAR values, has a regular escape where the code
+                                   can reach one (every NEAR at 16 bits, NEAR 0 to 4 at 8 bits), the
+                                   modulo wrap at both ends, the clamp to 0 and to MAXVAL above NEAR 0
+                                   and the three cases of the median with both context signs.
+                                   Backpressure on every port at odd ceilings
+``loop_b16_k``, ``loop_m8_k``      One band a frame at NEAR 0, with noise of a different amplitude on
+                                   each stripe. The model's coded lines must use every k from 0 to B - 1,
+                                   the largest that an error reduced modulo RANGE allows
+``loop_*_near_map``                The model's packets of the same kind of frame, 48 lines high, into
+                                   the receive port with NEAR 0 to 15 in turn, changing every 4 lines
+                                   inside bands of 16 lines, with receive gaps. The same events must
+                                   occur at every NEAR from 0 to 15
+``loop_m16_b8_*``                  8-bit frames on the 16-bit build at ceilings 2 and 13, with the
+                                   checks of ``loop_b16_near*``
 ``near_change``                    Rate control moves NEAR inside a band, checked against the model
 ``rate_watermark``                 Rate control with a low watermark and transmit backpressure, so the
                                    beats waiting step NEAR up or hold back a step down
@@ -487,6 +507,10 @@ End-of-line run, payload of zero bits               ``run_to_edge_smooth``, flat
 Run interrupted on a stripe's last pixel            ``run_to_edge_smooth`` (bin
                                                     ``run_interrupted_at_last``)
 Escape code at 16 bits                              ``escape_16bit`` (bin ``escape_16_bits``)
+Escape, wrap, clamp and median case at each NEAR    ``loop_b16_near*``, ``loop_m8_near*`` (fail when the
+                                                    model's trace of the test's coding lacks one)
+Every k from 0 to B - 1 at 8 and 16 bits            ``loop_b16_k``, ``loop_m8_k`` (the same)
+The same at every NEAR, changing inside a band      ``loop_b16_near_map``, ``loop_m8_near_map`` (the same)
 NEAR change inside a band                           ``near_change`` (fails when NEAR never moves)
 NEAR up on the beats waiting alone, NEAR down       ``rate_watermark`` (fails when either is missing,
                                                     from the counts of ``fb_rate_chk``)

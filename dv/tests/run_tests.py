@@ -8,6 +8,7 @@ dv/known_failures.txt with a reason, and 1 on any other failure or on a test tha
 """
 
 import argparse
+import collections
 import concurrent.futures
 import importlib.util
 import os
@@ -28,7 +29,7 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
          drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), shorten=(), segments=None,
          stop_after=None, write_errors=None, owed_at_new_frame=None, restart_after_stop=False, drawn=None,
          thresholds=(0, 0, 0), near_must_move=True, note="",
-         sequence=None, rate=None, near_map=False, step=False, beats_cover=False):
+         sequence=None, rate=None, near_map=False, step=False, beats_cover=False, loop_targets=()):
     """One entry of the list.
 
     second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
@@ -46,7 +47,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     the other (frame is the first), rate holds the BUDGET bits and the RATE and RATE_THRESH fields, near_map codes
     the model's packets with a NEAR pattern in place of the ceiling, step checks the NEAR bounds of a frame far
     above the budget followed by a flat frame, and beats_cover needs decisions that the beats waiting made or let
-    through.
+    through. loop_targets names coding events of the decoder's loop that the model's coding of the test must
+    reach (see loop_events).
     """
     if sequence:
         frame, frames = sequence[0], len(sequence)
@@ -62,7 +64,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
                 owed_at_new_frame=owed_at_new_frame,
                 restart_after_stop=restart_after_stop,
                 drawn=drawn, thresholds=tuple(thresholds), near_must_move=near_must_move, note=note,
-                sequence=sequence, rate=rate, near_map=near_map, step=step, beats_cover=beats_cover)
+                sequence=sequence, rate=rate, near_map=near_map, step=step, beats_cover=beats_cover,
+                loop_targets=tuple(loop_targets))
 
 
 def load_generator():
@@ -145,6 +148,31 @@ def test_list():
         test("outage_all_lanes", "loopback", seed=76, frame="phantom_s64_b12", restart=4,
              drop=tuple(range(2 * 8, 10 * 8))),
     ]
+
+    # the decoder's loop at every NEAR, at 16 bits and at the low end: escapes, modulo wrap at both ends, clamp to
+    # 0 and to MAXVAL, every case of the median with both signs, and every k, each checked to occur in the
+    # model's coding of the test. Half of the stripes are locked at NEAR 0, the other half at the ceiling.
+    for max_bits in (16, 8):
+        tag = "b16" if max_bits == 16 else "m8"
+        for near in range(16):
+            lock = 0 if near == 0 else (0x55 if near % 2 else 0xAA)
+            tests.append(test(f"loop_{tag}_near{near}", "loopback", max_bits=max_bits,
+                              seed=300 + 20 * (max_bits == 8) + near, frame=f"loop_mix_s256_b{max_bits}",
+                              near=near, lock=lock, restart=4, plusargs=STALLS if near % 2 else (),
+                              loop_targets=("escape", "wrap", "clamp", "median")))
+        tests.append(test(f"loop_{tag}_k", "loopback", max_bits=max_bits, seed=340 + max_bits,
+                          frame=f"loop_k_s256_b{max_bits}", restart=0, plusargs=STALLS,
+                          loop_targets=("k", "median")))
+        # the model's packets into the receive port with NEAR 0 to 15 in turn, changing every 4 lines inside
+        # bands of 16
+        tests.append(test(f"loop_{tag}_near_map", "monitor", max_bits=max_bits, seed=350 + max_bits,
+                          frame=f"loop_mix_tall_s256_b{max_bits}", near=15, restart=16, near_map=True,
+                          plusargs=("+rx_gap=30",), loop_targets=("escape", "wrap", "clamp", "median")))
+    # 8-bit frames on the 16-bit build
+    for near, lock in ((2, 0x55), (13, 0xAA)):
+        tests.append(test(f"loop_m16_b8_near{near}", "loopback", seed=360 + near, frame="loop_mix_s256_b8",
+                          near=near, lock=lock, restart=4, plusargs=STALLS,
+                          loop_targets=("escape", "wrap", "clamp", "median")))
 
     # near-lossless with locked stripes and a band every 4 lines
     for index, (frame, near) in enumerate([("phantom_s64_b12", 7), ("noise_low_s64_b16", 15), ("ramp_h_s64_b10", 1)]):
@@ -550,6 +578,131 @@ def coding_events(model, work, entry):
     return events
 
 
+def loop_constants(bits, near):
+    """MAXVAL, RANGE, qbpp and LIMIT of a stripe-line, from the bitstream specification."""
+    maxval = (1 << bits) - 1
+    modulo_range = (maxval + 2 * near) // (2 * near + 1) + 1
+    return maxval, modulo_range, (modulo_range - 1).bit_length(), 4 * bits
+
+
+def escape_possible(bits, near):
+    """Whether a regular pixel's code can reach the escape: the largest MErrval, from the most negative reduced
+    Errval or, at NEAR 0 with the other mapping, from the most positive, against LIMIT - qbpp - 1 at k = 0."""
+    _, modulo_range, qbpp, limit = loop_constants(bits, near)
+    largest = max(2 * (modulo_range // 2) - 1, 2 * ((modulo_range - 1) // 2) + (near == 0))
+    return largest >= limit - qbpp - 1
+
+
+def loop_events(model, work, entry, bits):
+    """Coding events of the decoder's loop in the coded packets of the model's coding, by NEAR.
+
+    The model codes the test's frames again with its trace of every coding step. From each regular and run
+    interruption step this works out, as the decoder does, the k, whether the code is an escape, the
+    reconstruction from the reduced Errval with its modulo wrap and clamp, and for a regular pixel the case of the
+    median and the sign of its context. The worked reconstruction must equal the model's Rx. Raw lines are left
+    out, since the decoder decodes none of their codes.
+    """
+    trace = work / "loop_trace.txt"
+    packets_path = work / "loop_packets.hex"
+    command = [str(model), "encode", "--cfg", str(work / "model_a.cfg"), "--in", str(work / "frames.raw"),
+               "--out", str(packets_path), "--trace", str(trace)]
+    if entry["near_map"]:
+        command += ["--near-map", str(work / "near_map.txt")]
+    if run(command, log=work / "loop_events.log").returncode != 0:
+        raise RuntimeError("the model could not trace the coding")
+    if packets_path.read_text().split() != (work / "expected.hex").read_text().split():
+        raise RuntimeError("the traced coding differs from the expected packets")
+    headers = read_headers(packets_path)
+    steps = []
+    for text in trace.read_text().splitlines():
+        # a stripe-line starts with a step at x=0 other than an interruption, which follows its run
+        if text.startswith("x=0 ") and " interruption " not in text:
+            steps.append([])
+        if steps:
+            steps[-1].append(text)
+    if len(steps) != len(headers):
+        raise RuntimeError(f"the trace holds {len(steps)} stripe-lines, the packets {len(headers)}")
+    events = {}
+    for header, lines in zip(headers, steps):
+        if header["raw"]:
+            continue
+        near = header["near"]
+        seen = events.setdefault(near, collections.Counter())
+        maxval, modulo_range, qbpp, limit = loop_constants(bits, near)
+        for text in lines:
+            if " regular " not in text and " interruption " not in text:
+                continue
+            fields = {key: int(value) for key, value in re.findall(r"(\w+)=([-+]?\d+)", text.split(" bits=")[0])}
+            if " regular " in text:
+                sign, code, code_limit = fields["sign"], fields["MErrval"], limit
+                ra, rb, rc = fields["Ra"], fields["Rb"], fields["Rc"]
+                case = "min" if rc >= max(ra, rb) else "max" if rc <= min(ra, rb) else "gradient"
+                if ra != rb:
+                    seen[f"median {case} {'+' if sign > 0 else '-'}"] += 1
+            else:
+                sign = -1 if fields["RItype"] == 0 and fields["Ra"] > fields["Rb"] else 1
+                code, code_limit = fields["EMErrval"], fields["limit"]
+            k = fields["k"]
+            seen[f"k {k}"] += 1
+            if (code >> k) >= code_limit - qbpp - 1:
+                seen["escape regular" if " regular " in text else "escape interruption"] += 1
+            value = fields["Px"] + sign * fields["Errval"] * (2 * near + 1)
+            if value < -near:
+                value += modulo_range * (2 * near + 1)
+                seen["wrap low"] += 1
+            elif value > maxval + near:
+                value -= modulo_range * (2 * near + 1)
+                seen["wrap high"] += 1
+            if value < 0:
+                value = 0
+                seen["clamp 0"] += 1
+            elif value > maxval:
+                value = maxval
+                seen["clamp MAXVAL"] += 1
+            if value != fields["Rx"]:
+                raise RuntimeError(f"reconstruction {value} against the model's {fields['Rx']}: {text[:80]}")
+    return events
+
+
+def check_loop_targets(model, work, entry, bits):
+    """The events that a test of the decoder's loop targets, at every NEAR of its coded packets; the missing ones.
+
+    escape: a regular escape at each NEAR where the code can reach one. wrap: the wrap at both ends. clamp: the
+    clamp to 0 and to MAXVAL at each NEAR above 0, since at NEAR 0 the reconstruction is the source pixel. median:
+    the three cases with both signs. k: every k from 0 to B - 1 over the test, since the reduced |Errval| is at
+    most 2^(B-1), which keeps A below N x 2^(B-1) and k at B - 1 or less.
+    """
+    events = loop_events(model, work, entry, bits)
+    if entry["near_map"]:
+        nears = set(range(entry["near"] + 1))
+    else:
+        nears = {0} if entry["lock"] or entry["near"] == 0 else set()
+        if entry["lock"] != (1 << entry["lanes"]) - 1:
+            nears.add(entry["near"])
+    missing = [f"no coded line at NEAR {near}" for near in sorted(nears - set(events))]
+    wanted = []
+    for near in sorted(events):
+        if "escape" in entry["loop_targets"] and escape_possible(bits, near):
+            wanted.append((near, "escape regular"))
+        if "wrap" in entry["loop_targets"]:
+            wanted += [(near, "wrap low"), (near, "wrap high")]
+        if "clamp" in entry["loop_targets"] and near > 0:
+            wanted += [(near, "clamp 0"), (near, "clamp MAXVAL")]
+        if "median" in entry["loop_targets"]:
+            wanted += [(near, f"median {case} {sign}") for case in ("min", "max", "gradient") for sign in "+-"]
+    missing += [f"{name} at NEAR {near}" for near, name in wanted if name not in events[near]]
+    if "k" in entry["loop_targets"]:
+        seen = {int(name.split()[1]) for near in events for name in events[near] if name.startswith("k ")}
+        missing += [f"k {k}" for k in range(bits) if k not in seen]
+    summary = work / "loop_events.txt"
+    def order(name):
+        return (name.rstrip("0123456789"), int(name[len(name.rstrip("0123456789")):] or 0))
+    summary.write_text("".join(f"NEAR {near}: " + ", ".join(f"{name} ({events[near][name]})" for name in
+                                                         sorted(events[near], key=order)) + "\n"
+                               for near in sorted(events)))
+    return missing
+
+
 def build_model(model_build):
     """The reference model and the coding event helper that links its library."""
     results = [run(["make", "--no-print-directory", "-C", "dv/model", f"BUILD={model_build}"])]
@@ -705,6 +858,10 @@ def prepare(entry, work, frames, model):
         plusargs.append(f"+coding_events={coding_events(model, work, entry)}")
     expected = work / "expected.hex"
     expected.write_text(packets.read_text())
+    if entry["loop_targets"]:
+        missing = check_loop_targets(model, work, entry, bits)
+        if missing:
+            raise RuntimeError("the case was not reached: " + "; ".join(missing[:6]))
     if entry["second"]:
         single = work / "frame.raw"
         write_raw_frames(pixels, 1, single)

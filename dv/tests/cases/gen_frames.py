@@ -227,6 +227,65 @@ def raw_then_coded(width, height, bits, rng):
     return image
 
 
+def decode_loop_mix(width, height, bits, lanes, rng):
+    """Stripe-lines that drive the decoder's loop to its corners at every NEAR, in bands of four lines.
+
+    The first line of a band is texture whose amplitude, a power of two, differs from stripe to stripe and band
+    to band, so k takes many values. The second and third lines lie near 0 and near MAXVAL with spikes to half
+    scale, whose codes need the escape, and to the other end, whose reconstructions need the modulo wrap and
+    the clamp. The fourth is a sawtooth that wraps past MAXVAL or values alternating between the two ends. A flat
+    stretch on every line keeps most lines below their raw size.
+    """
+    maxval = (1 << bits) - 1
+    half = (maxval + 1) // 2
+    stripe = width // lanes
+    image = np.zeros((height, width), dtype=np.int64)
+    for y in range(height):
+        band, step = divmod(y, 4)
+        for s in range(lanes):
+            spikes = rng.random(size=stripe)
+            if step == 0:
+                amplitude = 1 << ((4 * band + s) % bits)
+                row = half + rng.integers(-amplitude, amplitude, size=stripe)
+            elif step in (1, 2):
+                low = rng.integers(0, 4, size=stripe)
+                row = low if step == 1 else maxval - low
+                row = np.where(spikes < 0.08, half + rng.integers(-2, 3, size=stripe), row)
+                row = np.where(spikes > 0.92, maxval - row, row)
+            elif s % 2 == 0:
+                rise = int(rng.integers(1, 8)) * (maxval + 1) // 16 + int(rng.integers(0, 3))
+                row = (int(rng.integers(0, maxval + 1)) + rise * np.arange(stripe)) % (maxval + 1)
+            else:
+                ends = rng.integers(0, 2, size=stripe)
+                row = np.where(np.arange(stripe) % 2 == y % 2, maxval - ends, ends)
+            flat = int(rng.integers(stripe // 4, stripe // 2))
+            first = int(rng.integers(0, stripe - flat))
+            row[first:first + flat] = row[first]
+            image[y, s * stripe:(s + 1) * stripe] = np.clip(row, 0, maxval)
+    return image
+
+
+def decode_loop_k(width, height, bits, lanes, rng):
+    """A ramp under noise of one amplitude a stripe, from one grey level to a quarter of full scale, and on the
+    last stripe values that alternate by half scale. In one long band the contexts of each stripe settle from the
+    k of their reset to the k of their noise, so k takes every value. Half of every line is flat, so the lines
+    stay below their raw size.
+    """
+    maxval = (1 << bits) - 1
+    stripe = width // lanes
+    image = np.zeros((height, width), dtype=np.int64)
+    for s in range(lanes):
+        amplitude = 1 << (s * (bits - 2) // max(lanes - 2, 1))
+        for y in range(height):
+            if s == lanes - 1:
+                row = maxval // 4 + ((np.arange(stripe) + y) % 2) * ((maxval + 1) // 2)
+            else:
+                row = maxval // 4 + 3 * (np.arange(stripe) + y) + rng.integers(-amplitude, amplitude + 1, size=stripe)
+            row[stripe // 2:] = row[stripe // 2]
+            image[y, s * stripe:(s + 1) * stripe] = np.clip(row, 0, maxval)
+    return image
+
+
 # every class as a builder of (rng, width, height, bits, lanes)
 CLASSES = {
     "overlay_black": lambda rng, w, h, b, n: overlay(w, h, b, rng, "black"),
@@ -275,6 +334,13 @@ def catalogue():
             # kept out of the classes, so that the random draws stay as they were
             frames += [(f"runedge_smooth_{tag}_b{bits}_l8", width, height, bits,
                         lambda rng, w=width, h=height, b=bits: run_to_edge_smooth(w, h, b, 8, rng)) for bits in (8, 16)]
+    # the decoder loop's corners at 8 and 16 bits, kept out of the classes as well
+    frames += [(f"loop_mix_s256_b{bits}", 256, 16, bits,
+                lambda rng, b=bits: decode_loop_mix(256, 16, b, 8, rng)) for bits in (8, 16)]
+    frames += [(f"loop_k_s256_b{bits}", 256, 16, bits,
+                lambda rng, b=bits: decode_loop_k(256, 16, b, 8, rng)) for bits in (8, 16)]
+    frames += [(f"loop_mix_tall_s256_b{bits}", 256, 48, bits,
+                lambda rng, b=bits: decode_loop_mix(256, 48, b, 8, rng)) for bits in (8, 16)]
     return frames
 
 
