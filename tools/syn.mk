@@ -33,17 +33,28 @@ elab:
 	    grep -E 'Warning' $(BUILD)/elab_$${lanes}_$${bits}.log || true; \
 	done
 
-# the whole block at its default parameters (LANES 8, MAX_BITS 16), slow corner
-SYNTH_OUT := build/synth
+# the whole block at its default parameters (LANES 8, MAX_BITS 16), slow corner. SYNTH_MODE=kept builds each
+# unit of the layout once, as a module of its own, and times the whole across them; SYNTH_MODE=flat builds
+# the whole as one module
+SYNTH_MODE ?= kept
+SYNTH_UNITS := fb_csr fb_rdma fb_rate fb_txmux fb_rxparse fb_wdma fb_linebuf fb_genc fb_pack fb_ctx fb_dlane
+SYNTH_KEEP_kept := $(SYNTH_UNITS)
+SYNTH_KEEP_flat :=
+SYNTH_OUT_kept := build/synth
+SYNTH_OUT_flat := build/synth_flat
+SYNTH_OUT = $(SYNTH_OUT_$(SYNTH_MODE))
 
 synth:
+	@test -n "$(SYNTH_OUT)" || { echo "synth: SYNTH_MODE is kept or flat, not $(SYNTH_MODE)"; exit 1; }
 	@mkdir -p $(SYNTH_OUT)
-	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/synth.tcl fb_top $(RTL_F) $(SYNTH_OUT) $(SYN_SDC) \
-	    $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYNTH_OUT)/synth.log 2>&1 \
-	    || { tail -40 $(SYNTH_OUT)/synth.log; exit 1; }
-	@{ grep -E '^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ' $(SYNTH_OUT)/synth.log; \
-	   grep -E '^ +[0-9]+ +[0-9.]+ +RM_IHPSG13_' $(SYNTH_OUT)/synth.log | sed 's/^/macros /'; \
-	   grep -E 'FLOW-04[026]' $(SYNTH_OUT)/synth.log; } | tee $(SYNTH_OUT)/summary.txt
-	@sed -n '/^Module /,$$p' $(SYNTH_OUT)/synth.log > $(SYNTH_OUT)/paths.txt
+	@start=$$(date +%s); \
+	PDK_ROOT=$(PDK_ROOT) SYNTH_KEEP="$(SYNTH_KEEP_$(SYNTH_MODE))" $(SYN_TOOL) tools/synth.tcl fb_top $(RTL_F) \
+	    $(SYNTH_OUT) $(SYN_SDC) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYNTH_OUT)/synth.log 2>&1 \
+	    || { tail -40 $(SYNTH_OUT)/synth.log; exit 1; }; \
+	echo "wall $$(( $$(date +%s) - start )) s" > $(SYNTH_OUT)/wall.txt
+	@python3 tools/synth_summary.py --mode $(SYNTH_MODE) --units "$(SYNTH_KEEP_$(SYNTH_MODE))" \
+	    --wall $(SYNTH_OUT)/wall.txt --paths $(SYNTH_OUT)/paths.txt $(SYNTH_OUT)/synth.log > $(SYNTH_OUT)/summary.txt \
+	    || { cat $(SYNTH_OUT)/summary.txt; echo "synth: the log could not be read in full"; exit 1; }
+	@cat $(SYNTH_OUT)/summary.txt
 	@grep -q 'FLOW-040' $(SYNTH_OUT)/summary.txt || { echo "synth: no timing summary in the log"; exit 1; }
 	@! grep -q 'FLOW-040.* is missed by' $(SYNTH_OUT)/summary.txt || { echo "synth: the clock is missed"; exit 1; }
