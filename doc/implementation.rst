@@ -45,8 +45,9 @@ run checks.
 Full design
 -----------
 
-``make synth`` reads the whole design at its default parameters in one run. The table gives seven runs.
-Each column names the commit of this repository whose RTL was read.
+``make synth`` reads the whole design at its default parameters in one run. Runs A to G in the table were
+built flat, as one module, which ``make synth SYNTH_MODE=flat`` still does. Each column names the commit of
+this repository whose RTL was read.
 
 * Run A, commit bcc2eec: the design before the timing work described here.
 * Run B, RTL of commit c8f648d: the read DMA with its registered sideband, the split packer, and the first
@@ -88,6 +89,39 @@ The clock is missed in every run, so the block does not meet its timing requirem
 run is F, 0.13 ns (1.1% of the period) short on the estimate of the layout. Run G, with more of the loops' work moved ahead, came out 0.68 ns
 short. Runs of nearly the same RTL differ by up to about 0.5 ns, because synthesis chooses its structures
 afresh each time. The worst paths of runs E to G are listed under `Worst paths`_.
+
+By default ``make synth`` builds the block as it is laid out. The units that the layout builds
+(``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
+``fb_pack``, ``fb_ctx`` and ``fb_dlane``) stay modules of their own. Nothing is moved across their borders,
+and each unit is built once for each set of parameters it has in the block. The whole of ``fb_top`` is read
+and timed across the units with the constraints of the flat build. This is the default for three reasons.
+The block is laid out unit by unit, and a flat build optimizes across borders that the layout never crosses,
+so the flat netlist is not the one that is laid out. The kept build times the paths between units on the
+units as they are built, which no unit run checks. It also takes about 7 minutes and 6.7 GB, where runs F
+and G took 13 and 12 minutes and 9.1 and 9.3 GB. The netlist is written as one module with the same
+instance names as a flat build.
+
+The kept build below read the RTL of commit 4c654ee and ran the script of commit a91d584. It uses the same
+160 x 2P_256x32 and 64 x 2P_64x32 SRAM macros as runs D to G.
+
+=====================================  ==================
+Figure                                 Kept, 4c654ee
+=====================================  ==================
+Cells                                  3,046,763
+Registers                              474,581
+Area, cells and macros (mm\ :sup:`2`)  65.71
+Slack, estimate of the layout (ns)     -2.12
+Worst slack, ideal clocks, unrepaired  -4.04
+Processor time (minutes)               5.2 (7.7 in all)
+Wall time (minutes)                    6.9
+Peak memory (GB)                       3.9 (6.7 in all)
+=====================================  ==================
+
+The first processor time and memory are those of synthesis alone. The figures in brackets also count
+writing the netlist and timing the paths between units. Run G read an older RTL, so the two builds do not
+compare cell for cell. In the kept build the estimate of each unit is within 0.14 ns of meeting the clock,
+but the whole misses by 2.12 ns on a path inside ``fb_ctx`` (see `Paths of the kept build`_). Both builds
+miss the clock, so ``make synth`` fails in either mode.
 
 Most registers are the context stores. Every lane keeps its 9 banks of 41 contexts in flip-flops, and every
 decoder lane keeps k beside them in a second store of the same shape. The loop reads a whole row of 9
@@ -176,11 +210,12 @@ each built once as it is laid out (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_tx
 that build is then within 0.11 ns of meeting the clock, but for the decoder lane's fetch of the receive store's
 read data (-0.67 ns) and that read data leaving ``fb_rxparse`` (-0.25 ns). The timing of the whole across the
 kept units, which takes longer wires and less repair, still misses by 3.09 ns, on ``u_seq.res_near_q`` to
-``u_seq.maxval_res_q`` of an encoder lane, again with the clock out of reach. Since both builds of the whole
-block miss by about 3 ns, ``tools/synth.tcl`` is left as it is, and the runs above stay comparable. The kept
-build takes 3.4 minutes and 2.5 GB against 16 minutes and 9 GB, and no make target runs it yet. Either way the
-lane loops need margin of their own, beyond the few hundredths of a nanosecond with which they meet alone, to
-meet the clock in the whole block.
+``u_seq.maxval_res_q`` of an encoder lane, again with the clock out of reach. That trial read an older RTL than
+run D and took 3.4 minutes and 2.5 GB against 16 minutes and 9 GB. The kept build is now the default of
+``make synth`` (see `Full design`_). On the RTL of commit 4c654ee it shows the same pattern: every unit's own
+estimate is within 0.14 ns of the clock, and the timing of the whole misses by 2.12 ns inside a unit. Either
+way the lane loops need margin of their own, beyond the few hundredths of a nanosecond with which they meet
+alone, to meet the clock in the whole block.
 
 Units
 -----
@@ -296,6 +331,51 @@ section "Read DMA and line buffer").
 In run B the worst path was the decoder loop (``u_fwd.u_ctxmem.run_index_q`` to ``u_fetch.tail_o``, -4.75 ns),
 followed by the receive port path (-0.67 ns). In run A it was the encoder loop from the line's NEAR register
 (``u_ctx.near_q`` to ``u_ctx.u_loop.ra_q``, -3.83 ns).
+
+Paths of the kept build
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In the kept build of commit 4c654ee the latest path of the whole lies inside ``fb_ctx``, in the encoder's run
+interruption unit. It runs from the interruption type (``g_enc[0].u_enc_lane.u_ctx.u_run.ri_type_q``) to the
+registered interruption error (``u_run.ri_write_err_q``), and is 2.12 ns short on the estimate of the layout
+and 4.04 ns short with ideal clocks before repair, alike in all eight lanes. The unit's own estimate in the
+same run has no path inside ``fb_ctx`` later than 0.08 ns before the clock (the loop's Ra bound into the
+scaled error, ``u_loop.ra_bound_q`` to ``u_loop.u_err_scaled_q``), and the unit laid out alone meets (see
+`Layout`_). The timing of the whole takes longer wires and less repair than the build of a unit, so this
+figure, not a path between units, sets the miss of the kept build.
+
+The paths that leave one unit and end in another were timed with ideal clocks before repair, as the figure
+of -4.04 ns was. The worst are listed below. Instance names are those of ``fb_top``, and each path leaves
+the first unit at the ports and the time given in the last column.
+
+========================================  ==========================================  =====  ===================
+From                                      To                                          Slack  Border
+========================================  ==========================================  =====  ===================
+``g_dec[5].u_dec_lane.u_linebuf``         ``u_wdma.u_setup.frame_end_q``              -3.00  ``lb_wb_desc_o``,
+``.wbq_head_q``                                                                              ``lb_wb_height_o``
+                                                                                             at 3.66 ns
+``g_dec[5].u_dec_lane.u_linebuf``         ``g_dec[7].u_dec_lane.u_owe.next_q``        -2.19  the same, then the
+``.wbq_head_q``                                                                              take of lane 7
+``g_enc[0].u_enc_lane.u_linebuf``         ``u_ctx.u_walk.stage_src_sum_q``            -2.33  ``lb_word_src_o``,
+``.out_rd_ptr_q``                         (and ``stage_above_sum_q``)                        ``lb_word_above_o``
+                                                                                             at 1.94 ns
+========================================  ==========================================  =====  ===================
+
+The first two are the write-back handshake of `Whole block against one lane`_. In a decoder lane's line
+buffer the head of the write-back queue picks the queued slot, and the slot picks its descriptor and height
+(``wbq_q``, ``wb_desc_q`` and ``wb_height_q``). These leave ``fb_linebuf`` unregistered, 3.66 ns after the
+edge, where the build of ``fb_wdma`` had been given 3.40 ns. The write DMA's setup then picks a lane round
+robin, selects its descriptor and height and compares the next line with the height into
+``frame_end_q``, which takes 11.3 ns more. The same pick makes the take, which passes the line buffer of
+the picked lane (``cw_take_o``) back into its concealment writer, a part of ``fb_dec_lane`` outside the
+units. A register on one side of this interface, the offer (``lb_wb_valid_o``, ``lb_wb_desc_o`` and
+``lb_wb_height_o``) in ``fb_linebuf`` or the pick's inputs in ``fb_wdma``, takes about 3 ns of the line
+buffer's logic out of these paths.
+
+The third path, alike in every encoder lane, is the line buffer's read (``out_mem_q[out_rd_ptr_q]``) into the
+walker of ``fb_ctx``. It crosses the border at 1.94 ns, earlier than the 2.5 ns for which ``fb_ctx`` is built,
+and spends 12.4 ns inside ``fb_ctx``, so its miss is that of the unit's logic in the timing of the whole, not
+of the interface.
 
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
