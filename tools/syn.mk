@@ -13,7 +13,7 @@ SYN_UNIT_OUT ?= build/syn/$(UNIT)
 syn-unit:
 	@test -n "$(UNIT)" || { echo "syn-unit: UNIT is not set"; exit 1; }
 	@mkdir -p $(SYN_UNIT_OUT)
-	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/synth.tcl $(UNIT) rtl/$(UNIT).v $(SYN_UNIT_OUT) $(SYN_SDC) \
+	@PDK_ROOT=$(PDK_ROOT) SYNTH_KEEP= $(SYN_TOOL) tools/synth.tcl $(UNIT) rtl/$(UNIT).v $(SYN_UNIT_OUT) $(SYN_SDC) \
 	    $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYN_UNIT_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(SYN_UNIT_OUT)/synth.log; exit 1; }
 	@grep -E 'FLOW-040|FLOW-042' $(SYN_UNIT_OUT)/synth.log || { echo "syn-unit: no timing summary in the log"; exit 1; }
