@@ -36,12 +36,12 @@ elab:
 # the whole block at its default parameters (LANES 8, MAX_BITS 16), slow corner. SYNTH_MODE=kept builds each
 # unit of the layout once, as a module of its own, and times the whole across them; SYNTH_MODE=flat builds
 # the whole as one module
-SYNTH_MODE ?= kept
+SYNTH_MODE ?= flat
 SYNTH_UNITS := fb_csr fb_rdma fb_rate fb_txmux fb_rxparse fb_wdma fb_linebuf fb_genc fb_pack fb_ctx fb_dlane
 SYNTH_KEEP_kept := $(SYNTH_UNITS)
 SYNTH_KEEP_flat :=
-SYNTH_OUT_kept := build/synth
-SYNTH_OUT_flat := build/synth_flat
+SYNTH_OUT_flat := build/synth
+SYNTH_OUT_kept := build/synth_kept
 SYNTH_OUT = $(SYNTH_OUT_$(SYNTH_MODE))
 
 synth:
