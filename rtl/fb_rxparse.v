@@ -253,10 +253,13 @@ module fb_rxparse #(
     end
   endgenerate
 
-  // decoder frame start: a new frame number, or a line at or below the last one of its lane
+  // decoder frame start: a new frame number or geometry, or a line at or below the last one of its lane
   reg dec_en_q;
   reg frame_seen_q;
   reg [FRAME_W-1:0] last_frame_q;
+  reg [WIDTH_W-1:0] last_width_q;
+  reg [HEIGHT_W-1:0] last_height_q;
+  reg [BITS_W-1:0] last_bits_q;
   reg [LANES-1:0] line_seen_q;
   reg [LANES*LINE_W-1:0] last_line_q;
   reg frame_start_q;
@@ -285,7 +288,8 @@ module fb_rxparse #(
       assign lane_last_line = last_line_q;
     end
   endgenerate
-  wire new_frame = !frame_seen_q || (frame_q != last_frame_q) ||
+  wire new_geometry = (width_q != last_width_q) || (height_q != last_height_q) || (bits_q != last_bits_q);
+  wire new_frame = !frame_seen_q || (frame_q != last_frame_q) || new_geometry ||
                    (lane_line_seen && (line_q <= lane_last_line));
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -293,6 +297,9 @@ module fb_rxparse #(
       dec_en_q <= 1'b0;
       frame_seen_q <= 1'b0;
       last_frame_q <= {FRAME_W{1'b0}};
+      last_width_q <= {WIDTH_W{1'b0}};
+      last_height_q <= {HEIGHT_W{1'b0}};
+      last_bits_q <= {BITS_W{1'b0}};
       line_seen_q <= {LANES{1'b0}};
       last_line_q <= {(LANES * LINE_W) {1'b0}};
       frame_start_q <= 1'b0;
@@ -312,10 +319,13 @@ module fb_rxparse #(
       if (dec_en_i && !dec_en_q) begin
         frame_seen_q <= 1'b0;
       end else if (commit) begin
-        frame_seen_q <= 1'b1;
-        last_frame_q <= frame_q;
-        line_seen_q <= new_frame ? lane_commit : (line_seen_q | lane_commit);
-        last_line_q <= last_line_next;
+        frame_seen_q  <= 1'b1;
+        last_frame_q  <= frame_q;
+        last_width_q  <= width_q;
+        last_height_q <= height_q;
+        last_bits_q   <= bits_q;
+        line_seen_q   <= new_frame ? lane_commit : (line_seen_q | lane_commit);
+        last_line_q   <= last_line_next;
       end
     end
   end

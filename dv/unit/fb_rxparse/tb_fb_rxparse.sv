@@ -121,6 +121,9 @@ module tb_fb_rxparse #(
 
   int frame_number = 0;
   int line_number[LANES];
+  int geometry_stripe = 0;
+  int geometry_bits = 0;
+  int geometry_height = 0;
 
   function automatic packet_t make_packet(input fault_t fault, input bit enabled);
     packet_t p;
@@ -139,11 +142,17 @@ module tb_fb_rxparse #(
     logic [31:0] crc;
     logic [3:0] near_value;
 
-    sw = 8 * $urandom_range(60, 1);
-    if ($urandom_range(3, 0) == 0) sw = 8 * $urandom_range(4, 1);
+    // the geometry holds for a while, and now and then changes under the same frame number
+    if (geometry_bits == 0 || $urandom_range(63, 0) == 0) begin
+      geometry_stripe = 8 * $urandom_range(60, 1);
+      if ($urandom_range(3, 0) == 0) geometry_stripe = 8 * $urandom_range(4, 1);
+      geometry_bits   = $urandom_range(MAX_BITS, 8);
+      geometry_height = $urandom_range(4095, 8);
+    end
+    sw = geometry_stripe;
     w = sw * LANES;
-    b = $urandom_range(MAX_BITS, 8);
-    h = $urandom_range(4095, 8);
+    b = geometry_bits;
+    h = geometry_height;
     stripe = $urandom_range(LANES - 1, 0);
     // now and then a lane repeats its last line, as a restarted encoder can
     if ($urandom_range(31, 0) == 0 && line_number[stripe] > 0) line_number[stripe] -= 1;
@@ -340,9 +349,10 @@ module tb_fb_rxparse #(
   int near_pulses = 0;
   logic [3:0] expected_near[$];
 
-  // the decoder frame start rule: a new frame number, or a line at or below its lane's last line
+  // the decoder frame start rule: a new frame number or geometry, or a line at or below its lane's last line
   bit frame_seen = 0;
   int last_frame;
+  logic [36:0] last_geometry;
   bit line_seen[LANES];
   int last_line[LANES];
 
@@ -350,15 +360,19 @@ module tb_fb_rxparse #(
     bit new_frame;
     int frame;
     int line;
+    logic [36:0] geometry;
     frame = p.beats[0][39:24];
     line = p.beats[0][51:40];
-    new_frame = !frame_seen || frame != last_frame || (line_seen[p.stripe] && line <= last_line[p.stripe]);
+    geometry = {p.beats[1][36:32], p.beats[1][27:16], 7'd0, p.beats[1][12:0]};
+    new_frame = !frame_seen || frame != last_frame || geometry != last_geometry ||
+        (line_seen[p.stripe] && line <= last_line[p.stripe]);
     if (new_frame) begin
       for (int l = 0; l < LANES; l++) line_seen[l] = 0;
       expected_starts.push_back(frame[0]);
     end
     frame_seen = 1;
     last_frame = frame;
+    last_geometry = geometry;
     line_seen[p.stripe] = 1;
     last_line[p.stripe] = line;
     expected_lane[p.stripe].push_back(p);
