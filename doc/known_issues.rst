@@ -57,14 +57,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        predicts the NEAR sequence, which depends on timing. Every decision and the virtual buffer are checked
        against a shadow of the rule in the controller's bound checker, the packet stream against the step,
        ceiling and lock rules, and every rate run is recoded by the model with the NEAR of its headers.
-   * - Tests ``geometry_width``, ``geometry_height`` and ``geometry_bits_frames``
-     - Known failures, the design differs from *Frogbit-LS interface specification*. A packet that changes WIDTH,
-       HEIGHT or BITS under the same FRAME starts a new frame, and the first packet of a new frame is the
-       decoder frame start at which DST_* are copied (sections "Frames and lines" and "Configuration
-       shadowing"). Frame 5 is sent to line 7, DST_* are then written with a new base, stride and container,
-       and the same FRAME follows from line 8 in the new geometry. The new frame is written with the old
-       frame's destination settings, over the old frame, and nothing reaches the new destination. The counters
-       equal the model's, and the ``geometry_*_shared`` tests, whose frames share one destination, pass.
    * - Mutants
      - 28 of the 30 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's
        run unit) is proved equivalent by an unbounded induction proof over two whole decoder lanes from reset
