@@ -90,16 +90,19 @@ run is F, 0.13 ns (1.1% of the period) short on the estimate of the layout. Run 
 short. Runs of nearly the same RTL differ by up to about 0.5 ns, because synthesis chooses its structures
 afresh each time. The worst paths of runs E to G are listed under `Worst paths`_.
 
-By default ``make synth`` builds the block as it is laid out. The units that the layout builds
+``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
 ``fb_pack``, ``fb_ctx`` and ``fb_dlane``) stay modules of their own. Nothing is moved across their borders,
 and each unit is built once for each set of parameters it has in the block. The whole of ``fb_top`` is read
-and timed across the units with the constraints of the flat build. This is the default for three reasons.
-The block is laid out unit by unit, and a flat build optimizes across borders that the layout never crosses,
-so the flat netlist is not the one that is laid out. The kept build times the paths between units on the
-units as they are built, which no unit run checks. It also takes about 7 minutes and 6.7 GB, where runs F
-and G took 13 and 12 minutes and 9.1 and 9.3 GB. The netlist is written as one module with the same
-instance names as a flat build.
+and timed across the units with the constraints of the flat build. The kept build times the paths between
+units on the units as they are built, which no unit run checks, and it takes about 7 minutes and 6.7 GB,
+where runs F and G took 13 and 12 minutes and 9.1 and 9.3 GB. The netlist is written as one module with the
+same instance names as a flat build.
+
+The flat build stays the default of ``make synth``. The kept build times the whole with longer wires and
+less repair than it builds each unit with, so its figure is set by paths inside units that meet in their own
+estimate and when laid out (see `Paths of the kept build`_), not by the paths between units. The flat figure
+is the one that the earlier runs give, and both figures are listed.
 
 The kept build below read the RTL of commit 4c654ee and ran the script of commit a91d584. It uses the same
 160 x 2P_256x32 and 64 x 2P_64x32 SRAM macros as runs D to G.
@@ -211,7 +214,7 @@ that build is then within 0.11 ns of meeting the clock, but for the decoder lane
 read data (-0.67 ns) and that read data leaving ``fb_rxparse`` (-0.25 ns). The timing of the whole across the
 kept units, which takes longer wires and less repair, still misses by 3.09 ns, on ``u_seq.res_near_q`` to
 ``u_seq.maxval_res_q`` of an encoder lane, again with the clock out of reach. That trial read an older RTL than
-run D and took 3.4 minutes and 2.5 GB against 16 minutes and 9 GB. The kept build is now the default of
+run D and took 3.4 minutes and 2.5 GB against 16 minutes and 9 GB. The kept build is now a setting of
 ``make synth`` (see `Full design`_). On the RTL of commit 4c654ee it shows the same pattern: every unit's own
 estimate is within 0.14 ns of the clock, and the timing of the whole misses by 2.12 ns inside a unit. Either
 way the lane loops need margin of their own, beyond the few hundredths of a nanosecond with which they meet
