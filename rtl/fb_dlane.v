@@ -223,6 +223,8 @@ module fb_dlane #(
   wire fetch_ready;
   wire [BEAT_W-1:0] window;
   wire [ZEROS_W-1:0] zeros;
+  wire escape;
+  wire escape_base;
   wire [TAIL_W-1:0] tail;
   wire exhausted;
   wire overrun;
@@ -264,6 +266,8 @@ module fb_dlane #(
       .ready_o(fetch_ready),
       .window_o(window),
       .zeros_o(zeros),
+      .escape_o(escape),
+      .escape_base_o(escape_base),
       .tail_o(tail),
       .exhausted_o(exhausted),
       .overrun_o(overrun),
@@ -279,7 +283,8 @@ module fb_dlane #(
       .jump_i(regular_done),
       .jump_pos_i(loop_next_pos),
       .jump_base_i(loop_next_base),
-      .jump_step_i(loop_next_step)
+      .jump_step_i(loop_next_step),
+      .escape_zeros_i(escape_zeros_q)
   );
 
   // row above and the neighbourhood stage at next_x_q
@@ -374,7 +379,7 @@ module fb_dlane #(
   wire [CTX_BANKS-1:0] view_invert;
   wire [CTX_BANKS-1:0] forward_hit;
   wire [CTX_W-1:0] forward_ctx;
-  wire [GOLOMB_K_W-1:0] forward_k;
+  wire [16:0] forward_slot;
   wire forward_invert;
   wire [ERR_W-1:0] loop_magnitude;
   wire [GOLOMB_K_W-1:0] loop_k_next;
@@ -419,7 +424,7 @@ module fb_dlane #(
       .upd_sum_i(loop_bias_sum),
       .forward_hit_o(forward_hit),
       .forward_ctx_o(forward_ctx),
-      .forward_k_o(forward_k),
+      .forward_slot_o(forward_slot),
       .forward_invert_o(forward_invert),
       .ri_a_o(ri_a),
       .ri_n_o(ri_n),
@@ -458,11 +463,13 @@ module fb_dlane #(
       .view_invert_i(view_invert),
       .forward_hit_i(forward_hit),
       .forward_ctx_i(forward_ctx),
-      .forward_k_i(forward_k),
+      .forward_slot_i(forward_slot),
       .forward_c_i(forward_ctx[CTX_C_LSB+:CTX_C_W]),
       .forward_invert_i(forward_invert),
       .window_i(window[BEAT_W-1-:64]),
       .zeros_i(zeros),
+      .escape_i(escape),
+      .escape_base_i(escape_base),
       .tail_i(tail),
       .pos_i(fetch_pos),
       .field_i(fetch_field),

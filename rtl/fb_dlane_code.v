@@ -9,7 +9,6 @@ module fb_dlane_code #(
     qbpp_i,
     escape_zeros_i,
     escape_shift_i,
-    escape_o,
     too_long_o,
     half_o,
     odd_o,
@@ -39,7 +38,6 @@ module fb_dlane_code #(
   input wire [ZEROS_W-1:0] escape_zeros_i;
   input wire [ZEROS_W-1:0] escape_shift_i;
 
-  output wire escape_o;
   output wire too_long_o;
   output wire [SLOTS*HALF_W-1:0] half_o;
   output wire [SLOTS-1:0] odd_o;
@@ -72,7 +70,6 @@ module fb_dlane_code #(
   // stays out of the loop
   reg [K_MAX-1:0] escape_raw_q;
 
-  assign escape_o = zeros_i >= escape_zeros_q;
   assign too_long_o = zeros_i > escape_zeros_q;
   assign qbpp_mask = ~({K_MAX{1'b1}} << qbpp_q);
   assign escape_window = window_i >> escape_shift_q;

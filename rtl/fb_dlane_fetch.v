@@ -13,6 +13,8 @@ module fb_dlane_fetch #(
     ready_o,
     window_o,
     zeros_o,
+    escape_o,
+    escape_base_o,
     tail_o,
     exhausted_o,
     overrun_o,
@@ -28,7 +30,8 @@ module fb_dlane_fetch #(
     jump_i,
     jump_pos_i,
     jump_base_i,
-    jump_step_i
+    jump_step_i,
+    escape_zeros_i
 );
 
   `include "fb_defs.vh"
@@ -66,6 +69,8 @@ module fb_dlane_fetch #(
   output wire ready_o;
   output reg [BEAT_W-1:0] window_o;
   output reg [ZEROS_W-1:0] zeros_o;
+  output reg escape_o;
+  output wire escape_base_o;
   output reg [TAIL_W-1:0] tail_o;
   output wire exhausted_o;
   output wire overrun_o;
@@ -83,6 +88,7 @@ module fb_dlane_fetch #(
   input wire [POS_SUM_W-1:0] jump_pos_i;
   input wire [POS_SUM_W-1:0] jump_base_i;
   input wire [JUMPS-1:0] jump_step_i;
+  input wire [ZEROS_W-1:0] escape_zeros_i;
 
   reg [BEAT_W-1:0] slot_q[0:SLOTS-1];
   reg [SLOTS-1:0] slot_valid_q;
@@ -134,6 +140,9 @@ module fb_dlane_fetch #(
   wire [POS_SUM_W-1:0] field_plain;
   wire [POS_SUM_W-1:0] field_next;
   wire [JUMPS*TAIL_W-1:0] jump_tail;
+  wire [JUMPS-1:0] jump_escape;
+  reg escape_jump;
+  wire escape_next;
   wire [PKT_LEN_W:0] position;
   reg [SLOTS-1:0] valid_next;
   reg [BEAT_W-1:0] slot_next[0:SLOTS-1];
@@ -150,6 +159,19 @@ module fb_dlane_fetch #(
       end
     end
   endfunction
+
+  // line constant, copied beside the escape tests
+  (* keep *) reg [ZEROS_W-1:0] escape_zeros_q;
+
+  // a copy of the escape test for the next field position alone, apart from the wide fan-out of
+  // the other
+  (* keep *) reg escape_base_q;
+
+  assign escape_base_o = escape_base_q;
+
+  always @(posedge clk_i) begin
+    escape_zeros_q <= escape_zeros_i;
+  end
 
   assign pos_sum = {1'b0, pos_q} + consume_bits_i;
   assign pos_o = pos_q;
@@ -223,6 +245,11 @@ module fb_dlane_fetch #(
   wire [BEAT_W-1:0] window_taken;
   wire [ZEROS_W-1:0] zeros_taken;
   wire [TAIL_W-1:0] tail_taken;
+  wire escape_one;
+  wire escape_two;
+  wire escape_move;
+  wire escape_plain;
+  wire escape_taken;
 
   assign window_one = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, pair_one_i}-:BEAT_W];
   assign window_two = window_here[WIDE_TOP-{{(POS_SUM_W-STEP_W) {1'b0}}, pair_two_i}-:BEAT_W];
@@ -236,23 +263,28 @@ module fb_dlane_fetch #(
   // form the field again, so its field is left as the held one to keep the run steps out of it
   assign field_taken = pair_i ? field_plain : code_field(move_sum, zeros_move);
   assign field_plain = code_field({1'b0, pos_q}, zeros_plain);
+  assign escape_one = zeros_one >= escape_zeros_q;
+  assign escape_two = zeros_two >= escape_zeros_q;
+  assign escape_taken = pair_i ? (pair_second_i ? escape_two : escape_one) : escape_move;
   assign tail_taken = pair_i ? (pair_second_i ? two_shifted[CODE_W-2-:TAIL_W] : one_shifted[CODE_W-2-:TAIL_W]) :
       tail_move;
 
   assign zeros_move = leading_zeros(window_move[BEAT_W-1-:CODE_W]);
   assign move_shifted = window_move[BEAT_W-1-:CODE_W] << zeros_move;
   assign tail_move = move_shifted[CODE_W-2-:TAIL_W];
+  assign escape_move = zeros_move >= escape_zeros_q;
   assign zeros_plain = leading_zeros(window_plain[BEAT_W-1-:CODE_W]);
   assign plain_shifted = window_plain[BEAT_W-1-:CODE_W] << zeros_plain;
   assign tail_plain = plain_shifted[CODE_W-2-:TAIL_W];
+  assign escape_plain = zeros_plain >= escape_zeros_q;
 
   wire unused_move;
   assign unused_move = ^{move_shifted[CODE_W-1], move_shifted[CODE_W-TAIL_W-2:0], plain_shifted[CODE_W-1],
                          plain_shifted[CODE_W-TAIL_W-2:0], one_shifted[CODE_W-1], one_shifted[CODE_W-TAIL_W-2:0],
                          two_shifted[CODE_W-1], two_shifted[CODE_W-TAIL_W-2:0]};
 
-  // after a decoded pixel every step of k has its window, zeros and tail formed from the position
-  // known early, so the late step only selects
+  // after a decoded pixel every step of k has its window, zeros, escape test and tail formed from
+  // the position known early, so the late step only selects
   genvar j;
   generate
     for (j = 0; j < JUMPS; j = j + 1) begin : g_jump
@@ -266,6 +298,7 @@ module fb_dlane_fetch #(
       assign jump_zeros[j*ZEROS_W+:ZEROS_W] = zeros;
       assign jump_field[j*POS_SUM_W+:POS_SUM_W] = code_field(jump_base_i + j, zeros);
       assign jump_tail[j*TAIL_W+:TAIL_W] = shifted[CODE_W-2-:TAIL_W];
+      assign jump_escape[j] = zeros >= escape_zeros_q;
       wire unused_shifted;
       assign unused_shifted = ^{shifted[CODE_W-1], shifted[CODE_W-TAIL_W-2:0]};
     end
@@ -276,12 +309,14 @@ module fb_dlane_fetch #(
     zeros_jump = {ZEROS_W{1'b0}};
     field_jump = {POS_SUM_W{1'b0}};
     tail_jump = {TAIL_W{1'b0}};
+    escape_jump = 1'b0;
     for (i = 0; i < JUMPS; i = i + 1) begin
       if (jump_step_i[i]) begin
         window_jump = window_jump | jump_window[i*BEAT_W+:BEAT_W];
         zeros_jump = zeros_jump | jump_zeros[i*ZEROS_W+:ZEROS_W];
         field_jump = field_jump | jump_field[i*POS_SUM_W+:POS_SUM_W];
         tail_jump = tail_jump | jump_tail[i*TAIL_W+:TAIL_W];
+        escape_jump = escape_jump | jump_escape[i];
       end
     end
   end
@@ -290,6 +325,7 @@ module fb_dlane_fetch #(
   assign zeros_next = jump_i ? zeros_jump : (consume_i ? zeros_taken : zeros_plain);
   assign field_next = jump_i ? field_jump : (consume_i ? field_taken : field_plain);
   assign tail_next = jump_i ? tail_jump : (consume_i ? tail_taken : tail_plain);
+  assign escape_next = jump_i ? escape_jump : (consume_i ? escape_taken : escape_plain);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,6 +340,8 @@ module fb_dlane_fetch #(
   always @(posedge clk_i) begin
     window_o <= window_next;
     zeros_o  <= zeros_next;
+    escape_o <= escape_next;
+    escape_base_q <= escape_next;
     field_o  <= field_next;
     tail_o   <= tail_next;
   end

@@ -25,7 +25,7 @@ module fb_dlane_fwd #(
     upd_sum_i,
     forward_hit_o,
     forward_ctx_o,
-    forward_k_o,
+    forward_slot_o,
     forward_invert_o,
     ri_a_o,
     ri_n_o,
@@ -76,7 +76,7 @@ module fb_dlane_fwd #(
 
   output wire [CTX_BANKS-1:0] forward_hit_o;
   output wire [CTX_W-1:0] forward_ctx_o;
-  output wire [GOLOMB_K_W-1:0] forward_k_o;
+  output wire [K_MAX:0] forward_slot_o;
   output wire forward_invert_o;
 
   output wire [2*CTX_A_W-1:0] ri_a_o;
@@ -119,6 +119,7 @@ module fb_dlane_fwd #(
   reg [SCALED_W-1:0] pend_scaled_q;
   reg [ERR_W-1:0] pend_magnitude_q;
   reg [GOLOMB_K_W-1:0] pend_k_q;
+  reg [K_MAX:0] pend_slot_q;
   reg [5:0] pend_below_q;
   reg [BIAS_W-1:0] pend_sum_q;
   reg written_valid_q;
@@ -146,6 +147,18 @@ module fb_dlane_fwd #(
   wire forward_invert;
   wire [CTX_W-1:0] forward_ctx;
 
+  // k as one slot of K_MAX + 1, every k past K_MAX in the last
+  function automatic [K_MAX:0] k_slot;
+    input [GOLOMB_K_W-1:0] k;
+    integer f;
+    begin
+      for (f = 0; f < K_MAX; f = f + 1) begin
+        k_slot[f] = k == f[GOLOMB_K_W-1:0];
+      end
+      k_slot[K_MAX] = k >= K_MAX[GOLOMB_K_W-1:0];
+    end
+  endfunction
+
   // C one step down and one step up, saturated, ahead of the step flags
   assign upd_c = upd_ctx_i[CTX_C_LSB+:CTX_C_W];
 
@@ -169,6 +182,7 @@ module fb_dlane_fwd #(
     pend_scaled_q <= upd_scaled_i;
     pend_magnitude_q <= upd_magnitude_i;
     pend_k_q <= upd_k_i;
+    pend_slot_q <= k_slot(upd_k_i);
     pend_below_q <= upd_below_i;
     pend_sum_q <= upd_sum_i;
     written_bank_q <= pend_bank_q;
@@ -268,6 +282,7 @@ module fb_dlane_fwd #(
       .next_wr_en_i(pend_valid_q),
       .next_wr_bank_i(pend_bank_q),
       .next_wr_row_i(pend_row_q),
+      .next_wr_k_i(forward_k),
       .rd_en_i(rd_en_i),
       .rd_row_i(rd_row_i),
       .rd_k_o(view_k_o),
@@ -349,7 +364,7 @@ module fb_dlane_fwd #(
 
   wire unused_b;
   assign unused_b = ^forward_b[BIAS_W-1:CTX_B_W];
-  assign forward_k_o = forward_k;
+  assign forward_slot_o = pend_slot_q;
   assign forward_invert_o = forward_invert;
 
 endmodule

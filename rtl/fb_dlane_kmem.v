@@ -6,6 +6,7 @@ module fb_dlane_kmem (
     next_wr_en_i,
     next_wr_bank_i,
     next_wr_row_i,
+    next_wr_k_i,
     rd_en_i,
     rd_row_i,
     rd_k_o,
@@ -35,6 +36,7 @@ module fb_dlane_kmem (
   input wire next_wr_en_i;
   input wire [CTX_BANK_W-1:0] next_wr_bank_i;
   input wire [CTX_ROW_W-1:0] next_wr_row_i;
+  input wire [GOLOMB_K_W-1:0] next_wr_k_i;
   input wire rd_en_i;
   input wire [CTX_ROW_W-1:0] rd_row_i;
   output wire [ROW_K_W-1:0] rd_k_o;
@@ -57,12 +59,28 @@ module fb_dlane_kmem (
   wire [ENTRY_W-1:0] wr_entry;
   wire [ENTRY_W-1:0] init_entry;
   reg [ROW_W-1:0] rd_entry;
+  reg [K_SLOTS-1:0] wr_slot_q;
+  reg [K_SLOTS-1:0] init_slot_q;
+  reg [ROW_K_W-1:0] override_slot_q;
   wire write_kept;
   reg [CTX_BANKS-1:0] write_view_q;
   wire [ROW_SLOTS-1:0] valid_slots[0:CTX_BANKS-1];
   integer bank;
 
   assign write_kept = wr_en_i && !clear_i;
+
+  // k as one slot of 17, every k past 16 in the last, registered with each source, so the
+  // view only selects
+  function automatic [K_SLOTS-1:0] k_slot;
+    input [GOLOMB_K_W-1:0] k;
+    integer f;
+    begin
+      for (f = 0; f < K_SLOTS - 1; f = f + 1) begin
+        k_slot[f] = k == f[GOLOMB_K_W-1:0];
+      end
+      k_slot[K_SLOTS-1] = k >= K_TOP;
+    end
+  endfunction
 
   // kept beside the context store with the same view of one row
   genvar g;
@@ -93,6 +111,7 @@ module fb_dlane_kmem (
       end
       rd_valid_q <= {CTX_BANKS{1'b0}};
       init_k_q <= {GOLOMB_K_W{1'b0}};
+      init_slot_q <= {{(K_SLOTS - 1) {1'b0}}, 1'b1};
       view_row_q <= {CTX_ROW_W{1'b0}};
       override_valid_q <= {CTX_BANKS{1'b0}};
     end else begin
@@ -106,6 +125,7 @@ module fb_dlane_kmem (
         rd_valid_q <= {CTX_BANKS{1'b0}};
         override_valid_q <= {CTX_BANKS{1'b0}};
         init_k_q <= init_k_i;
+        init_slot_q <= k_slot(init_k_i);
       end else begin
         for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
           if (rd_en_i) begin
@@ -148,32 +168,27 @@ module fb_dlane_kmem (
     for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
       if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == (rd_en_i ? rd_row_i : view_row_q))) begin
         override_q[bank*ENTRY_W+:ENTRY_W] <= wr_entry;
+        override_slot_q[bank*K_SLOTS+:K_SLOTS] <= wr_slot_q;
       end
     end
+  end
+
+  // the k written next cycle, as its slot
+  always @(posedge clk_i) begin
+    wr_slot_q <= k_slot(next_wr_k_i);
   end
 
   // k, bias C and the test 2 B <= -N; an unwritten context has B 0 and N 1, so no inversion
   assign wr_entry   = {wr_invert_i, wr_c_i, wr_k_i};
   assign init_entry = {1'b0, {CTX_C_W{1'b0}}, init_k_q};
 
-  // k as one slot of 17, every k past 16 in the last, taken from each source before the select
-  function automatic [K_SLOTS-1:0] k_slot;
-    input [GOLOMB_K_W-1:0] k;
-    integer f;
-    begin
-      for (f = 0; f < K_SLOTS - 1; f = f + 1) begin
-        k_slot[f] = k == f[GOLOMB_K_W-1:0];
-      end
-      k_slot[K_SLOTS-1] = k >= K_TOP;
-    end
-  endfunction
 
   genvar v;
   generate
     for (v = 0; v < CTX_BANKS; v = v + 1) begin : g_view
-      assign rd_k_o[v*K_SLOTS+:K_SLOTS] = write_view_q[v] ? k_slot(wr_k_i) :
-          (override_valid_q[v] ? k_slot(override_q[v*ENTRY_W+:GOLOMB_K_W]) :
-           (rd_valid_q[v] ? k_slot(array_row[v*ENTRY_W+:GOLOMB_K_W]) : k_slot(init_k_q)));
+      assign rd_k_o[v*K_SLOTS+:K_SLOTS] = write_view_q[v] ? wr_slot_q :
+          (override_valid_q[v] ? override_slot_q[v*K_SLOTS+:K_SLOTS] :
+           (rd_valid_q[v] ? k_slot(array_row[v*ENTRY_W+:GOLOMB_K_W]) : init_slot_q));
       assign rd_c_o[v*CTX_C_W+:CTX_C_W] = rd_entry[v*ENTRY_W+GOLOMB_K_W+:CTX_C_W];
       assign rd_invert_o[v] = rd_entry[v*ENTRY_W+GOLOMB_K_W+CTX_C_W];
     end

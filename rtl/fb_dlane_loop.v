@@ -20,11 +20,13 @@ module fb_dlane_loop #(
     view_invert_i,
     forward_hit_i,
     forward_ctx_i,
-    forward_k_i,
+    forward_slot_i,
     forward_c_i,
     forward_invert_i,
     window_i,
     zeros_i,
+    escape_i,
+    escape_base_i,
     tail_i,
     pos_i,
     field_i,
@@ -95,11 +97,13 @@ module fb_dlane_loop #(
   input wire [CTX_BANKS-1:0] view_invert_i;
   input wire [CTX_BANKS-1:0] forward_hit_i;
   input wire [CTX_W-1:0] forward_ctx_i;
-  input wire [GOLOMB_K_W-1:0] forward_k_i;
+  input wire [K_MAX:0] forward_slot_i;
   input wire [CTX_C_W-1:0] forward_c_i;
   input wire forward_invert_i;
   input wire [WIN_W-1:0] window_i;
   input wire [ZEROS_W-1:0] zeros_i;
+  input wire escape_i;
+  input wire escape_base_i;
   input wire [K_MAX-1:0] tail_i;
   input wire [POS_W-1:0] pos_i;
   input wire [POS_SUM_W-1:0] field_i;
@@ -137,6 +141,7 @@ module fb_dlane_loop #(
   localparam integer ESCAPE_SLOT = K_MAX + 1;
   localparam integer HALF_W = ERR_W - 1;
   localparam integer SUM_W = SCALED_W + 2;
+  localparam integer WIDE_W = PX_W + 2;
 
   // row read stage and decode stage
   reg r_valid_q;
@@ -151,11 +156,15 @@ module fb_dlane_loop #(
   reg [PX_W-1:0] d_rb_q;
   reg [PX_W-1:0] d_rc_q;
   reg [PX_W:0] d_grad_q;
+  reg [WIDE_W-1:0] d_rb_over_q;
+  reg [WIDE_W-1:0] d_grad_over_q;
+  wire [PX_W-1:0] maxval_q;
+  wire [WIDE_W-1:0] r_grad_wide;
+  wire [WIDE_W-1:0] not_maxval;
   reg [8*CMP_W-1:0] d_threshold_q;
   reg [CTX_ROW_W-1:0] d_row_q;
   reg d_negative_q;
   reg escape_ready_q;
-  wire escape;
   wire d_fire;
   wire r_move;
   wire n_fire;
@@ -168,7 +177,7 @@ module fb_dlane_loop #(
       .negative_o(r_negative)
   );
 
-  assign d_fire = decode_i && d_valid_q && fetch_ready_i && (!escape || escape_ready_q);
+  assign d_fire = decode_i && d_valid_q && fetch_ready_i && (!escape_i || escape_ready_q);
   assign r_move = r_valid_q && (!d_valid_q || d_fire);
   assign n_fire = pipe_i && room_i && (!r_valid_q || r_move);
   assign n_fire_o = n_fire;
@@ -184,7 +193,7 @@ module fb_dlane_loop #(
     if (!rst_ni) begin
       escape_ready_q <= 1'b0;
     end else begin
-      escape_ready_q <= decode_i && d_valid_q && fetch_ready_i && escape && !d_fire;
+      escape_ready_q <= decode_i && d_valid_q && fetch_ready_i && escape_i && !d_fire;
     end
   end
 
@@ -209,6 +218,18 @@ module fb_dlane_loop #(
     end
   end
 
+  fb_maxval_copy #(
+      .MAX_BITS(PX_W)
+  ) u_maxval (
+      .clk_i(clk_i),
+      .maxval_i(maxval_i),
+      .maxval_o(maxval_q)
+  );
+
+  // Rb and Rb - Rc also with MAXVAL + 1 subtracted, for the upper bound of the prediction
+  assign not_maxval = ~{2'b00, maxval_q};
+  assign r_grad_wide = {2'b00, r_rb_q} - {2'b00, r_rc_q};
+
   always @(posedge clk_i) begin
     if (n_fire) begin
       r_rb_q <= n_rb_i;
@@ -220,7 +241,9 @@ module fb_dlane_loop #(
     if (r_move) begin
       d_rb_q <= r_rb_q;
       d_rc_q <= r_rc_q;
-      d_grad_q <= {1'b0, r_rb_q} - {1'b0, r_rc_q};
+      d_grad_q <= r_grad_wide[PX_W:0];
+      d_rb_over_q <= {2'b00, r_rb_q} + not_maxval;
+      d_grad_over_q <= r_grad_wide + not_maxval;
       d_threshold_q <= r_threshold_q;
       d_row_q <= r_row;
       d_negative_q <= r_negative;
@@ -261,7 +284,6 @@ module fb_dlane_loop #(
       .qbpp_i(qbpp_i),
       .escape_zeros_i(escape_zeros_i),
       .escape_shift_i(escape_shift_i),
-      .escape_o(escape),
       .too_long_o(too_long),
       .half_o(slot_half),
       .odd_o(slot_odd),
@@ -284,7 +306,7 @@ module fb_dlane_loop #(
   assign pos_limit = {1'b0, pos_i} + {1'b0, limit_q};
 
   // the same position as a part known early and the late step of k, for the bit fetch
-  assign next_base_o = escape ? pos_limit : pos_base;
+  assign next_base_o = escape_base_i ? pos_limit : pos_base;
 
   genvar g;
   genvar h;
@@ -328,21 +350,20 @@ module fb_dlane_loop #(
     end
   endfunction
 
-  // k as one slot of K_MAX + 1, every k past K_MAX in the last
-  function automatic [K_MAX:0] k_slot;
-    input [GOLOMB_K_W-1:0] k;
-    integer f;
-    begin
-      for (f = 0; f < K_MAX; f = f + 1) begin
-        k_slot[f] = k == f[GOLOMB_K_W-1:0];
-      end
-      k_slot[K_MAX] = k >= K_MAX[GOLOMB_K_W-1:0];
+  // the rows of the reconstruction take the escape's value into every slot of k, so the registered
+  // escape test stays out of the banks' late select
+  wire [K_MAX:0] rec_odd;
+  wire [(K_MAX+1)*SUM_W-1:0] rec_sum;
+  wire [(K_MAX+1)*SUM_W-1:0] rec_carry;
+
+  generate
+    for (g = 0; g <= K_MAX; g = g + 1) begin : g_rec_slot
+      assign rec_odd[g] = escape_i ? slot_odd[ESCAPE_SLOT] : slot_odd[g];
+      assign rec_sum[g*SUM_W+:SUM_W] = escape_i ? slot_sum[ESCAPE_SLOT*SUM_W+:SUM_W] : slot_sum[g*SUM_W+:SUM_W];
+      assign rec_carry[g*SUM_W+:SUM_W] = escape_i ? slot_carry[ESCAPE_SLOT*SUM_W+:SUM_W] :
+          slot_carry[g*SUM_W+:SUM_W];
     end
-  endfunction
-
-  wire [K_MAX:0] forward_slot;
-
-  assign forward_slot = k_slot(forward_k_i);
+  endgenerate
 
   generate
     for (g = 0; g < CTX_BANKS; g = g + 1) begin : g_bank
@@ -365,8 +386,8 @@ module fb_dlane_loop #(
       // the context updated by the previous pixel replaces the stored one
       assign ctx = forward_hit_i[g] ? forward_ctx_i : view_i[g*CTX_W+:CTX_W];
       assign bank_ctx[g*CTX_W+:CTX_W] = ctx;
-      assign k_hot = forward_hit_i[g] ? forward_slot : view_k_i[g*(K_MAX+1)+:K_MAX+1];
-      assign hot = escape ? (1 << ESCAPE_SLOT) : {1'b0, k_hot};
+      assign k_hot = forward_hit_i[g] ? forward_slot_i : view_k_i[g*(K_MAX+1)+:K_MAX+1];
+      assign hot = escape_i ? (1 << ESCAPE_SLOT) : {1'b0, k_hot};
 
       always @(*) begin
         half = {HALF_W{1'b0}};
@@ -380,19 +401,23 @@ module fb_dlane_loop #(
         for (s = 0; s < SLOTS; s = s + 1) begin
           if (hot[s]) begin
             half = half | slot_half[s*HALF_W+:HALF_W];
-            odd = odd | slot_odd[s];
             half_plus = half_plus | slot_magnitude[s*ERR_W+:ERR_W];
             product = product | slot_product[s*SCALED_W+:SCALED_W];
             product_minus = product_minus | slot_product_minus[s*SCALED_W+:SCALED_W];
-            product_sum = product_sum | slot_sum[s*SUM_W+:SUM_W];
-            product_carry = product_carry | slot_carry[s*SUM_W+:SUM_W];
             pos = pos | pos_by_slot[s*POS_SUM_W+:POS_SUM_W];
+          end
+        end
+        for (s = 0; s <= K_MAX; s = s + 1) begin
+          if (k_hot[s]) begin
+            odd = odd | rec_odd[s];
+            product_sum = product_sum | rec_sum[s*SUM_W+:SUM_W];
+            product_carry = product_carry | rec_carry[s*SUM_W+:SUM_W];
           end
         end
       end
 
       assign bank_pos[g*POS_SUM_W+:POS_SUM_W] = pos;
-      assign bank_step[g*STEPS+:STEPS] = escape ? {{(STEPS - 1) {1'b0}}, 1'b1} : k_hot;
+      assign bank_step[g*STEPS+:STEPS] = escape_i ? {{(STEPS - 1) {1'b0}}, 1'b1} : k_hot;
 
       // map inversion of the regular mode, as the error mapping defines it
       assign k_zero = view_k_i[g*(K_MAX+1)];
@@ -544,7 +569,9 @@ module fb_dlane_loop #(
           .clk_i(clk_i),
           .ra_i(ra_i),
           .rb_i(d_rb_q),
+          .rb_over_i(d_rb_over_q),
           .grad_i(d_grad_q),
+          .grad_over_i(d_grad_over_q),
           .use_plane_i(use_plane),
           .use_ra_i(use_ra),
           .c_i(c),

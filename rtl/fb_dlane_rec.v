@@ -4,7 +4,9 @@ module fb_dlane_rec #(
     clk_i,
     ra_i,
     rb_i,
+    rb_over_i,
     grad_i,
+    grad_over_i,
     use_plane_i,
     use_ra_i,
     c_i,
@@ -28,7 +30,9 @@ module fb_dlane_rec #(
   input wire clk_i;
   input wire [PX_W-1:0] ra_i;
   input wire [PX_W-1:0] rb_i;
+  input wire [WIDE_W-1:0] rb_over_i;
   input wire [PX_W:0] grad_i;
+  input wire [WIDE_W-1:0] grad_over_i;
   input wire use_plane_i;
   input wire use_ra_i;
   input wire [CTX_C_W-1:0] c_i;
@@ -60,13 +64,12 @@ module fb_dlane_rec #(
   );
 
   // prediction: the median corrected by C with the context's sign, clamped to the range, formed for
-  // each case of the median; the sums that hold Ra take it as their last operand, and the test
-  // against MAXVAL is a second sum beside the first, so both bounds are sign bits
+  // each case of the median; the test against MAXVAL is a second sum beside the first, so both
+  // bounds are sign bits, and each is one sum of its operands, Rb and Rb - Rc coming with MAXVAL + 1
+  // already subtracted
   wire [WIDE_W-1:0] c_signed;
   wire [WIDE_W-1:0] not_maxval;
-  wire [WIDE_W-1:0] c_over;
-  wire [WIDE_W-1:0] plane;
-  wire [WIDE_W-1:0] plane_over;
+  wire [WIDE_W-1:0] grad_wide;
   wire [WIDE_W-1:0] ra_wide;
   wire [WIDE_W-1:0] rb_wide;
   wire [WIDE_W-1:0] raw[0:2];
@@ -79,18 +82,16 @@ module fb_dlane_rec #(
   assign c_signed = {{(WIDE_W - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {WIDE_W{sign_i}};
   assign carry = {{(WIDE_W - 1) {1'b0}}, sign_i};
   assign not_maxval = ~{2'b00, maxval_q};
-  assign c_over = c_signed + not_maxval + carry;
-  assign plane = {grad_i[PX_W], grad_i} + c_signed + carry;
-  assign plane_over = {grad_i[PX_W], grad_i} + c_signed + not_maxval + carry;
+  assign grad_wide = {grad_i[PX_W], grad_i};
   assign ra_wide = {2'b00, ra_i};
   assign rb_wide = {2'b00, rb_i};
 
   assign raw[0] = rb_wide + c_signed + carry;
-  assign over[0] = rb_wide + c_over;
+  assign over[0] = rb_over_i + c_signed + carry;
   assign raw[1] = ra_wide + c_signed + carry;
-  assign over[1] = ra_wide + c_over;
-  assign raw[2] = ra_wide + plane;
-  assign over[2] = ra_wide + plane_over;
+  assign over[1] = ra_wide + not_maxval + c_signed + carry;
+  assign raw[2] = ra_wide + grad_wide + c_signed + carry;
+  assign over[2] = ra_wide + grad_over_i + c_signed + carry;
 
   assign subtract = sign_i ^ negative_i;
 

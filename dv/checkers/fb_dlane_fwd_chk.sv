@@ -11,7 +11,9 @@ module fb_dlane_fwd_chk (
     input logic pend_halve,
     input logic [4:0] run_index_o,
     input logic [3:0] run_j_q,
-    input logic [3:0] run_j_after_q
+    input logic [3:0] run_j_after_q,
+    input logic [4:0] pend_k_q,
+    input logic [16:0] pend_slot_q
 );
 
   logic [8:0] hit_direct;
@@ -44,6 +46,19 @@ module fb_dlane_fwd_chk (
   else $error("dlane fwd: forwarding hit differs from the pending update's bank and row");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) |forward_hit_o);
+
+  // the forwarded k's slot, registered with it, is its decode: one slot a k below 16, the last above
+  logic [16:0] slot_direct;
+
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      slot_direct[k] = pend_k_q == k;
+    end
+    slot_direct[16] = pend_k_q >= 16;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |forward_hit_o |-> pend_slot_q == slot_direct)
+  else $error("dlane fwd: forwarded k slot differs from the forwarded k");
 
   // a pixel decoded with the forwarded context whose update halves A, B and N
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -5,7 +5,9 @@ module fb_dlane_kmem_chk (
     input logic [3:0] wr_bank_i,
     input logic [5:0] wr_row_i,
     input logic [5:0] view_row_q,
-    input logic [8:0] write_view_q
+    input logic [8:0] write_view_q,
+    input logic [4:0] wr_k_i,
+    input logic [16:0] wr_slot_q
 );
 
   logic [8:0] write_direct;
@@ -19,6 +21,20 @@ module fb_dlane_kmem_chk (
   // this cycle's write on the row in view, found a cycle ahead, equals the direct compare
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_view_q == write_direct)
   else $error("dlane kmem: write on the row in view differs from the write's bank and row");
+
+  // the written k's slot, registered a cycle ahead, is its decode wherever the view or the
+  // override takes it
+  logic [16:0] slot_direct;
+
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      slot_direct[k] = wr_k_i == k;
+    end
+    slot_direct[16] = wr_k_i >= 16;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|write_view_q || wr_en_i) |-> wr_slot_q == slot_direct)
+  else $error("dlane kmem: written k slot differs from the written k");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) |write_view_q);
 
