@@ -158,22 +158,27 @@ fb_dlane tracks the frame and line of its stripe and decodes each committed pack
 registers, the reconstruction Ra and the bit position. Every value that does not depend on Ra is formed before
 Ra is known, and Ra only selects among them.
 
-The bit fetch (fb_dlane_fetch) registers the code window together with its leading-zero count, the 16 bits
-that follow its first one and the position of the code's k-bit field. For the next code it cuts the window,
-the zero count, the tail and the field position for each of the 17 steps of k from that field position, so the
-k that Ra picks only selects among them. A run symbol moves the window by one of two short steps, which come
-from the code's first bits and from J of the run index. fb_dlane_fwd keeps that J registered beside the index.
-The other moves (the interruption code and raw pixels) and the window at the held position are cut with their
-own counts. A payload beat read from the receive store is registered before it is placed in a slot.
+The bit fetch (fb_dlane_fetch) registers the code window together with its leading-zero count, the escape test
+(zero count at least LIMIT - qbpp - 1), the 16 bits that follow its first one and the position of the code's
+k-bit field. For the next code it cuts the window, the zero count, the escape test, the tail and the field
+position for each of the 17 steps of k from that field position, so the k that Ra picks only selects among
+them. A run symbol moves the window by one of two short steps, which come from the code's first bits and from
+J of the run index. fb_dlane_fwd keeps that J registered beside the index. The other moves (the interruption
+code and raw pixels) and the window at the held position are cut with their own counts. A payload beat read
+from the receive store is registered before it is placed in a slot.
 
 fb_dlane_code forms, from the registered zero count and tail, the code value of every k and of the escape. For
 each it splits off the error's sign bit and forms the error times 2 x NEAR + 1, as sum and carry rows for the
 reconstruction and as sums for the context update. Each of the 9 banks then picks a value by the k of its
-context, which the k store reads out one-hot. An escape's value field is cut from the registered window and
-registered, and the escape is decoded one cycle later, so an escape takes two cycles.
+context, which the k store reads out one-hot. The k of the last update reaches the pick, through the
+forwarding or the store's bypass, as a slot registered with it. For the rows of the reconstruction the
+registered escape test puts the escape's value into every slot of k beforehand, so the banks' pick of them
+depends on k alone. An escape's value field is cut from the registered window and registered, and the escape
+is decoded one cycle later, so an escape takes two cycles.
 
 fb_dlane_rec forms the reconstruction of each q3 value for each case of the median (Rb, Ra and Ra + Rb - Rc).
-The prediction of each case is clamped by the sign bits of two sums formed side by side, and the error rows
+The prediction of each case is clamped by the sign bits of two sums formed side by side, each a single sum of
+its operands, because the read stage registers Rb and Rb - Rc also with MAXVAL + 1 subtracted. The error rows
 enter the sums of the modulo wrap and clamp before the prediction does. The compares of Ra against Rb and Rc
 and against the q3 bounds, which were computed from Rc a stage earlier, then only select. For each bank the
 loop also forms the next bit position and the context update (k, bias flags and sum). The context updated by
