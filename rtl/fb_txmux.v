@@ -91,10 +91,16 @@ module fb_txmux #(
       active_q <= 1'b0;
       lane_q <= {LANE_IDX_W{1'b0}};
       out_valid_q <= 1'b0;
+      out_last_q <= 1'b0;
+      out_frame_end_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
       if (out_free) begin
         out_valid_q <= take;
+      end
+      if (take) begin
+        out_last_q <= lane_last;
+        out_frame_end_q <= lane_last && slot_frame_end[lane_q] && (lane_q == LANE_LAST);
       end
       if (take && lane_last) begin
         lane_q <= (lane_q == LANE_LAST) ? {LANE_IDX_W{1'b0}} : (lane_q + 1'b1);
@@ -105,8 +111,6 @@ module fb_txmux #(
   always @(posedge clk_i) begin
     if (take) begin
       out_data_q <= slot_data[lane_q*BEAT_W+:BEAT_W];
-      out_last_q <= lane_last;
-      out_frame_end_q <= lane_last && slot_frame_end[lane_q] && (lane_q == LANE_LAST);
     end
   end
 
