@@ -327,7 +327,8 @@ module fb_wdma #(
 
   // write data follows its address
   assign axi_wvalid_o = beat_valid && wq_valid;
-  assign axi_wlast_o = w_count_q == wq_len;
+  // the queue's head is unknown while the queue is empty
+  assign axi_wlast_o = wq_valid && (w_count_q == wq_len);
   assign w_beat = axi_wvalid_o && axi_wready_i;
   assign beat_ready = w_beat;
 
