@@ -18,7 +18,6 @@ rtl/fb_resid_table.v
 rtl/fb_resid_weigh.v
 rtl/fb_resid_reduce.v
 rtl/fb_resid_sum.v
-rtl/fb_resid.v
 rtl/fb_nearq.v
 rtl/fb_nearrec.v
 rtl/fb_nearmul.v

@@ -12,7 +12,7 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -I rtl/include fb_range.v fb_maxval_copy.v fb_resid_table.v fb_resid_weigh.v fb_resid_reduce.v fb_resid_sum.v fb_resid.v fb_gradq_bound.v fb_gradq_sel.v fb_nearq.v fb_modred.v fb_ctxbias.v fb_ctxthr.v fb_ctxupd.v fb_ctx_recon.v fb_ctx_fwd.v fb_ctx_loop.v fb_ctxloop_fv.sv --top fb_ctxloop_fv -G MAX_BITS=8
+read_slang -I rtl/include fb_range.v fb_maxval_copy.v fb_resid_table.v fb_resid_weigh.v fb_resid_reduce.v fb_resid_sum.v fb_resid_ref.sv fb_gradq_bound.v fb_gradq_sel.v fb_nearq.v fb_modred.v fb_ctxbias.v fb_ctxthr.v fb_ctxupd.v fb_ctx_recon.v fb_ctx_fwd.v fb_ctx_loop.v fb_ctxloop_fv.sv --top fb_ctxloop_fv -G MAX_BITS=8
 prep -top fb_ctxloop_fv
 flatten
 cutpoint w:u_loop.err_scaled w:u_loop.rx w:u_loop.rx_res w:u_loop.u_fwd.quotient
@@ -34,7 +34,7 @@ rtl/include/fb_widths.vh ../../rtl/include/fb_widths.vh
 ../../rtl/fb_resid_weigh.v
 ../../rtl/fb_resid_reduce.v
 ../../rtl/fb_resid_sum.v
-../../rtl/fb_resid.v
+fb_resid_ref.sv
 ../../rtl/fb_gradq_bound.v
 ../../rtl/fb_gradq_sel.v
 ../../rtl/fb_nearq.v

@@ -73,7 +73,7 @@ module fb_ctxloop_fv #(
       .inverse_o(inverse)
   );
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(MAX_BITS)
   ) u_maxval_res (
       .value_i(maxval),
@@ -285,7 +285,7 @@ module fb_ctxloop_fv #(
     end
   end
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(8),
       .SIGNED (1)
   ) u_reference_res (
@@ -294,7 +294,7 @@ module fb_ctxloop_fv #(
       .res_o  (reference_c_res)
   );
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(8),
       .SIGNED (1)
   ) u_w_res (
@@ -303,7 +303,7 @@ module fb_ctxloop_fv #(
       .res_o  (w_c_res_expected)
   );
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(8),
       .SIGNED (1)
   ) u_l_res (

@@ -12,7 +12,6 @@ fb_ctx_model.sv
 ../../../rtl/fb_resid_weigh.v
 ../../../rtl/fb_resid_reduce.v
 ../../../rtl/fb_resid_sum.v
-../../../rtl/fb_resid.v
 ../../../rtl/fb_nearq.v
 ../../../rtl/fb_modred.v
 ../../../rtl/fb_ctxupd.v

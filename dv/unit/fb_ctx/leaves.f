@@ -10,7 +10,7 @@
 ../../../rtl/fb_resid_weigh.v
 ../../../rtl/fb_resid_reduce.v
 ../../../rtl/fb_resid_sum.v
-../../../rtl/fb_resid.v
+../../formal/fb_resid_ref.sv
 ../../../rtl/fb_nearq.v
 ../../../rtl/fb_nearrec.v
 ../../../rtl/fb_nearmul.v

@@ -181,7 +181,7 @@ module tb_fb_leaves;
   logic unused_top;
   logic [15:0] rx_decoded;
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(16)
   ) u_ix_res (
       .value_i(ix),
@@ -189,7 +189,7 @@ module tb_fb_leaves;
       .res_o  (ix_res)
   );
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(16)
   ) u_px_res (
       .value_i(px),
@@ -197,7 +197,7 @@ module tb_fb_leaves;
       .res_o  (px_res)
   );
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(16)
   ) u_max_res (
       .value_i(maxval),
@@ -261,7 +261,7 @@ module tb_fb_leaves;
   logic [7:0] c_value;
   logic [4:0] c_res;
 
-  fb_resid #(
+  fb_resid_ref #(
       .VALUE_W(8),
       .SIGNED (1)
   ) u_c_res (

@@ -1,4 +1,4 @@
-module fb_resid #(
+module fb_resid_ref #(
     parameter integer VALUE_W = 16,
     parameter integer SIGNED  = 0
 ) (
