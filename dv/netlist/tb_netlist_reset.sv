@@ -127,41 +127,32 @@ module tb_netlist_reset;
       .irq_o        (irq)
   );
 
-  // handshakes, known at every edge
-  localparam int HANDSHAKES = 10;
-  localparam string HANDSHAKE_NAMES[HANDSHAKES] = '{
+  // control outputs, every output but the fields carried under a valid
+  localparam int CONTROLS = 12;
+  localparam string CONTROL_NAMES[CONTROLS] = '{
       "pready_o",
       "pslverr_o",
       "axi_arvalid_o",
       "axi_rready_o",
       "axi_awvalid_o",
       "axi_wvalid_o",
+      "axi_wlast_o",
       "axi_bready_o",
       "tx_tvalid_o",
+      "tx_tlast_o",
       "rx_tready_o",
       "irq_o"
   };
-  wire [HANDSHAKES-1:0] handshakes = {
-    irq, rx_tready, tx_tvalid, bready, wvalid, awvalid, rready, arvalid, pslverr, pready
+  wire [CONTROLS-1:0] controls = {
+    irq, rx_tready, tx_tlast, tx_tvalid, bready, wlast, wvalid, awvalid, rready, arvalid, pslverr, pready
   };
-
-  // last flags, known whenever their valid is high
-  localparam int LASTS = 2;
-  localparam string LAST_NAMES[LASTS] = '{"axi_wlast_o", "tx_tlast_o"};
-  wire [LASTS-1:0] lasts = {tx_tlast, wlast};
-  wire [LASTS-1:0] last_valids = {tx_tvalid, wvalid};
-
-  // ports that the reset holds idle, low until the release has passed the synchronizer
-  localparam int IDLE = 9;
-  wire [IDLE-1:0] idle = {irq, rx_tready, tx_tvalid, bready, rready, wvalid, awvalid, arvalid, pready};
 
   int unsigned idle_checked = 0;
   int unsigned not_idle = 0;
   int unsigned checked = 0;
   int unsigned unknown = 0;
-  int unsigned first_unknown[HANDSHAKES + LASTS];
-  int unsigned unknown_idle[LASTS];
-  bit seen_unknown[HANDSHAKES + LASTS];
+  int unsigned first_unknown[CONTROLS];
+  bit seen_unknown[CONTROLS];
 
   task automatic count_unknown(input int index, input int cycle);
     unknown++;
@@ -171,12 +162,12 @@ module tb_netlist_reset;
     end
   endtask
 
+  // every control output low until the release has passed the synchronizer
   task automatic check_idle(input string when);
     idle_checked++;
-    if (idle !== '0) begin
+    if (controls !== '0) begin
       not_idle++;
-      $display("not idle %s: %b (irq, rx_tready, tx_tvalid, bready, rready, wvalid, awvalid, arvalid, pready)",
-               when, idle);
+      $display("not idle %s: %b (irq first, pready last)", when, controls);
     end
   endtask
 
@@ -193,37 +184,19 @@ module tb_netlist_reset;
       @(posedge clk);
       #1;
       if (cycle == 0) check_idle("at the first edge after the release");
-      for (int i = 0; i < HANDSHAKES; i++) begin
+      for (int i = 0; i < CONTROLS; i++) begin
         checked++;
-        if ($isunknown(handshakes[i])) count_unknown(i, cycle);
-      end
-      for (int i = 0; i < LASTS; i++) begin
-        if (last_valids[i] !== 1'b0) begin
-          checked++;
-          if ($isunknown(lasts[i])) count_unknown(HANDSHAKES + i, cycle);
-        end else if ($isunknown(lasts[i])) begin
-          unknown_idle[i]++;
-        end
+        if ($isunknown(controls[i])) count_unknown(i, cycle);
       end
     end
 
-    for (int i = 0; i < HANDSHAKES; i++) begin
+    for (int i = 0; i < CONTROLS; i++) begin
       if (seen_unknown[i]) begin
-        $display("unknown: %s from edge %0d after the reset", HANDSHAKE_NAMES[i], first_unknown[i]);
+        $display("unknown: %s from edge %0d after the reset", CONTROL_NAMES[i], first_unknown[i]);
       end
     end
-    for (int i = 0; i < LASTS; i++) begin
-      if (seen_unknown[HANDSHAKES + i]) begin
-        $display("unknown: %s with its valid high, from edge %0d after the reset", LAST_NAMES[i],
-                 first_unknown[HANDSHAKES + i]);
-      end
-      if (unknown_idle[i] != 0) begin
-        $display("note: %s is unknown at %0d of %0d edges while its valid is low", LAST_NAMES[i],
-                 unknown_idle[i], CHECK_CYCLES);
-      end
-    end
-    if (checked < HANDSHAKES * CHECK_CYCLES) begin
-      $error("%0d samples taken, at least %0d expected", checked, HANDSHAKES * CHECK_CYCLES);
+    if (checked != CONTROLS * CHECK_CYCLES) begin
+      $error("%0d samples taken, %0d expected", checked, CONTROLS * CHECK_CYCLES);
       $display("FAIL netlist_reset");
     end else if (unknown != 0) begin
       $error("%0d of %0d samples of the control outputs are unknown", unknown, checked);
@@ -232,8 +205,8 @@ module tb_netlist_reset;
       $error("%0d of %0d samples in the reset are not idle", not_idle, idle_checked);
       $display("FAIL netlist_reset");
     end else begin
-      $display("%0d ports idle at %0d edges in the reset, %0d handshake outputs known at each of %0d edges after it",
-               IDLE, idle_checked, HANDSHAKES, CHECK_CYCLES);
+      $display("%0d ports idle at %0d edges in the reset, all of them known at each of %0d edges after it",
+               CONTROLS, idle_checked, CHECK_CYCLES);
       $display("PASS netlist_reset");
     end
     $finish;
