@@ -374,9 +374,22 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tlast |=> tx_tvalid)
   else fb_tb_pkg::fail("top", "TVALID fell inside a transmit packet");
 
-  a_irq_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
-  else fb_tb_pkg::fail("top", "interrupt unknown");
+  // other control outputs in reset, where a register left out of the reset shows its random or unknown start
+  a_control_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_held |-> !tx_tlast && !wlast && !pslverr)
+  else
+    fb_tb_pkg::fail(
+        "top", $sformatf("control output not low in reset: tx_tlast %b wlast %b pslverr %b", tx_tlast, wlast, pslverr));
+
+  // every output but the fields carried under a valid
+  wire [11:0] controls = {
+    pready, pslverr, arvalid, rready, awvalid, wvalid, wlast, bready, tx_tvalid, tx_tlast, rx_tready, irq
+  };
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(controls))
+  else
+    fb_tb_pkg::fail("top", $sformatf("control output unknown: %b, pready first and irq last", controls));
 
   // settings
   string test;
