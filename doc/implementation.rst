@@ -335,7 +335,7 @@ that drives every register, and it holds after placement too. Once cells are pla
 reset net as it does every net of high fan-out.
 
 Floorplans are sized by utilization: 45% of the core for the units of standard cells, 30% for the units with
-SRAM macros, and 15% for fb_txmux, whose 1,192 port bits and not its 1,152 cells set its die. The flow's macro
+SRAM macros, and 15% for fb_txmux, whose 1,192 port bits and not its 1,146 cells set its die. The flow's macro
 placer places the macros with a halo of 20 um. Their VDD!, VDDARRAY! and VSS! pins on Metal4 are joined by
 Metal5 stripes (2 um wide, every 20 um) to the TopMetal1 stripes of the core grid. Only fill cells are
 inserted, because the kit's decap cells break its rule M1.b.
@@ -347,8 +347,9 @@ cannot be read.
 
 Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
 every unit passes. Each row was measured by ``make pnr UNIT=name`` on RTL that is the release's. The rows of
-fb_run, fb_ctx and fb_linebuf were laid out on commit 9631a2b, that of fb_dlane on commit f35bec0, and the
-other rows on commit cc62718, whose RTL of those units is the same as the release's. The lane units fb_ctx and
+fb_run, fb_ctx and fb_linebuf were laid out on commit 9631a2b, that of fb_dlane on commit f35bec0, those of
+fb_txmux and fb_wdma on commit 69a404f, and the other rows on commit cc62718, whose RTL of those units is the
+same as the release's. The lane units fb_ctx and
 fb_dlane are synthesized for layout with their registers kept as written and without the rewrites that are
 hardest to prove, so that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Cells are
 counted after layout without fill cells, so they include the flow's port, repair, clock tree and hold
@@ -360,12 +361,12 @@ other heavy jobs shared the machine.
 Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
                   cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
-fb_txmux    full      1,152    2,671       0           0.029   25.7  6.244  0.259  6.805  0.197    0    1.8
+fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    3.0
 fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.2
 fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    1.7
 fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.258  5.441  0.202    0    1.6
 fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    1.5
-fb_wdma     full     22,261   34,435       0           0.463   61.6  3.343  0.411  5.916  0.197    0    2.3
+fb_wdma     full     22,212   34,327       0           0.462   61.5  3.474  0.455  5.719  0.175    0    4.6
 fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0    2.3
 fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    3.5
 fb_rxparse  full     19,782   48,170      32           3.697   32.6  0.918  0.192  6.140  0.077    0    5.6
@@ -380,8 +381,8 @@ commit cc62718, the hold repair after global routing met 0.2 ns on its estimate 
 layout missed hold at a macro address pin by 0.035 ns at the fast corner. Hold is therefore checked on the
 extracted routed layout before fill, and where it is missed it is repaired there and the layout is routed
 again (``syn/pnr/route_hold.tcl``). In the run of the table the routed layout of fb_linebuf met hold with
-0.068 ns before fill, so the step changed nothing, as in every other unit. fb_txmux to fb_pack and
-fb_rxparse were laid out before the step was added. Their hold slack on the finished layout is positive, so
+0.068 ns before fill, so the step changed nothing, as in every other unit. fb_rate, fb_genc, fb_csr, fb_rdma,
+fb_pack and fb_rxparse were laid out before the step was added. Their hold slack on the finished layout is positive, so
 the step would not have acted on them.
 
 The least setup slack is that of fb_ctx, 0.16 ns at the slow corner, and then that of fb_dlane, 0.27 ns.
@@ -494,12 +495,12 @@ resized cells of layout.
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
 ===========  =======  ===========================  ===========  ==========  ========  ==========
-fb_txmux       2,671  none                                 141           0         5  equivalent
+fb_txmux       2,693  none                                 141           0         3  equivalent
 fb_rate        4,478  none                                  40           0         2  equivalent
 fb_genc        3,898  none                                 134           0         2  equivalent
 fb_csr         8,454  none                                 614           0         3  equivalent
 fb_rdma       10,934  none                                 418           0         7  equivalent
-fb_wdma       34,435  none                                 382           0        33  equivalent
+fb_wdma       34,327  none                                 382           0        50  equivalent
 fb_pack       18,308  4 x 2P_256x32                        160       1,232        21  equivalent
 fb_linebuf    20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         5  equivalent
 fb_rxparse    48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
@@ -520,9 +521,10 @@ before the loop redesign, was proved in 1,672 s (the table above), but the route
 not.
 
 The cells are those of the routed netlist, as the layout flow reports them. The rows of fb_run, fb_linebuf,
-fb_ctx and fb_dlane are from the layouts of `Layout`_ on the release RTL, and the other rows from the
-layouts of commit cc62718, whose RTL of those units is the same. The routed fb_txmux netlist holds 1,425
-buffers and 134 hold delay cells that synthesis did not place.
+fb_ctx and fb_dlane are from the layouts of `Layout`_ on the release RTL, those of fb_txmux and fb_wdma from
+the layouts of commit 69a404f, and the other rows from the layouts of commit cc62718, whose RTL of those units
+is the same. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that synthesis did not
+place.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -532,11 +534,10 @@ timing, and with the SRAM simulation models of ``dv/models``. It runs two checks
 
 * the reset check of ``dv/netlist``, which starts with every register unknown and ``rst_ni`` low, drives the
   handshake inputs low and the data inputs unknown, as peers in reset would, and releases the reset after
-  eight cycles. It requires the ports that *Frogbit-LS interface*, section "Reset", holds idle to be low at
-  every edge in the reset and at the first edge after it, and the handshake outputs (``pready_o``,
-  ``pslverr_o``, the AXI valids and readies, ``tx_tvalid_o``, ``rx_tready_o`` and ``irq_o``) to be 0 or 1 at
-  each of the 64 edges after the release. ``axi_wlast_o`` and ``tx_tlast_o`` must be known whenever their
-  valid is high;
+  eight cycles. It requires the twelve control outputs (``pready_o``, ``pslverr_o``, the AXI valids and
+  readies, ``axi_wlast_o``, ``tx_tvalid_o``, ``tx_tlast_o``, ``rx_tready_o`` and ``irq_o``) to be low at every
+  edge in the reset and at the first edge after it, as *Frogbit-LS interface*, section "Reset", holds them,
+  and to be 0 or 1 at each of the 64 edges after the release, whatever their valid;
 * one top-level test of ``dv/tests/run_tests.py`` with its expected packets and frame from the reference
   model. The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses a
   netlist of another build.
@@ -575,10 +576,6 @@ type and writable bits of every register and the BUILD register. ``loopback_one_
 of the 10-bit phantom as one band with stalls on every port. Its 128 packets (512 beats, 62 of them sent
 raw) and its 1,024 decoded pixels equal the model's. On the reduced build the reset check took 5 s and the
 loopback test 43 s. On the full netlist they took 70 s (3.1 GB) and 225 s (4.3 GB).
-
-``axi_wlast_o`` and ``tx_tlast_o`` stay unknown at each of the 64 edges checked after the reset, because they
-are formed from registers without a reset (the transmit mux's last flag, and the burst length at the head of
-the write master's queue). Both are qualified by their valid, which is low, so neither protocol is broken.
 
 Two runs on changed copies of the reduced netlist, made as deliberate test changes, show that both checks
 can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as

@@ -73,6 +73,9 @@ as ``ARESETn`` is in AXI, so a reset never leaves half a burst or half a packet 
 and in the cycles until its release has passed the synchronizer, every port is idle: ``pready_o``,
 ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``, ``axi_bready_o``, ``tx_tvalid_o``,
 ``rx_tready_o`` and ``irq_o`` are low, APB accesses are not taken and ``lines_ready_i`` pulses are lost.
+``pslverr_o``, ``axi_wlast_o`` and ``tx_tlast_o`` are low as well. Every control output (every output but the
+address, attribute and data fields carried under a valid) is formed from reset state, so it is 0 or 1 from the
+reset on, whatever the registers held before.
 
 The first APB access may start in the first cycle after ``rst_ni`` rises. Its setup phase is held by the
 protocol until ``pready_o`` is high, so an access that starts during the synchronizer delay completes as

@@ -80,5 +80,4 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Netlist simulation
      - ``make netsim`` runs the reset check and one loopback test on a synthesized netlist of the whole block,
        without the bound checkers and without the comparison of the context stores, which need the RTL's
-       hierarchy. ``axi_wlast_o`` and ``tx_tlast_o`` are unknown after a reset until the first beat, because
-       their registers have no reset. Both are qualified by their valid, which is low.
+       hierarchy.
