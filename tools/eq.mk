@@ -3,7 +3,9 @@ EQ_LIB := $(SYN_SLOW_LIB)
 EQ_MACRO_LIBS = $(SYN_SRAM_SLOW_LIBS)
 EQ_CLOCKS ?= clk_i
 EQ_BUDGET_S ?= 3600
-EQ_RESET ?=
+# the lane units are proved from a reset, as their registers are kept as written but not their power-up
+EQ_RESET_UNITS := fb_ctx fb_dlane
+EQ_RESET ?= $(if $(filter $(UNIT),$(EQ_RESET_UNITS)),rst_ni=0)
 PARAMS ?=
 
 # the layout flow leaves synth.v, stages and final.v in build/pnr/UNIT
@@ -16,16 +18,29 @@ EQ_TAG ?=
 
 .PHONY: eq eq-all eq-syn
 
+# a unit of PNR_PARTS_UNITS is proved in two links by eqparts.sh: its routed netlist against the synthesized
+# one (EQ_SYNTH), and each part that synthesis kept, and the top with the parts as boxes, against the RTL
+EQ_SYNTH = $(or $(SYNTH),$(EQ_PNR)/$(UNIT)/synth.v)
+# parts proved at once; the largest part needed 3 GB and the run about 1,240 s with two at once
+EQ_JOBS ?= 2
+EQ_ENV = EQ_LIBS=$(EQ_LIB) EQ_MACRO_LIBS="$(EQ_MACRO_LIBS)" EQ_CLOCKS="$(EQ_CLOCKS)" EQ_BUDGET_S=$(EQ_BUDGET_S) \
+    EQ_RESET=$(EQ_RESET) EQ_JOBS=$(EQ_JOBS)
+
 eq:
 	@test -n "$(UNIT)" || { echo "eq: UNIT is not set"; exit 1; }
 	@mkdir -p $(dir $(EQ_OUT))
-	@EQ_LIBS=$(EQ_LIB) EQ_MACRO_LIBS="$(EQ_MACRO_LIBS)" EQ_CLOCKS="$(EQ_CLOCKS)" EQ_BUDGET_S=$(EQ_BUDGET_S) EQ_RESET=$(EQ_RESET) \
-	    tools/eq.sh $(UNIT) $(EQ_NETLIST) $(EQ_STAGES) $(EQ_OUT) $(PARAMS) 2>&1 | tee $(EQ_OUT).log
+ifneq ($(filter $(UNIT),$(PNR_PARTS_UNITS)),)
+	@test -z "$(PARAMS)" || { echo "eq: $(UNIT) is proved by parts at its default parameters only"; exit 1; }
+	@$(EQ_ENV) EQ_PARTS="$(call pnr_parts,$(UNIT))" \
+	    tools/eqparts.sh $(UNIT) $(EQ_NETLIST) $(EQ_SYNTH) $(EQ_STAGES) $(EQ_OUT) 2>&1 | tee $(EQ_OUT).log
+else
+	@$(EQ_ENV) tools/eq.sh $(UNIT) $(EQ_NETLIST) $(EQ_STAGES) $(EQ_OUT) $(PARAMS) 2>&1 | tee $(EQ_OUT).log
+endif
 
 # the routed netlist of every unit, one after the other; a unit without one fails
 eq-all:
 	@failed=""; for unit in $(EQ_UNITS); do \
-	    $(MAKE) --no-print-directory eq UNIT=$$unit EQ_PNR=$(EQ_PNR) NETLIST= STAGES= || failed="$$failed $$unit"; \
+	    $(MAKE) --no-print-directory eq UNIT=$$unit EQ_PNR=$(EQ_PNR) NETLIST= STAGES= SYNTH= || failed="$$failed $$unit"; \
 	done; \
 	test -z "$$failed" || { echo "eq-all: not proved:$$failed"; exit 1; }
 	@echo "eq-all: every routed netlist proved equal to its RTL"
@@ -37,7 +52,8 @@ comma := ,
 eq-syn:
 	@test -n "$(UNIT)" || { echo "eq-syn: UNIT is not set"; exit 1; }
 	@mkdir -p $(EQ_SYN_OUT)
-	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/eqsyn.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
+	@PDK_ROOT=$(PDK_ROOT) $(if $(filter $(UNIT),$(PNR_PARTS_UNITS)),EQ_SYN_PARTS="$(call pnr_parts,$(UNIT))") \
+	    $(SYN_TOOL) tools/eqsyn.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
 	    $(EQ_SYN_OUT)/stages $(or $(PARAMS),-) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(EQ_SYN_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(EQ_SYN_OUT)/synth.log; exit 1; }
 	@grep -E '^(cells|registers|area) ' $(EQ_SYN_OUT)/synth.log

@@ -2,8 +2,9 @@
 # equivalence of one netlist with the RTL of its top module, by gatesyn ref and eqcheck
 # usage: tools/eq.sh TOP NETLIST STAGES OUT [PARAMETERS]
 # PARAMETERS: name=value,... as the netlist was synthesized; the environment gives EQ_CLOCKS, EQ_BUDGET_S,
-# EQ_RSS_GB, EQ_RESET (input=level, for a proof from a reset), EQ_LIBS (standard cells, slow corner) and
-# EQ_MACRO_LIBS
+# EQ_RSS_GB, EQ_RESET (input=level, for a proof from a reset), EQ_LIBS (standard cells, slow corner),
+# EQ_MACRO_LIBS, EQ_BOXES (modules that stay black boxes in the reference, named by their parameters, which the
+# netlist must instantiate under the same names) and EQ_LABEL (the name on the result lines)
 set -euo pipefail
 
 top=$1
@@ -17,9 +18,11 @@ rss=${EQ_RSS_GB:-12}
 cell_lib=${EQ_LIBS:?EQ_LIBS is not set}
 macro_libs=${EQ_MACRO_LIBS:-}
 reset=${EQ_RESET:-}
+boxes=${EQ_BOXES:-}
+label=${EQ_LABEL:-$top}
 
 fail() {
-    echo "eq $top: FAIL: $*"
+    echo "eq $label: FAIL: $*"
     exit 1
 }
 
@@ -44,6 +47,10 @@ ref_args=(--top "$top" --lib "$cell_lib")
 for lib in $macro_libs; do
     ref_args+=(--lib "$lib")
 done
+for module in $boxes; do
+    ref_args+=(--blackbox "$module")
+done
+[ -z "$boxes" ] || ref_args+=(--boxes-by-parameters)
 if [ -n "$parameters" ]; then
     for pair in ${parameters//,/ }; do
         ref_args+=(-G "$pair")
@@ -80,7 +87,7 @@ x_kinds=$(grep -E '^(x|z|undriven|full_case|parallel_case) ' "$out/in/findings.t
 golden_x=free
 if [ -n "$x_kinds" ]; then
     golden_x=dont_care
-    echo "eq $top: the reference holds x, so golden_x is dont_care; findings:"
+    echo "eq $label: the reference holds x, so golden_x is dont_care; findings:"
     echo "$x_kinds" | sed 's/^/    /'
 fi
 
@@ -89,7 +96,7 @@ reset_keys=""
 if [ -n "$reset" ]; then
     reset_keys="reset: {${reset%%=*}: ${reset##*=}}
 reset_cycles: 2"
-    echo "eq $top: proof from the reset $reset"
+    echo "eq $label: proof from the reset $reset"
 fi
 
 clock_list=$(printf "'%s', " $clocks)
@@ -129,8 +136,8 @@ print(f"{report['comparison']['compare_points_compared']} points compared, "
       f"{report['resources']['wall_s']:.0f} s")
 PY
 )
-echo "eq $top: netlist $netlist, exit $status, ${summary:-no report}"
-echo "eq $top: ${verdict:-no verdict line}"
+echo "eq $label: netlist $netlist, exit $status, ${summary:-no report}"
+echo "eq $label: ${verdict:-no verdict line}"
 case $status in
     0) ;;
     1) fail "the netlist differs from the RTL (differences in $out/report.json)" ;;
@@ -138,4 +145,4 @@ case $status in
     *) tail -20 "$out/run.log"; fail "eqcheck refused the job or could not run (exit $status)" ;;
 esac
 echo "$verdict" | grep -q '^Verdict: EQUIVALENT' || fail "exit 0 without an equivalent verdict"
-echo "eq $top: PASS"
+echo "eq $label: PASS"

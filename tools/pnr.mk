@@ -16,6 +16,11 @@ PNR_SDC := syn/fb.sdc
 # no answer in about 50 minutes on their routed netlists built with free registers
 PNR_PROVABLE_UNITS := fb_ctx fb_dlane
 
+# fb_dlane keeps the modules that its top instantiates, each with the ports of its text, so that its routed
+# netlist can be proved part by part (eq.mk); pnr_parts lists them from the unit's own RTL
+PNR_PARTS_UNITS ?= fb_dlane
+pnr_parts = $(sort $(shell sed -n 's/^  \(fb_[a-z0-9_]*\) [\#u].*/\1/p' rtl/$(1).v))
+
 # slow corner cells and every sram macro, technology and cell LEF for the wires, the platform's barred cells
 PNR_SYN_FLAGS = --top $(UNIT) -I rtl/include -y rtl +libext+.v rtl/$(UNIT).v \
     --lib $(PNR_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
@@ -25,7 +30,8 @@ PNR_SYN_FLAGS = --top $(UNIT) -I rtl/include -y rtl +libext+.v rtl/$(UNIT).v \
     --sdc $(PNR_SDC) --same-polarity \
     --dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
     --threads $(PNR_CORES) --stages $(PNR_UNIT_DIR)/stages --stat $(PNR_UNIT_DIR)/synth_stat.txt \
-    $(if $(filter $(UNIT),$(PNR_PROVABLE_UNITS)),--registers keep --provable)
+    $(if $(filter $(UNIT),$(PNR_PROVABLE_UNITS)),--registers keep --provable) \
+    $(if $(filter $(UNIT),$(PNR_PARTS_UNITS)),--in-place $(addprefix --keep ,$(call pnr_parts,$(UNIT))))
 
 .PHONY: pnr pnr-unit
 
