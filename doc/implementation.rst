@@ -423,16 +423,17 @@ versions and the settings of each run are listed in ``tools/README.rst``.
 Equivalence
 ~~~~~~~~~~~
 
-``make eq UNIT=name`` proves a unit's netlist equal to the RTL of the same unit at its default parameters.
-The netlist defaults to the routed netlist of ``make pnr`` (``build/pnr/UNIT/final.v``), with the stages
-that its synthesis kept, and ``make eq-all`` runs every unit in turn. Registers are matched freely, so
-synthesis may merge, copy or recode them. The SRAM macros are black boxes whose pins are compared. The
-reference of fb_ctx, fb_linebuf, fb_pack, fb_rdma, fb_rxparse and fb_wdma holds unknown values, all of them
-the value that a case statement gives when none of its arms matches (2 to 8 such statements a unit). The
-check lets the netlist put any value there, so it says nothing of what the netlist does when no arm of such a
-case matches. The block has one clock, ``clk_i``, and every register and macro of the reference is
-checked to be clocked by it. An undecided proof, a proof that runs out of its budget of 3,600 s, or a job
-that the tool refuses fails the check.
+``make eq UNIT=name`` proves a unit's netlist equal to the RTL of the same unit at its default parameters. The
+netlist defaults to the routed netlist of ``make pnr`` (``build/pnr/UNIT/final.v``), with the stages that its
+synthesis kept, and ``make eq-all`` runs every unit in turn. Registers are matched freely, so synthesis may
+merge, copy or recode them. The SRAM macros are black boxes whose pins are compared. The reference of fb_ctx,
+fb_dlane, fb_linebuf, fb_pack, fb_rdma, fb_rxparse and fb_wdma holds unknown values, all of them the value
+that a case statement gives when none of its arms matches (2 to 8 such statements a unit). The check lets the
+netlist put any value there, so it says nothing of what the netlist does when no arm of such a case matches.
+The block has one clock, ``clk_i``, and every register and macro of the reference is checked to be clocked by
+it. An undecided proof, a proof that runs out of its budget of 3,600 s, or a job that the tool refuses fails
+the check. The lane units fb_ctx and fb_dlane are proved from a reset by default (``EQ_RESET=rst_ni=0``), the
+other units from any power-up state.
 
 Until the layout flow had written its netlists, the check was run on netlists that ``make eq-syn`` writes
 with the same script, libraries and constraints as ``make syn-unit``. Each row below is one run of
@@ -505,7 +506,7 @@ fb_linebuf    20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920      
 fb_rxparse    48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
 fb_run         8,773  none                                 177           0        55  equivalent
 fb_ctx       183,513  none                                 351           0     2,320  equivalent
-fb_dlane     281,208  none                                 294           0     3,600  no answer
+fb_dlane     280,846  none                                 294           0     1,236  equivalent
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
@@ -513,16 +514,90 @@ were not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s.
 bits open, and fb_dlane without a relation between the registers. ``make pnr`` therefore synthesizes the two
 lane units with their registers kept as written and without the rewrites that are hardest to prove, as
 ``EQ_SYN_PROVABLE`` does. The rows of fb_ctx and fb_dlane above are the routed netlists of that synthesis on
-the release RTL, checked from a reset with the budget of 3,600 s. fb_ctx was proved in 2,320 s. fb_dlane was
-not proved, because the search found no relation between the registers within the budget, so its check
-fails. A netlist of fb_dlane from ``make eq-syn`` with the registers kept, on the RTL of commit cc62718
-before the loop redesign, was proved in 1,672 s (the table above), but the routed netlist of the release was
-not.
+the release RTL, checked from a reset with the budget of 3,600 s. fb_ctx was proved in 2,320 s. The routed
+netlist of fb_dlane from that synthesis (281,208 cells) was not proved, because the search found no relation
+between the registers within the budget. A netlist of fb_dlane from ``make eq-syn`` with the registers kept,
+on the RTL of commit cc62718 before the loop redesign, had been proved in 1,672 s (the table above).
+fb_dlane is therefore laid out from a synthesis that keeps its parts, and proved by parts, as described
+below. Its row above is that layout, on the RTL of commit 4c654ee, and its time is the wall time of every
+proof of the unit, two at a time.
 
-The cells are those of the routed netlist, as the layout flow reports them. The rows of fb_run, fb_linebuf,
-fb_ctx and fb_dlane are from the layouts of `Layout`_ on the release RTL, and the other rows from the
+The cells are those of the routed netlist, as the layout flow reports them. The rows of fb_run, fb_linebuf
+and fb_ctx are from the layouts of `Layout`_ on the release RTL, and the other rows from the
 layouts of commit cc62718, whose RTL of those units is the same. The routed fb_txmux netlist holds 1,425
 buffers and 134 hold delay cells that synthesis did not place.
+
+Proof of fb_dlane by parts
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+fb_dlane is proved in parts, because one proof of its routed netlist against its RTL found no relation
+between the registers of the two within its budget. Synthesis for layout keeps each module that the top of
+fb_dlane instantiates as a module of its own, with the ports of its RTL, and optimizes nothing across their
+borders. On the release RTL these parts are fb_dlane_seq, fb_dlane_line, fb_dlane_fetch, fb_dlane_above,
+fb_dlane_nbr, fb_dlane_fwd, fb_dlane_loop, fb_dlane_run, fb_dlane_rint and fb_dlane_ctl. The list is read
+from the RTL of fb_dlane at every run, so a part that is added or removed there is followed. Within each part
+synthesis keeps the registers as written, as for the whole unit before. The layout flow reads the netlist
+flat, so placement and routing are not bounded by the parts.
+
+``make eq UNIT=fb_dlane`` then proves two links, each by proofs of its own:
+
+#. The routed netlist is proved equal to the synthesized netlist that the layout flow was given. The
+   registers of the two are paired one to one, and the claim holds from any state, not only from a reset.
+   This link needs no search, because layout keeps the registers (but for those whose outputs nothing
+   reads) and only adds buffers, hold delay cells, tie cells and antenna diodes and resizes or copies gates.
+#. Each part of the synthesized netlist is proved equal to the RTL of its own module, at the parameter
+   values of its instance in fb_dlane, with its inputs free. A part with the reset input is proved from a
+   reset, and a part without one from any power-up state. The top of the synthesized netlist is then proved
+   equal to the RTL of fb_dlane with every part as a black box whose pins are compared, as those of an SRAM
+   macro are. A black box stands for one module at one set of parameter values, so this proof also checks
+   that every instance has the parameters of its RTL instance.
+
+Together these prove that the routed netlist of fb_dlane, from a reset, computes what its RTL computes from
+a reset. The top proof shows that the logic around the parts drives every output port and every part input
+as the RTL does, given the same part outputs. Each part proof shows that a part answers the same inputs with
+the same outputs at every cycle, whatever drives them. By induction over the cycles, every part input and
+output, and every port, of the synthesized netlist is equal to that of the RTL, and the first link carries
+this to the routed netlist. Neither kind of proof assumes anything of the other, because each takes what
+lies outside it as free inputs.
+
+The check fails if a part that the RTL instantiates is missing from the netlist, if a module is instantiated
+with two sets of parameter values, or if the netlist holds a module that is neither the top nor a part. It
+prints one result line for the layout link, each part and the top, and passes only if every one of them
+passes. An undecided part, or one that runs out of its budget, fails the whole unit.
+
+The table gives the run of ``make eq UNIT=fb_dlane EQ_BUDGET_S=1200 EQ_JOBS=2`` on the routed netlist of
+``make pnr UNIT=fb_dlane``, both on the RTL of commit 4c654ee. Every proof had a budget of 1,200 s, and two
+parts were proved at a time. The whole run took 1,236 s. Cells are those of the synthesized part, and the
+layout row counts the routed netlist. The proof points of the layout link are the output ports and the
+register inputs, those of a part its output bits, and those of the top its output ports and the 2,711 input
+pins of the parts. Registers are those of the netlist.
+
+=================  =======  =========  ==============  ============  ========  ==========
+Proof                Cells  Registers  Start           Proof points  Time (s)  Result
+=================  =======  =========  ==============  ============  ========  ==========
+layout link        280,846     23,573  any state             71,037        21  equivalent
+fb_dlane_fwd        92,484     20,611  reset                    772       192  equivalent
+fb_dlane_loop       72,907        704  reset                    214       257  equivalent
+fb_dlane_fetch      31,643        718  reset                    176     1,006  equivalent
+fb_dlane_above       4,585        529  reset                     76        13  equivalent
+fb_dlane_rint        3,853        190  reset                     61       147  equivalent
+fb_dlane_ctl         3,587        203  reset                    210         8  equivalent
+fb_dlane_nbr         1,974        156  any state                152         9  equivalent
+fb_dlane_seq         1,641        275  reset                    280         8  equivalent
+fb_dlane_run         1,287         37  reset                     62         6  equivalent
+fb_dlane_line          834        158  any state                187        17  equivalent
+top                    278          0  reset                  3,005         6  equivalent
+=================  =======  =========  ==============  ============  ========  ==========
+
+The reference of fb_dlane_ctl and of fb_dlane_seq holds an unknown value, that of a case statement when none
+of its arms matches, as the reference of the whole unit does. These two proofs therefore let the netlist put
+any value there, as for the units named above. The layout removed eight registers of fb_dlane_line
+(``maxval_o[7:0]``), whose outputs no logic of the unit reads, so the routed netlist has 23,573 registers of
+the 23,581 that synthesis wrote. The layout link pairs every other register and found no difference.
+
+The default budget of ``make eq`` (3,600 s) applies to each proof, which gives the longest proof of the table,
+that of fb_dlane_fetch, more than three times the time it took. ``make eq`` proves two parts at a time by
+default, and the largest proof needed 3 GB of memory.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
