@@ -595,6 +595,16 @@ any value there, as for the units named above. The layout removed eight register
 (``maxval_o[7:0]``), whose outputs no logic of the unit reads, so the routed netlist has 23,573 registers of
 the 23,581 that synthesis wrote. The layout link pairs every other register and found no difference.
 
+Three runs on changed copies of these netlists show that each kind of proof sees a fault. These are
+deliberate test changes, made to copies and never to the product. In each copy one two-input NAND was made a
+NOR: in the synthesized fb_dlane_run, the proof of the part found the difference at ``fill_o``; in the top, the
+proof of the top found it at the part input ``u_fetch.pair_two_i[3]``; and in the routed netlist, the layout
+link found it at the data input of the register ``u_fetch.tail_o[1]``. All three failed with exit 1 (not
+equivalent).
+
+``make eq-syn UNIT=fb_dlane EQ_SYN_PROVABLE=1`` keeps the same parts, and wrote a netlist of 215,144 cells
+and 23,581 registers with the ten parts as modules. Its proofs were not run.
+
 The default budget of ``make eq`` (3,600 s) applies to each proof, which gives the longest proof of the table,
 that of fb_dlane_fetch, more than three times the time it took. ``make eq`` proves two parts at a time by
 default, and the largest proof needed 3 GB of memory.
