@@ -551,7 +551,8 @@ Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BIT
 registers), and then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034
 registers, as in run D of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner.
 The full-size checks were run again on the netlist of run G (2,984,745 cells, 411,283 registers), whose RTL is
-the release's, and both passed.
+the release's, and both passed. Once the last flags were formed from reset state, the reset check as described
+above passed on a reduced build of commit f2a826a from ``make netsim-syn`` (343,076 cells, 52,881 registers).
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
