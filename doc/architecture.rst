@@ -23,7 +23,8 @@ fb_dec_lane    fb_dlane with its line sequencer fb_dlane_seq, its line control f
 
 Shared leaves keep the encoder and the decoder bit-exact. Both lanes instantiate the same gradient quantizer
 (fb_gradq, fb_gradq_bound, fb_gradq_sel), RANGE and LIMIT table (fb_range), run-length table (fb_jtab), context update (fb_ctxupd, fb_riupd), error multiplication and reconstruction (fb_nearmul,
-fb_nearrec) and context store (fb_ctxmem). The encoder adds the residue-based quantizer (fb_nearq, fb_resid),
+fb_nearrec) and context store (fb_ctxmem). The encoder adds the residue-based quantizer (fb_nearq, fb_resid_table, fb_resid_weigh, fb_resid_reduce,
+fb_resid_sum),
 modulo reduction (fb_modred), bias thresholds (fb_ctxthr, fb_ctxbias), k selection (fb_ksel) and error mapping
 (fb_errmap). The decoder adds the error unmapping (fb_errunmap). The median predictor is not a shared leaf.
 Each loop forms the prediction of every case of the median before Ra selects one (fb_ctx_recon in the

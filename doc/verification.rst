@@ -159,7 +159,8 @@ Counters and interrupt                 Error counters stay zero in clean runs. I
                                        exactly the bits that these counts set. ``irq_o`` follows them
 Bus protocol                           The assertions of the bus models, plus the fixed AXI attributes,
                                        RREADY and BREADY high out of reset, TVALID held within a packet,
-                                       and idle ports in reset
+                                       idle ports in reset with WLAST, TLAST and PSLVERR low, and every
+                                       control output known outside reset
 Rate control                           The packet stream, every decision of the controller and its
                                        virtual buffer follow the rules, and the model recoding the frames
                                        with the NEAR of each header gives the same packets and decode (see
