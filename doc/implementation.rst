@@ -45,8 +45,8 @@ run checks.
 Full design
 -----------
 
-``make synth`` reads the whole design at its default parameters in one run. Runs A to G in the table were
-built flat, as one module, which ``make synth SYNTH_MODE=flat`` still does. Each column names the commit of
+``make synth`` reads the whole design at its default parameters in one run. Runs A to H in the table were
+built flat, as one module, which is the default of ``make synth``. Each column names the commit of
 this repository whose RTL was read.
 
 * Run A, commit bcc2eec: the design before the timing work described here.
@@ -64,31 +64,36 @@ this repository whose RTL was read.
   the bit fetch places it.
 * Run G, commit 9631a2b: run F plus the late take select of the concealment writer, the split of the
   decoder's line control, the run interruption's quotient formed from products registered a cycle ahead,
-  and MAXVAL copies that keep only the bits from 8 upward. The release differs from this commit only by the
-  names of two function inputs in ``fb_run_quot``.
+  and MAXVAL copies that keep only the bits from 8 upward.
+* Run H, commit 138a014: run G plus the decoder loop that registers the escape test beside each zero count of
+  the bit fetch, the one-hot k slots of the forwarding and the k store, and Rb and Rb - Rc less MAXVAL + 1 in
+  the read stage, and the decoder frame start on a change of geometry. Its RTL is the release's.
 
-=====================================  =========  =========  =========  =========  =========  =========  =========
-Figure                                 Run A      Run B      Run C      Run D      Run E      Run F      Run G
-=====================================  =========  =========  =========  =========  =========  =========  =========
-Cells                                  2,287,302  2,437,803  2,447,694  2,486,981  2,596,759  2,987,469  2,984,745
-Registers                              385,546    394,443    394,880    398,034    409,524    411,211    411,283
-Area, cells and macros (mm\ :sup:`2`)  52.17      53.91      53.93      57.47      59.05      62.62      62.85
-Slack, estimate of the layout (ns)     -3.83      -4.75      -4.15      -3.54      -1.68      -0.13      -0.68
-Worst slack, ideal clocks, unrepaired  -8.38      -9.87      -9.66      -8.77      -5.86      -4.05      -4.57
-Processor time (minutes)               16         18         22         25         15         21         24
-Wall time (minutes)                    15         36         32         16         9          13         12
-Peak memory (GB)                       7.3        7.9        8.2        9.0        8.4        9.1        9.3
-=====================================  =========  =========  =========  =========  =========  =========  =========
+=====================================  =========  =========  =========  =========  =========  =========  =========  =========
+Figure                                 Run A      Run B      Run C      Run D      Run E      Run F      Run G      Run H
+=====================================  =========  =========  =========  =========  =========  =========  =========  =========
+Cells                                  2,287,302  2,437,803  2,447,694  2,486,981  2,596,759  2,987,469  2,984,745  2,974,579
+Registers                              385,546    394,443    394,880    398,034    409,524    411,211    411,283    412,897
+Area, cells and macros (mm\ :sup:`2`)  52.17      53.91      53.93      57.47      59.05      62.62      62.85      62.48
+Slack, estimate of the layout (ns)     -3.83      -4.75      -4.15      -3.54      -1.68      -0.13      -0.68      0.03
+Worst slack, ideal clocks, unrepaired  -8.38      -9.87      -9.66      -8.77      -5.86      -4.05      -4.57      -3.56
+Processor time (minutes)               16         18         22         25         15         21         24         34
+Wall time (minutes)                    15         36         32         16         9          13         12         12
+Peak memory (GB)                       7.3        7.9        8.2        9.0        8.4        9.1        9.3        9.3
+=====================================  =========  =========  =========  =========  =========  =========  =========  =========
 
 Runs A to C use 128 x 2P_256x32 (12.32 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros. Runs
-D to G use 160 x 2P_256x32 (15.40 mm\ :sup:`2`), because every decoder lane's line buffer holds four
+D to H use 160 x 2P_256x32 (15.40 mm\ :sup:`2`), because every decoder lane's line buffer holds four
 reconstructed slots, and the same 64 x 2P_64x32. The wall times were taken while the machine was shared with
 other jobs, so only the processor time compares between runs.
 
-The clock is missed in every run, so the block does not meet its timing requirement in synthesis. The best
-run is F, 0.13 ns (1.1% of the period) short on the estimate of the layout. Run G, with more of the loops' work moved ahead, came out 0.68 ns
-short. Runs of nearly the same RTL differ by up to about 0.5 ns, because synthesis chooses its structures
-afresh each time. The worst paths of runs E to G are listed under `Worst paths`_.
+Run H, on the RTL of this release, meets the clock with 0.03 ns to spare on the estimate of the layout, and
+synthesis reports the clock in reach, with none of the period left unused. Runs A to G missed it, by 0.68 ns
+in run G. Synthesis stops shortening paths once the clock is met (see `Timing figures`_), so the slack of a
+run that meets says little about the margin left. The margin of the loops is measured at a shorter period
+instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up to about 0.5 ns, because
+synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
+paths of runs E to H are listed under `Worst paths`_.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
@@ -224,8 +229,9 @@ Units
 -----
 
 Each unit was synthesized alone by ``make syn-unit UNIT=name``, every row on the RTL of this release. The rows
-of fb_run, fb_ctx, fb_dlane, fb_enc_lane and fb_dec_lane were measured on commit 9631a2b (run G above), and
-the other rows on commit 50a7b45 (run F), whose RTL of those units is the same as the release's.
+of fb_txmux, fb_wdma, fb_rxparse and fb_dlane were measured on commit 0dfc93a, that of fb_dec_lane on commit
+15d6c57, the rows of fb_run, fb_ctx and fb_enc_lane on commit 9631a2b (run G above), and the other rows on
+commit 50a7b45 (run F). Each commit holds the release's RTL of the unit in its row.
 ``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each.
 The ports of a unit carry the 2.5 ns delays of the block's own ports. Inside the block a path between two
 units has one period for both parts, which no unit run checks.
@@ -241,12 +247,12 @@ fb_run         7,383                0.083  none                               0.
 fb_genc        2,710                0.042  none                               0.25
 fb_pack       12,174                0.569  4 x 2P_256x32                      0.47
 fb_rate        3,568                0.044  none                               1.25
-fb_txmux       1,152                0.017  none                               3.89
-fb_rxparse    19,783                3.402  32 x 2P_256x32                     0.88
-fb_dlane     198,205                2.760  none                               0.04
-fb_wdma       22,229                0.339  none                               0.43
+fb_txmux       1,146                0.017  none                               5.34
+fb_rxparse    19,938                3.404  32 x 2P_256x32                     0.24
+fb_dlane     196,322                2.748  none                               0.02
+fb_wdma       22,183                0.339  none                               0.09
 fb_enc_lane  149,930                3.576  8 x 2P_256x32, 8 x 2P_64x32        0.22
-fb_dec_lane  205,746                3.660  8 x 2P_256x32                      0.04
+fb_dec_lane  211,210                3.716  8 x 2P_256x32                      0.03
 ===========  =======  ===================  ===========================  ==========
 
 The fb_ctx row is not a timing of the unit by the estimate of the layout. In that run synthesis kept the RAM
@@ -268,14 +274,22 @@ Unit         Commit       Slack        Commit           Worst path of the later 
              cc62718      later
 ===========  ===========  ===========  ===============  ================================================
 fb_enc_lane  -1.31 ns     -1.05 ns     4e4f3c4          loop stage, Ra to the update stage's scaled error
-fb_dec_lane  -2.08 ns     -0.07 ns     1da4044          zero count and forwarded bias flags into Ra
+fb_dec_lane  -2.08 ns     +0.12 ns     15d6c57          forwarded bias flags into the reconstructed pixel
 fb_dlane     -1.71 ns     +0.009 ns    5f03b94          zero count into the forwarded k
 ===========  ===========  ===========  ===============  ================================================
 
-Commits 4e4f3c4 and 1da4044 hold the release's logic of their lane. Commit 5f03b94 is fb_dlane before the
+Commits 4e4f3c4 and 15d6c57 hold the release's logic of their lane. Commit 5f03b94 is fb_dlane before the
 late take select and the split of its line control, which were not probed again. The best figure of the
 encoder lane was +0.49 ns, on commit d29530f, before the later changes of the run unit and the residues.
-Neither lane meets the probe on the release RTL.
+The decoder lane meets the probe on the release RTL, with 0.12 ns to spare (210,510 cells), where commit
+1da4044 missed it by 0.07 ns. Its four latest paths in that probe lie within 0.04 ns of each other: the
+forwarded bias flags into the reconstructed pixel and into Ra, the beat placement of the bit fetch into its
+tail, and the k store's override into the forwarded bias flags. The encoder lane misses the probe by 1.05 ns.
+
+Probes of other changes to the decoder loop, none of them part of the release, moved the figure by up to
+1.8 ns either way, with changes that made the logic shorter among those that came out later, so a single
+probe is a rough guide to a change. The same RTL gives the same netlist: the probe of the release's decoder
+lane, run twice, gave 0.12 ns both times.
 
 Worst paths
 -----------
@@ -283,7 +297,17 @@ Worst paths
 Paths of the full design
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-In run G, on the RTL of this release, only the decoder loop misses the clock. Its worst path runs from the
+In run H, on the RTL of this release, every path meets. The latest runs through the decoder loop of lane 6,
+from the registered escape field of the code stage (``g_dec[6].u_dec_lane.u_dlane.u_loop.u_code.escape_raw_q``)
+to the Ra register (``u_dlane.u_ctl.ra_q``) and the reconstructed pixel (``u_dlane.u_ctl.wr_pixel_q``), with
+0.03 ns to spare. Next come the decoder's run index into the bit fetch's ready flag (``u_fwd.u_ctxmem.run_index_q``
+to ``u_fetch.ready_q``, 0.05 ns) and the forwarding hit into Ra (``u_fwd.hit_q`` to ``u_ctl.ra_q``, 0.05 ns). The
+receive port into a lane's packet descriptor meets by 0.37 ns and the APB read data by 1.55 ns. No encoder
+path is among the worst groups. With ideal clocks and before repair the worst endpoint is the bit fetch's tail
+(``g_dec[4].u_dec_lane.u_dlane.u_loop.limit_q`` to ``u_fetch.tail_o``, -3.56 ns), followed by the encoder's run
+interruption quotient (``u_ctx.u_run.ri_ix_res_q`` to ``u_run.u_quot.offset_above_q``, -3.45 ns).
+
+In run G only the decoder loop misses the clock. Its worst path runs from the
 registered zero count of the bit fetch (``g_dec[7].u_dec_lane.u_dlane.u_fetch.zeros_o``) to the reconstructed
 pixel (``u_dlane.u_ctl.wr_pixel_q``) at -0.68 ns, and the next ones from the Rb copy of the read stage
 (``u_dlane.u_loop.d_rb_q``) to ``wr_pixel_q`` and ``u_dlane.u_ctl.ra_q`` at -0.66 ns. Every other group of the
@@ -383,9 +407,9 @@ of the interface.
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
 
-On the RTL of this release fb_dec_lane and fb_dlane meet by 0.04 ns, with the zero count of the bit fetch
-into the reconstructed pixel (``u_dlane.u_fetch.zeros_o`` to ``u_dlane.u_ctl.wr_pixel_q``) and the k store's
-override into the forwarded k (``u_fwd.u_kmem.override_valid_q`` to ``u_fwd.pend_k_q``) as their worst paths.
+On the RTL of this release fb_dec_lane meets by 0.03 ns, with the bit fetch's tail into Ra
+(``u_dlane.u_fetch.tail_o`` to ``u_dlane.u_ctl.ra_q``) as its worst path, and fb_dlane by 0.02 ns, with the
+forwarding hit into the reconstructed pixel (``u_fwd.hit_q`` to ``u_ctl.wr_pixel_q``).
 fb_enc_lane meets by 0.22 ns, with the loop's select of the next pixel into the run unit's interruption type
 (``u_ctx.u_loop.l_x_q`` to ``u_ctx.u_run.ri_type_q``) as its worst path. fb_run alone meets by 0.08 ns, from
 the interruption pixel (``ri_ix_q``) to its symbol output port, which inside the lane is a register of fb_ctx.
