@@ -743,8 +743,10 @@ Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BIT
 registers), and then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034
 registers, as in run D of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner.
 The full-size checks were run again on the netlist of run G (2,984,745 cells, 411,283 registers), whose RTL is
-the release's, and both passed. Once the last flags were formed from reset state, the reset check as described
-above passed on a reduced build of commit f2a826a from ``make netsim-syn`` (343,076 cells, 52,881 registers).
+the earlier release's, and both passed. Once the last flags were formed from reset state, the reset check as
+described above passed on a reduced build of commit f2a826a from ``make netsim-syn`` (343,076 cells, 52,881
+registers), and so did ``random_42`` on the same netlist. Both checks then passed on the netlist of run H
+(2,974,579 cells, 412,897 registers), whose RTL is the release's.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
@@ -755,12 +757,17 @@ LANES 1, MAX_BITS 8   Register test ``reg_reset_l1_m8``  ``make netsim-test NETS
 LANES 8, MAX_BITS 16  Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
 LANES 8, MAX_BITS 16  Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``loopback_one_band``
-Run G, release RTL    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
-Run G, release RTL    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+Run G                 Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run G                 Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+f2a826a, reduced      Reset from unknown state           ``make netsim-reset``                                 pass
+f2a826a, reduced      Loopback test ``random_42``        ``make netsim-test``                                  pass
+Run H, release RTL    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run H, release RTL    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``loopback_one_band``
 ====================  =================================  ====================================================  ======
 
-The two runs of the full netlist also set ``NETSIM_LANES=8 NETSIM_MAX_BITS=16``.
+The runs of the full netlist also set ``NETSIM_LANES=8 NETSIM_MAX_BITS=16``.
 
 ``random_42`` codes one 72 x 14 frame of 8-bit full-scale checkerboard at NEAR 0, through memory latencies of
 45 to 199 cycles with read, write and stream stalls, and decodes it in loopback: its 14 packets (70 beats)
@@ -773,7 +780,9 @@ loopback test 43 s. On the full netlist they took 70 s (3.1 GB) and 225 s (4.3 G
 Two runs on changed copies of the reduced netlist, made as deliberate test changes, show that both checks
 can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as
 ``tx_tvalid_o`` stayed unknown in the reset. With the data input of the register of ``tx_tdata_o[5]`` tied
-low, ``random_42`` failed on the first packet that differed from the model.
+low, ``random_42`` failed on the first packet that differed from the model. The reset check as it stands was
+run once more on a copy of the reduced netlist of commit f2a826a in which the reset pin of the register of
+``tx_tlast_o`` was tied inactive. It failed at the first edge in the reset, with ``tx_tlast_o`` unknown.
 
 Not run
 ~~~~~~~
