@@ -9,18 +9,21 @@ Features not yet built, targets not yet met and tests that fail are listed here,
 
    * - Item
      - Reason
-   * - Full-design timing
-     - ``make synth`` misses 80 MHz at the slow corner on the synthesis estimate of the layout. The best of the
-       three runs made on the redesigned loops is 0.13 ns short (run F, commit 50a7b45), and the release RTL is
-       0.68 ns short (run G), both on the decoder loop's path into the reconstructed pixel (*Frogbit-LS
-       implementation*, sections "Full design" and "Worst paths"). The earlier release was 3.54 ns short. After
-       these attempts the miss stands at its best figure. The layout of each unit meets timing at both corners,
-       but the block is not laid out whole.
+   * - Margin of the whole-block timing
+     - ``make synth`` meets 80 MHz at the slow corner with 0.03 ns to spare on the release RTL (run H of
+       *Frogbit-LS implementation*, section "Full design"), on the decoder loop. Synthesis spends time it does
+       not need on area, so this slack is no measure of the margin, and runs of nearly the same RTL have
+       differed by about 0.5 ns. A later change to either loop can make the block miss again. Only one run of
+       the release RTL was made, and the build that keeps the layout's units apart (``SYNTH_MODE=kept``) was
+       run on the earlier release only, where it missed by 2.12 ns inside ``fb_ctx``.
    * - Margin of the loops
-     - At a 10.5 ns probe of ``make syn-unit`` the encoder lane misses by 1.05 ns (the loop stage, Ra to the
-       update stage's scaled error) and the decoder lane by 0.07 ns (*Frogbit-LS implementation*, section
-       "Margin of the loops"). The update stage's A path needs the quotient of an error formed from Px in the
-       loop stage, so moving it ahead would put a multiplier behind Px.
+     - At a 10.5 ns probe of ``make syn-unit`` the decoder lane meets with 0.12 ns to spare, short of the
+       0.3 ns aimed at, with three groups of paths within 0.04 ns of each other, and the encoder lane misses by
+       1.05 ns (the loop stage, Ra to the update stage's scaled error) (*Frogbit-LS implementation*, section
+       "Margin of the loops"). A change that forms A from the product without the reduced quotient, and the
+       scaled error from Ix - med ahead of the context select, brought the encoder lane's probe to 0.78 ns
+       short, with the run interruption's quotient as its worst path. It was not adopted, because the block
+       meets without it and the encoder loop is not among the block's worst paths.
    * - Context unit alone
      - ``make syn-unit UNIT=fb_ctx`` reports 1.54 ns short, because in that run synthesis keeps the context
        store's RAM wrapper as a module of its own and times the unit as a whole with longer wires and less
