@@ -306,6 +306,12 @@ receive port into a lane's packet descriptor meets by 0.37 ns and the APB read d
 path is among the worst groups. With ideal clocks and before repair the worst endpoint is the bit fetch's tail
 (``g_dec[4].u_dec_lane.u_dlane.u_loop.limit_q`` to ``u_fetch.tail_o``, -3.56 ns), followed by the encoder's run
 interruption quotient (``u_ctx.u_run.ri_ix_res_q`` to ``u_run.u_quot.offset_above_q``, -3.45 ns).
+A flat build reports no path between two units as such. None of the four latest paths between registers
+leaves its unit, so every path from a register of one unit to a register of another meets by at least
+0.05 ns in run H. The latest path through two units ends at a port: a lane's packer read
+(``g_enc[1].u_enc_lane.u_pack.u_read.fetch_valid_q``) through ``fb_csr`` to ``prdata_o``, 1.55 ns to spare.
+The paths between units that the kept build measures are given under `Paths of the kept build`_, on the
+earlier release's RTL.
 
 In run G only the decoder loop misses the clock. Its worst path runs from the
 registered zero count of the bit fetch (``g_dec[7].u_dec_lane.u_dlane.u_fetch.zeros_o``) to the reconstructed
