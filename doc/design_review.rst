@@ -53,9 +53,9 @@ that the architecture took and the test or run that covers it. Tests are named a
        in the loop.
      - medium
      - The loop is stated with both registers, lengths and windows are formed per candidate and selected late.
-     - ``make syn-unit UNIT=fb_dlane`` and ``UNIT=fb_dec_lane`` (met alone by 0.04 ns), ``make pnr
-       UNIT=fb_dlane`` (laid out, met at both corners), ``make synth`` (the whole block misses by 0.68 ns on
-       the decoder loop, listed in the known issues)
+     - ``make syn-unit UNIT=fb_dlane`` and ``UNIT=fb_dec_lane`` (met alone by 0.02 and 0.03 ns, and the decoder
+       lane by 0.12 ns at a 10.5 ns probe), ``make pnr UNIT=fb_dlane`` (laid out, met at both corners),
+       ``make synth`` (the whole block meets by 0.03 ns, with the decoder loop as its latest path)
    * - DR6
      - Reset in mid-traffic with 5 of 16 write beats sent: the interconnect still waits for 11 beats and the next
        burst completes the old one, and read data in flight is taken for new requests.
