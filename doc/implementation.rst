@@ -459,10 +459,9 @@ each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a r
 cannot be read.
 
 Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
-every unit passes. Each row was measured by ``make pnr UNIT=name`` on RTL that is the release's. The rows of
-fb_run, fb_ctx and fb_linebuf were laid out on commit 9631a2b, that of fb_dlane on commit f35bec0, those of
-fb_txmux and fb_wdma on commit 69a404f, and the other rows on commit cc62718, whose RTL of those units is the
-same as the release's. The lane units fb_ctx and
+every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release's RTL of the unit: the rows
+of fb_txmux and fb_wdma on commit 69a404f, that of fb_rxparse on commit 34350b6, that of fb_dlane on commit
+0dfc93a, and the others on commit 60f363c. The lane units fb_ctx and
 fb_dlane are synthesized for layout with their registers kept as written and without the rewrites that are
 hardest to prove, so that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Cells are
 counted after layout without fill cells, so they include the flow's port, repair, clock tree and hold
@@ -475,17 +474,17 @@ Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold
                   cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    3.0
-fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.2
-fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    1.7
+fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.4
+fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    1.3
 fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.258  5.441  0.202    0    1.6
-fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    1.5
+fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    1.7
 fb_wdma     full     22,212   34,327       0           0.462   61.5  3.474  0.455  5.719  0.175    0    4.6
-fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0    2.3
-fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    3.5
-fb_rxparse  full     19,782   48,170      32           3.697   32.6  0.918  0.192  6.140  0.077    0    5.6
-fb_run      full      7,357    8,773       0           0.096   52.4  1.330  0.310  4.777  0.193    0    2.7
-fb_ctx      full    126,600  183,513       0           2.593   58.4  0.159  0.556  6.264  0.171    0    5.9
-fb_dlane    full    213,941  281,208       0           3.588   55.5  0.265  0.683  5.537  0.168    0   11.6
+fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0   11.0
+fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    7.7
+fb_rxparse  full     19,977   46,924      32           3.688   32.5  0.973  0.303  6.207  0.113    0   10.4
+fb_run      full      7,357    8,831       0           0.097   52.6  1.236  0.260  4.780  0.175    0    2.6
+fb_ctx      full    126,600  181,173       0           2.585   58.2  0.171  0.508  6.361  0.154    0    5.5
+fb_dlane    full    214,795  280,576       0           3.647   56.1  0.085  0.565  5.271  0.150    0   10.1
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 
 The units with SRAM macros hold the least hold slack at the fast corner, because the macros' own hold times
@@ -493,13 +492,13 @@ at their pins (0.31 ns at the fast corner) must be covered by buffers. In a firs
 commit cc62718, the hold repair after global routing met 0.2 ns on its estimate of the wires, but the routed
 layout missed hold at a macro address pin by 0.035 ns at the fast corner. Hold is therefore checked on the
 extracted routed layout before fill, and where it is missed it is repaired there and the layout is routed
-again (``syn/pnr/route_hold.tcl``). In the run of the table the routed layout of fb_linebuf met hold with
-0.068 ns before fill, so the step changed nothing, as in every other unit. fb_rate, fb_genc, fb_csr, fb_rdma,
-fb_pack and fb_rxparse were laid out before the step was added. Their hold slack on the finished layout is positive, so
-the step would not have acted on them.
+again (``syn/pnr/route_hold.tcl``). In the runs of the table every routed layout met hold before fill, the
+least being fb_linebuf with 0.068 ns, so the step changed nothing.
 
-The least setup slack is that of fb_ctx, 0.16 ns at the slow corner, and then that of fb_dlane, 0.27 ns.
-These two units hold the loops that set the clock. The packet read data of fb_dlane (``rxp_rd_data_i``),
+The least setup slack is that of fb_dlane, 0.085 ns at the slow corner, and then that of fb_ctx, 0.17 ns.
+These two units hold the loops that set the clock. fb_dlane is synthesized for layout with the modules that
+its top instantiates kept as modules, so that it can be proved by parts (see `Proof of fb_dlane by parts`_),
+and its layout is placed and routed flat. The packet read data of fb_dlane (``rxp_rd_data_i``),
 which inside the block is the read data of the receive parser's SRAM macro and arrives about 7.2 ns after
 the clock, is registered before the bit fetch places it, so no path from that port runs through the fetch's
 logic.
