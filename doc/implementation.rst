@@ -679,49 +679,48 @@ with two sets of parameter values, or if the netlist holds a module that is neit
 prints one result line for the layout link, each part and the top, and passes only if every one of them
 passes. An undecided part, or one that runs out of its budget, fails the whole unit.
 
-The table gives the run of ``make eq UNIT=fb_dlane EQ_BUDGET_S=1200 EQ_JOBS=2`` on the routed netlist of
-``make pnr UNIT=fb_dlane``, both on the RTL of commit 4c654ee. Every proof had a budget of 1,200 s, and two
-parts were proved at a time. The whole run took 1,236 s. Cells are those of the synthesized part, and the
-layout row counts the routed netlist. The proof points of the layout link are the output ports and the
-register inputs, those of a part its output bits, and those of the top its output ports and the 2,711 input
-pins of the parts. Registers are those of the netlist.
+The table gives the proof of fb_dlane within ``make eq-all`` on the routed netlist of ``make pnr
+UNIT=fb_dlane``, both on the RTL of this release (commit 0dfc93a), with the default budget of 3,600 s a
+proof and two parts proved at a time. The proof of the unit took about 10 minutes in all. Cells and
+registers are those of the synthesized part, and the layout row counts the routed netlist. The proof points
+of the layout link are the output ports and the register inputs, those of a part its output bits, and those
+of the top its output ports and the 2,732 input pins of the parts.
 
 =================  =======  =========  ==============  ============  ========  ==========
 Proof                Cells  Registers  Start           Proof points  Time (s)  Result
 =================  =======  =========  ==============  ============  ========  ==========
-layout link        280,846     23,573  any state             71,037        21  equivalent
-fb_dlane_fwd        92,484     20,611  reset                    772       192  equivalent
-fb_dlane_loop       72,907        704  reset                    214       257  equivalent
-fb_dlane_fetch      31,643        718  reset                    176     1,006  equivalent
-fb_dlane_above       4,585        529  reset                     76        13  equivalent
-fb_dlane_rint        3,853        190  reset                     61       147  equivalent
-fb_dlane_ctl         3,587        203  reset                    210         8  equivalent
-fb_dlane_nbr         1,974        156  any state                152         9  equivalent
-fb_dlane_seq         1,641        275  reset                    280         8  equivalent
-fb_dlane_run         1,287         37  reset                     62         6  equivalent
-fb_dlane_line          834        158  any state                187        17  equivalent
-top                    278          0  reset                  3,005         6  equivalent
+layout link        280,576     23,761  any state             71,601        11  equivalent
+fb_dlane_fwd        92,897     20,763  reset                    784       124  equivalent
+fb_dlane_loop       71,751        731  reset                    214        92  equivalent
+fb_dlane_fetch      32,210        727  reset                    178       355  equivalent
+fb_dlane_above       4,406        529  reset                     76         7  equivalent
+fb_dlane_rint        3,856        190  reset                     61       134  equivalent
+fb_dlane_ctl         3,607        203  reset                    210         4  equivalent
+fb_dlane_nbr         2,021        156  any state                152         3  equivalent
+fb_dlane_seq         1,638        275  reset                    280         4  equivalent
+fb_dlane_run         1,309         37  reset                     62         4  equivalent
+fb_dlane_line          829        158  any state                187         8  equivalent
+top                    271          0  reset                  3,026         3  equivalent
 =================  =======  =========  ==============  ============  ========  ==========
+
+The method was first run on the RTL of commit 4c654ee, before the release's decoder loop, where the same
+proofs took 1,236 s with a budget of 1,200 s each, the longest being fb_dlane_fetch with 1,006 s.
 
 The reference of fb_dlane_ctl and of fb_dlane_seq holds an unknown value, that of a case statement when none
 of its arms matches, as the reference of the whole unit does. These two proofs therefore let the netlist put
 any value there, as for the units named above. The layout removed eight registers of fb_dlane_line
-(``maxval_o[7:0]``), whose outputs no logic of the unit reads, so the routed netlist has 23,573 registers of
-the 23,581 that synthesis wrote. The layout link pairs every other register and found no difference.
+(``maxval_o[7:0]``), whose outputs no logic of the unit reads, so the routed netlist has 23,761 registers of
+the 23,769 that synthesis wrote. The layout link pairs every other register and found no difference.
 
-Three runs on changed copies of these netlists show that each kind of proof sees a fault. These are
+Three runs on changed copies of the netlists of commit 4c654ee show that each kind of proof sees a fault. These are
 deliberate test changes, made to copies and never to the product. In each copy one two-input NAND was made a
 NOR: in the synthesized fb_dlane_run, the proof of the part found the difference at ``fill_o``; in the top, the
 proof of the top found it at the part input ``u_fetch.pair_two_i[3]``; and in the routed netlist, the layout
 link found it at the data input of the register ``u_fetch.tail_o[1]``. All three failed with exit 1 (not
 equivalent).
 
-``make eq-syn UNIT=fb_dlane EQ_SYN_PROVABLE=1`` keeps the same parts, and wrote a netlist of 215,144 cells
-and 23,581 registers with the ten parts as modules. Its proofs were not run.
-
-The default budget of ``make eq`` (3,600 s) applies to each proof, which gives the longest proof of the table,
-that of fb_dlane_fetch, more than three times the time it took. ``make eq`` proves two parts at a time by
-default, and the largest proof needed 3 GB of memory.
+``make eq-syn UNIT=fb_dlane EQ_SYN_PROVABLE=1`` keeps the same parts. On commit 4c654ee it wrote a netlist of
+215,144 cells and 23,581 registers with the ten parts as modules, whose proofs were not run.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
