@@ -602,44 +602,49 @@ are deliberate test changes, made to copies and never to the product:
   only loads its net.
 
 The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
-checked with ``make eq UNIT=name`` as each became available. They hold the buffers, hold delay cells and
-resized cells of layout.
+checked by one run of ``make eq-all`` on the release RTL, which failed because fb_ctx was not proved. They
+hold the buffers, hold delay cells and resized cells of layout. fb_dlane is proved by parts (see `Proof of
+fb_dlane by parts`_), and its time is the wall time of every proof of the unit, two at a time.
 
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
 ===========  =======  ===========================  ===========  ==========  ========  ==========
-fb_txmux       2,693  none                                 141           0         3  equivalent
-fb_rate        4,478  none                                  40           0         2  equivalent
+fb_txmux       2,693  none                                 141           0         1  equivalent
+fb_rate        4,478  none                                  40           0         1  equivalent
 fb_genc        3,898  none                                 134           0         2  equivalent
-fb_csr         8,454  none                                 614           0         3  equivalent
+fb_csr         8,454  none                                 614           0         4  equivalent
 fb_rdma       10,934  none                                 418           0         7  equivalent
-fb_wdma       34,327  none                                 382           0        50  equivalent
-fb_pack       18,308  4 x 2P_256x32                        160       1,232        21  equivalent
+fb_wdma       34,327  none                                 382           0        34  equivalent
+fb_pack       18,308  4 x 2P_256x32                        160       1,232         9  equivalent
 fb_linebuf    20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         5  equivalent
-fb_rxparse    48,170  32 x 2P_256x32                     2,179       9,856        15  equivalent
-fb_run         8,773  none                                 177           0        55  equivalent
-fb_ctx       183,513  none                                 351           0     2,320  equivalent
-fb_dlane     280,846  none                                 294           0     1,236  equivalent
+fb_rxparse    46,924  32 x 2P_256x32                     2,179       9,856        22  equivalent
+fb_run         8,831  none                                 177           0        16  equivalent
+fb_ctx       181,173  none                                 351           0     3,595  no answer
+fb_dlane     280,576  none                                 294           0       600  equivalent
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
 were not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s. fb_ctx ended with 60 output
 bits open, and fb_dlane without a relation between the registers. ``make pnr`` therefore synthesizes the two
 lane units with their registers kept as written and without the rewrites that are hardest to prove, as
-``EQ_SYN_PROVABLE`` does. The rows of fb_ctx and fb_dlane above are the routed netlists of that synthesis on
-the release RTL, checked from a reset with the budget of 3,600 s. fb_ctx was proved in 2,320 s. The routed
-netlist of fb_dlane from that synthesis (281,208 cells) was not proved, because the search found no relation
-between the registers within the budget. A netlist of fb_dlane from ``make eq-syn`` with the registers kept,
-on the RTL of commit cc62718 before the loop redesign, had been proved in 1,672 s (the table above).
-fb_dlane is therefore laid out from a synthesis that keeps its parts, and proved by parts, as described
-below. Its row above is that layout, on the RTL of commit 4c654ee, and its time is the wall time of every
-proof of the unit, two at a time.
+``EQ_SYN_PROVABLE`` does. On the earlier release's RTL a routed fb_ctx of that synthesis (183,513 cells) was
+proved whole in 2,320 s, and fb_dlane (281,208 cells) was not proved, because the search found no relation
+between the registers within the budget. fb_dlane is therefore laid out from a synthesis that keeps its
+parts, and proved by parts, as described below.
 
-The cells are those of the routed netlist, as the layout flow reports them. The rows of fb_run, fb_linebuf,
-fb_ctx and fb_dlane are from the layouts of `Layout`_ on the release RTL, those of fb_txmux and fb_wdma from
-the layouts of commit 69a404f, and the other rows from the layouts of commit cc62718, whose RTL of those units
-is the same. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that synthesis did not
-place.
+On the release RTL, whose fb_ctx is the same as the earlier release's, the proof of the routed fb_ctx (181,173
+cells, from a new layout of the same flow) gave no answer within its budget of 3,600 s (exit 2), so the check
+fails and ``make eq-all`` proves 11 of the 12 units. fb_ctx was then laid out once more with its parts kept,
+as fb_dlane is (``make pnr UNIT=fb_ctx PNR_PARTS_UNITS="fb_dlane fb_ctx"``). That layout passes (183,656 cells,
+0.105 ns of setup slack at the slow corner, 0.166 ns of hold slack at the fast one, no DRC violation), and
+``make eq UNIT=fb_ctx`` with the same setting and a budget of 1,800 s a proof proved the layout link, fb_ctxmem
+(57 s), fb_ctx_loop (25 s), fb_run (8 s), fb_ctx_seq (118 s) and the top (3 s), but gave no answer for
+fb_ctx_walk (22,477 cells, 1,657 registers) within its budget. The default flow was left as it is, and the
+layout of `Layout`_ is the one of the table above.
+
+The cells are those of the routed netlist, as the layout flow reports them, and every row is from the layouts
+of `Layout`_ on the release RTL. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that
+synthesis did not place.
 
 Proof of fb_dlane by parts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -791,8 +796,8 @@ run once more on a copy of the reduced netlist of commit f2a826a in which the re
 Not run
 ~~~~~~~
 
-* ``make eq-all`` as one target. The routed units were checked one by one with ``make eq`` as their netlists
-  appeared, and the routed lane units from a reset only.
+* A proof of fb_ctx_walk with a budget above 1,800 s, and a second proof of the whole routed fb_ctx. The
+  routed lane units were checked from a reset only.
 * An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
 * Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
   synthesized netlists without delays.

@@ -68,11 +68,12 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        is waived, because no test can observe it and no proof was made. The reason is in
        ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of ``conceal_meets_decode``, not
        by a data check.
-   * - Equivalence of the routed decoder loop unit
-     - ``make eq UNIT=fb_dlane`` gives no answer within its budget of 3,600 s on the routed netlist of the
-       release, from a reset, so the check fails. Its layout synthesis keeps the registers as written. A netlist
-       synthesized that way from the RTL before the loop redesign was proved, the routed one of the release was
-       not. The other eleven routed units are proved (*Frogbit-LS implementation*, section "Equivalence").
+   * - Equivalence of the routed context unit
+     - ``make eq-all`` proves 11 of the 12 routed units on the release RTL. The routed netlist of ``fb_ctx``
+       gave no answer within the budget of 3,600 s, so its check fails, although the same flow's layout of the
+       same RTL was proved in 2,320 s before. Laid out with its parts kept, as ``fb_dlane`` is, its layout
+       link, top and four of its five parts were proved, and ``fb_ctx_walk`` gave no answer within 1,800 s
+       (*Frogbit-LS implementation*, section "Equivalence").
    * - Sign-off checks of the layouts
      - Only the router's DRC count was checked. The PDK's own DRC and LVS decks were not run on any unit, the
        block is laid out unit by unit and never whole, and no routed netlist was simulated.
