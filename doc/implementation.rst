@@ -620,7 +620,7 @@ fb_linebuf    20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920      
 fb_rxparse    46,924  32 x 2P_256x32                     2,179       9,856        22  equivalent
 fb_run         8,831  none                                 177           0        16  equivalent
 fb_ctx       181,173  none                                 351           0     3,595  no answer
-fb_dlane     280,576  none                                 294           0       600  equivalent
+fb_dlane     280,576  none                                 294           0       470  equivalent
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
@@ -686,7 +686,7 @@ passes. An undecided part, or one that runs out of its budget, fails the whole u
 
 The table gives the proof of fb_dlane within ``make eq-all`` on the routed netlist of ``make pnr
 UNIT=fb_dlane``, both on the RTL of this release (commit 0dfc93a), with the default budget of 3,600 s a
-proof and two parts proved at a time. The proof of the unit took about 10 minutes in all. Cells and
+proof and two parts proved at a time. The proof of the unit took about 470 s in all. Cells and
 registers are those of the synthesized part, and the layout row counts the routed netlist. The proof points
 of the layout link are the output ports and the register inputs, those of a part its output bits, and those
 of the top its output ports and the 2,732 input pins of the parts.
