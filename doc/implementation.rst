@@ -169,6 +169,10 @@ Synthesis judges first whether the clock is in reach. For the encoder lane alone
 about 2.8 ns to spare in a build for speed, and spends that time on area down to 0.05 ns. For the block it
 finds the clock out of reach and builds every path for a longer period (see `Timing figures`_), so all
 sixteen loops come out late by about the same amount. How much they lose grows with the size of the build.
+This holds for the runs of commit cc62718 and run D. It does not hold for run G: its log does not report the
+clock out of reach, the aim leaves none of the period unused, and its miss of 0.68 ns is the decoder loop's
+own path, about 70 cells from the bit fetch's zero count to the reconstructed pixel. Run H shortened that
+path and meets.
 The table gives the whole block at fewer lanes, synthesized by the script of ``make synth`` with LANES
 overridden; no make target builds these, and they were run only to find the cause.
 
