@@ -23,11 +23,16 @@ localparam integer EC_WATERMARK_LSB = EC_RATE_HI_LSB + EC_RATE_THRESH_W;
 localparam integer EC_WATERMARK_W = 8;
 localparam integer EC_STRIDE_LSB = EC_WATERMARK_LSB + EC_WATERMARK_W;
 localparam integer EC_BASE_LSB = EC_STRIDE_LSB + STRIDE_W;
+localparam integer EC_MODE_LSB = EC_BASE_LSB + ADDR_W;
+localparam integer EC_BASE1_LSB = EC_MODE_LSB + MODE_W;
+localparam integer EC_BASE2_LSB = EC_BASE1_LSB + ADDR_W;
 localparam integer ENC_CFG_W = `FB_ENC_CFG_W(ADDR_W);
 
 // decoder configuration copy, applied at a decoder frame start
 localparam integer DC_CONTAINER_LSB = 0;
 localparam integer DC_STRIDE_LSB = DC_CONTAINER_LSB + CONTAINER_W;
 localparam integer DC_BASE_LSB = DC_STRIDE_LSB + STRIDE_W;
+localparam integer DC_BASE1_LSB = DC_BASE_LSB + ADDR_W;
+localparam integer DC_BASE2_LSB = DC_BASE1_LSB + ADDR_W;
 localparam integer DEC_CFG_W = `FB_DEC_CFG_W(ADDR_W);
 // verilator lint_on UNUSEDPARAM

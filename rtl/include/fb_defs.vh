@@ -30,6 +30,14 @@ localparam integer APB_ADDR_W = 12;
 localparam integer APB_DATA_W = 32;
 localparam integer BEAT_OFFSET_W = 5;
 
+// frame modes
+localparam integer MODE_W = 2;
+localparam integer COMPONENTS = 3;
+localparam integer COMP_W = 2;
+localparam [1:0] MODE_GRAY = 2'd0;
+localparam [1:0] MODE_COMP3 = 2'd1;
+localparam [1:0] MODE_XFORM = 2'd2;
+
 // axi encodings
 localparam [1:0] AXI_BURST_INCR = 2'b01;
 localparam [2:0] AXI_SIZE_32B = 3'b101;

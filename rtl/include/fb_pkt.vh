@@ -4,6 +4,7 @@
 // header beat 0
 localparam [15:0] PKT_SYNC = 16'hFB5A;
 localparam [3:0] PKT_VERSION = 4'd1;
+localparam [3:0] PKT_VERSION_COLOR = 4'd2;
 localparam integer H0_SYNC_LSB = 0;
 localparam integer H0_SYNC_W = 16;
 localparam integer H0_VERSION_LSB = 16;
@@ -15,6 +16,10 @@ localparam integer H0_STRIPE_LSB = 52;
 localparam integer H0_RAW_BIT = 55;
 localparam integer H0_BAND_BIT = 56;
 localparam integer H0_CTXRST_BIT = 57;
+localparam integer H0_COMP_LSB = 58;
+localparam integer H0_COMP_W = 2;
+localparam integer H0_MODE_LSB = 60;
+localparam integer H0_MODE_W = 2;
 localparam integer H0_LEN_LSB = 64;
 
 // header beat 1
@@ -51,5 +56,7 @@ localparam integer PD_T1_LSB = PD_BITS_LSB + BITS_W;
 localparam integer PD_T2_LSB = PD_T1_LSB + THRESH_W;
 localparam integer PD_T3_LSB = PD_T2_LSB + THRESH_W;
 localparam integer PD_P0_LSB = PD_T3_LSB + THRESH_W;
+localparam integer PD_COMP_LSB = PD_P0_LSB + H1_P0_W;
+localparam integer PD_MODE_LSB = PD_COMP_LSB + COMP_W;
 localparam integer PKT_DESC_W = `FB_PKT_DESC_W;
 // verilator lint_on UNUSEDPARAM

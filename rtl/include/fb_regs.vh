@@ -23,6 +23,14 @@ localparam [11:0] REG_RATE = 12'h058;
 localparam [11:0] REG_RATE_THRESH = 12'h05C;
 localparam [11:0] REG_THRESH_A = 12'h060;
 localparam [11:0] REG_THRESH_B = 12'h064;
+localparam [11:0] REG_SRC_BASE1_LO = 12'h0C0;
+localparam [11:0] REG_SRC_BASE1_HI = 12'h0C4;
+localparam [11:0] REG_SRC_BASE2_LO = 12'h0C8;
+localparam [11:0] REG_SRC_BASE2_HI = 12'h0CC;
+localparam [11:0] REG_DST_BASE1_LO = 12'h0D0;
+localparam [11:0] REG_DST_BASE1_HI = 12'h0D4;
+localparam [11:0] REG_DST_BASE2_LO = 12'h0D8;
+localparam [11:0] REG_DST_BASE2_HI = 12'h0DC;
 localparam [11:0] REG_ENC_LINES = 12'h080;
 localparam [11:0] REG_DEC_LINES = 12'h084;
 localparam [11:0] REG_ENC_FRAMES = 12'h088;
@@ -58,6 +66,7 @@ localparam [7:0] FORMAT_VERSION = 8'd1;
 
 // BUILD
 localparam integer BUILD_LANES_LSB = 0;
+localparam integer BUILD_COLOR_BIT = 4;
 localparam integer BUILD_MAX_BITS_LSB = 8;
 localparam integer BUILD_ADDR_W_LSB = 16;
 localparam integer BUILD_VERSION_LSB = 24;
@@ -88,6 +97,7 @@ localparam integer IRQ_HDR_ERR_BIT = 7;
 localparam integer FRAME_WIDTH_LSB = 0;
 localparam integer FRAME_HEIGHT_LSB = 16;
 localparam integer FRAME_BITS_LSB = 0;
+localparam integer FRAME_MODE_LSB = 8;
 
 // base, stride and format of SRC and DST
 localparam integer BASE_ALIGN_BITS = 5;
