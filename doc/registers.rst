@@ -17,7 +17,7 @@ Offset       Name               Access  Reset value      Contents
 0x010        IRQ_STATUS         W1C     0x00000000       Interrupt sources
 0x014        IRQ_ENABLE         RW      0x00000000       Interrupt enables
 0x020        FRAME_SIZE         RW      0x00000000       Encoder frame width and height
-0x024        FRAME_FMT          RW      0x00000000       Encoder bits per pixel
+0x024        FRAME_FMT          RW      0x00000000       Encoder bits per pixel and mode
 0x030        SRC_BASE_LO        RW      0x00000000       Source frame base, bits [31:0]
 0x034        SRC_BASE_HI        RW      0x00000000       Source frame base, bits [ADDR_W-1:32]
 0x038        SRC_STRIDE         RW      0x00000000       Source line stride in bytes
@@ -45,6 +45,14 @@ Offset       Name               Access  Reset value      Contents
 0x0A8        WR_ERRORS          CNT     0x00000000       Write bursts with an error response
 0x0AC        SYNC_ERRORS        CNT     0x00000000       Early frame starts on the source sideband
 0x0B0        NEAR_MAX_SEEN      CNT     0x00000000       Largest NEAR of a received packet
+0x0C0        SRC_BASE1_LO       RW      0x00000000       Source plane 1 base, bits [31:0]
+0x0C4        SRC_BASE1_HI       RW      0x00000000       Source plane 1 base, bits [ADDR_W-1:32]
+0x0C8        SRC_BASE2_LO       RW      0x00000000       Source plane 2 base, bits [31:0]
+0x0CC        SRC_BASE2_HI       RW      0x00000000       Source plane 2 base, bits [ADDR_W-1:32]
+0x0D0        DST_BASE1_LO       RW      0x00000000       Destination plane 1 base, bits [31:0]
+0x0D4        DST_BASE1_HI       RW      0x00000000       Destination plane 1 base, bits [ADDR_W-1:32]
+0x0D8        DST_BASE2_LO       RW      0x00000000       Destination plane 2 base, bits [31:0]
+0x0DC        DST_BASE2_HI       RW      0x00000000       Destination plane 2 base, bits [ADDR_W-1:32]
 ===========  =================  ======  ===============  ====================================================
 
 RO registers ignore writes. RW registers read back what was written, except for bits that the field tables
@@ -58,9 +66,10 @@ Identification and control
 Register and bits     Field         Access   Meaning
 ====================  ============  =======  ================================================================
 BUILD [3:0]           LANES         RO       The LANES parameter
+BUILD [4]             COLOR         RO       The COLOR parameter
 BUILD [12:8]          MAX_BITS      RO       The MAX_BITS parameter
 BUILD [23:16]         ADDR_W        RO       The ADDR_W parameter
-BUILD [31:24]         VERSION       RO       Packet format version, 1
+BUILD [31:24]         VERSION       RO       Format version of grayscale packets, 1
 CTRL [0]              ENC_EN        RW       Encoder enable
 CTRL [1]              DEC_EN        RW       Decoder enable
 STATUS [0]            ENC_BUSY      RO       The encoder has a frame in progress or transfers outstanding
@@ -70,7 +79,8 @@ STATUS [3]            DEC_IDLE      RO       DEC_EN and DEC_BUSY are both clear
 STATUS [4]            ENC_CFG_ERR   RO       The encoder stopped on an invalid configuration
 ====================  ============  =======  ================================================================
 
-The default build (LANES 8, MAX_BITS 16, ADDR_W 32) reads 0x01201008 from BUILD.
+The default build (LANES 8, COLOR 1, MAX_BITS 16, ADDR_W 32) reads 0x01201018 from BUILD. VERSION stays 1
+in every build, and a build with COLOR set sends color packets with version 2.
 
 Writing CTRL.ENC_EN from 0 to 1 starts the encoder. It waits for the next frame start on the source sideband
 and begins that frame at frame number 0. Clearing ENC_EN stops the encoder at the next frame boundary.
@@ -111,10 +121,14 @@ Register and bits            Field       Meaning
 FRAME_SIZE [12:0]            WIDTH       Frame width W in pixels
 FRAME_SIZE [27:16]           HEIGHT      Frame height H in lines
 FRAME_FMT [4:0]              BITS        Bits per pixel B, 8 to MAX_BITS
+FRAME_FMT [9:8]              MODE        0: grayscale, 1: three components, 2: three components with the
+                                         color transform, 3: invalid
 SRC_BASE_LO [31:5]           BASE        Byte address of line 0, bits [4:0] read as zero
 SRC_BASE_HI [ADDR_W-33:0]    BASE        Upper address bits where ADDR_W is above 32, else reads zero
 SRC_STRIDE [31:5]            STRIDE      Byte distance between lines, bits [4:0] read as zero
 SRC_FMT [1:0]                CONTAINER   0: 8-bit, 1: packed 10-bit, 2: packed 12-bit, 3: 16-bit
+SRC_BASE1_*, SRC_BASE2_*     BASE        Byte address of line 0 of planes 1 and 2, with the fields of
+                                         SRC_BASE_LO and SRC_BASE_HI
 DST_*                        as SRC_*    The same fields for the destination frame
 NEAR [3:0]                   CEILING     Largest NEAR of an unlocked stripe
 NEAR [15:8]                  LOCK        One bit per stripe, a set bit keeps the stripe at NEAR 0. Bits
@@ -137,7 +151,8 @@ The configuration registers are shadows. The block uses two applied copies of th
 parity, as described in `Configuration shadowing`_. At an encoder frame start the encoder fields
 (FRAME_SIZE, FRAME_FMT, SRC_*, NEAR, BUDGET, RATE, RATE_THRESH, THRESH_*) are copied into the copy of that
 frame's parity, with zero thresholds already replaced by their defaults. At a decoder frame start the DST_*
-fields are copied likewise. A register write in the cycle of a frame start is copied with its new value. The
+fields are copied likewise. MODE is part of FRAME_FMT, and the plane bases SRC_BASE1_* and SRC_BASE2_* are
+among the SRC_* fields, as DST_BASE1_* and DST_BASE2_* are among the DST_* fields, so they are copied with them. A register write in the cycle of a frame start is copied with its new value. The
 validity of the encoder configuration is checked on the same values.
 
 Counters
@@ -147,3 +162,14 @@ Every counter is 32 bits wide and saturates at 0xFFFFFFFF. RAW_LINES and LOST_LI
 stripe-lines in one cycle, one for each lane that reports one. NEAR_MAX_SEEN holds the largest NEAR, in bits
 [3:0], of the packets that the receive parser has committed since it was last cleared. A write to a counter in
 the same cycle as an event that it counts clears the counter, and that event is not counted.
+
+In a color frame every component-line is one packet, and ENC_LINES, DEC_LINES, RAW_LINES, LOST_LINES and
+CONCEALED_LINES count component-lines, three for each stripe-line. ENC_FRAMES and DEC_FRAMES count frames in
+every mode.
+
+Builds without color
+~~~~~~~~~~~~~~~~~~~~
+
+A build with COLOR 0 has no plane registers: offsets 0x0C0 to 0x0DC are unmapped and complete with
+``pslverr_o`` high, as any other unmapped offset does. FRAME_FMT.MODE is still a read-write field, and the
+encoder refuses a MODE other than 0 at its frame start as an invalid configuration. BUILD.COLOR reads 0.
