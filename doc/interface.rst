@@ -6,7 +6,8 @@ memory over an AXI4 read master, codes each of LANES vertical stripes in its own
 stripe-line on a 128-bit AXI4-Stream transmit port. The decoder takes packets from a 128-bit receive port,
 decodes each stripe in its own lane and writes the reconstructed lines to memory over an AXI4 write master.
 Software controls both sides through APB4 registers and one interrupt. Encoder and decoder are independent and
-can run at the same time, so one block can be tested in loopback.
+can run at the same time, so one block can be tested in loopback. A build can also code frames of three
+components, as described in `Three-component color`_. Every section before that one specifies grayscale frames.
 
 This document specifies everything that can be observed at the ports and registers. The coding of a
 stripe-line, bit by bit, is specified in *Frogbit-LS bitstream specification*.
@@ -20,6 +21,7 @@ Parameter  Range           Default  Effect
 LANES      1, 2, 4, 8      8        Number of stripes, encoder lanes and decoder lanes
 MAX_BITS   8 to 16         16       Widest pixel that the build codes and decodes
 ADDR_W     32 to 64        32       Width of the AXI addresses and of the base registers
+COLOR      0, 1            1        1 builds the storage for three-component color frames
 =========  ==============  =======  ================================================================
 
 Ports
@@ -103,7 +105,8 @@ valid when all of these hold:
 * HEIGHT is 8 to 4095,
 * BITS is 8 to MAX_BITS,
 * the source container holds BITS bits (8-bit only for BITS 8, packed 10-bit for BITS up to 10, packed
-  12-bit for BITS up to 12, 16-bit for any BITS).
+  12-bit for BITS up to 12, 16-bit for any BITS),
+* MODE is 0, or MODE is 1 or 2 in a build with COLOR set.
 
 A ``frame_start_i`` pulse that arrives before the current frame's HEIGHT pulses is a sync error. It increments
 SYNC_ERRORS and sets IRQ_STATUS.SYNC_ERR. The current frame is finished with its missing lines taken as ready,
@@ -191,7 +194,7 @@ Header beat 0
 Bits       Width  Field      Meaning
 =========  =====  =========  ================================================================
 [15:0]     16     SYNC       16'hFB5A
-[19:16]    4      VERSION    1
+[19:16]    4      VERSION    1, or 2 for a color packet
 [23:20]    4      NEAR       NEAR of this stripe-line, 0 to 15
 [39:24]    16     FRAME      Encoder frame number, modulo 65,536
 [51:40]    12     LINE       Line number y, 0 to HEIGHT-1
@@ -199,7 +202,9 @@ Bits       Width  Field      Meaning
 [55]       1      RAW        The payload holds the reconstructed pixels uncoded
 [56]       1      BAND       This line starts a band
 [57]       1      CTXRST     The contexts were reset just before this line
-[63:58]    6      reserved
+[59:58]    2      COMP       Component index in a color packet, 0 to 2, else reserved
+[61:60]    2      MODE       Mode of a color packet, 1 or 2, else reserved
+[63:62]    2      reserved
 [76:64]    13     LENGTH     Payload length in bits, 0 to SW x BITS
 [127:77]   51     reserved
 =========  =====  =========  ================================================================
@@ -427,6 +432,143 @@ A decoder frame ends when every lane has finished it, that is, has written its l
 or has left the frame for a newer one. DEC_FRAME is set and DEC_FRAMES counts one at that moment, once per
 frame.
 
+Three-component color
+---------------------
+
+A build with COLOR set also codes frames of three components of the same WIDTH, HEIGHT and BITS, such as RGB
+or YCbCr. FRAME_FMT.MODE selects the kind of frame at every encoder frame start:
+
+====  ==========================================================================================
+MODE  Frame
+====  ==========================================================================================
+0     Grayscale, as the sections above specify
+1     Three components, each coded on its own
+2     Three components, with components 1 and 2 coded against component 0 (the color transform)
+3     Invalid
+====  ==========================================================================================
+
+With the transform, component 0 is the base that the other two are predicted from, so software places green in
+component 0 of an RGB source. *Frogbit-LS bitstream specification* defines the coding of both color modes. A
+grayscale frame behaves in every build exactly as the sections above specify. It reads and writes plane 0 only,
+and its packets are grayscale packets, bit for bit.
+
+A component-line is the SW samples of one component in one stripe-line. In a color frame every rule of the
+sections above that speaks of a stripe-line or a line holds for each component-line, except where this section
+says otherwise.
+
+Planes
+~~~~~~
+
+A color frame is held in memory as three planes, one for each component. The three planes of one side share
+its stride and its container, and each has its own base. Line y of component k starts at the byte address
+SRC_BASEk + y x SRC_STRIDE in the source and DST_BASEk + y x DST_STRIDE in the destination, with the layouts
+of `Source memory`_. The base of plane 0 is SRC_BASE_LO and SRC_BASE_HI (DST_BASE_LO and DST_BASE_HI), and the
+bases of planes 1 and 2 are held in SRC_BASE1_*, SRC_BASE2_*, DST_BASE1_* and DST_BASE2_*. The block does not
+check that planes are apart.
+
+In a color frame a ``lines_ready_i`` pulse announces that line y has landed in all three planes, and it is one
+credit for all three. The read master fetches the component-lines of each stripe in coding order, component 0
+first, with the burst rules of `Read master`_.
+
+Coding and transmit order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane codes a stripe-line as three component-lines in turn, component 0, then 1, then 2, and every
+component-line is one packet with its own LENGTH, RAW flag and CRC. A component-line whose code would be longer
+than SW x BITS is sent raw, whatever the other two component-lines of its stripe-line are.
+
+Packets leave the transmit port in the order line, then component, then stripe: component 0 of line y from
+stripes 0 to LANES-1, then component 1 of line y from stripes 0 to LANES-1, then component 2, then line y + 1.
+ENC_FRAME is set when component 2 of the frame's last line has been sent from every stripe.
+
+Color packets
+~~~~~~~~~~~~~
+
+A color packet has the format of `Packets`_ with these fields set differently:
+
+==========  =========  =============================================================================
+Beat, bits  Field      Value in a color packet
+==========  =========  =============================================================================
+0 [19:16]   VERSION    2
+0 [23:20]   NEAR       The NEAR of the stripe-line, the same in its three packets
+0 [55]      RAW        The payload holds this component-line's reconstructed samples uncoded
+0 [56]      BAND       Set in all three packets of a band's first line
+0 [57]      CTXRST     Set when BAND is set, and when the previous component-line of the same stripe and
+                       frame in coding order was RAW
+0 [59:58]   COMP       Component index k, 0 to 2
+0 [61:60]   MODE       The frame's MODE, 1 or 2
+1 [111:96]  P0         The component-line's own first source sample when BAND is set, else 0
+==========  =========  =============================================================================
+
+The previous component-line of component 0 is component 2 of the line above. LINE, STRIPE, FRAME, LENGTH, the
+geometry and the thresholds have their grayscale meaning. Grayscale packets keep VERSION 1, with COMP and MODE
+sent as zero. A decoder of the first format takes a color packet as a bad header.
+
+Receive checks for color packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A build with COLOR set takes VERSION 1 and VERSION 2. A VERSION 2 packet is discarded as a bad header unless
+COMP is at most 2 and MODE is 1 or 2, and all the checks of `Receive checks`_ apply to it as well. In a VERSION
+1 packet bits [61:58] of beat 0 are reserved, and the packet is a grayscale packet whatever they hold.
+
+A build with COLOR 0 takes VERSION 1 only. A VERSION 2 packet fails its VERSION check there, increments
+HDR_ERRORS, sets IRQ_STATUS.HDR_ERR and is taken and dropped up to ``rx_tlast_i``. It has no other effect.
+
+Decoder order, loss and concealment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lane's current frame also has a mode, which is the MODE of a color packet and 0 for a grayscale packet. Each
+lane expects the component-lines of a color frame in coding order: (y, 0), (y, 1), (y, 2), then (y + 1, 0).
+The rules of `Frames and lines`_ hold with these changes:
+
+* an intact packet whose MODE differs from that of the lane's current frame starts a new frame, as one with
+  another WIDTH, HEIGHT or BITS does,
+* an intact packet whose (LINE, COMP) comes before the component-line that the lane expects, in coding order,
+  starts a new frame, which expects component 0 of line 0,
+* an intact packet that comes after the expected component-line means that the component-lines between, in
+  coding order, were lost. Each of them increments LOST_LINES and sets IRQ_STATUS.LOST.
+
+After a loss the lane decodes again from the next intact band start, which in a color frame is a packet with
+BAND set and COMP 0. A packet with BAND set and COMP 1 or 2 is not a band start for this purpose. When the
+packet that reveals the loss is a band start, the lane decodes it at once. Packets of that lane up to the band
+start are taken and dropped, and each of their component-lines counts in LOST_LINES. A color packet whose
+payload cannot be decoded is a lost component-line in the same way.
+
+Every component-line that a lane does not decode is concealed. It is written to its own plane as a copy of the
+last row of the same component that the lane decoded or concealed above it in the same frame, or as zeros when
+there is none, and it counts in CONCEALED_LINES and DEC_LINES when its last write response has returned. When
+the decoder is stopped, each component-line of a lane's current frame that has not been received is concealed
+and counted in the same way. The lane writes owed component-lines in the background, as `Concealment`_
+describes for lines, so one loss damages at most the rest of one band.
+
+Decoded component-line k of line y is written at DST_BASEk + y x DST_STRIDE, at the x positions of the stripe,
+with the destination configuration of the packet's frame parity. DEC_FRAME is set when every lane has finished
+the frame, that is, has written component 2 of its last line or has left the frame for a newer one.
+
+Rate control in color frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three component-lines of a stripe-line share one NEAR. With RATE.ENABLE set, a lane chooses it from V and
+the beats waiting in its packet store, by the rules of `Rate control and NEAR`_, when it starts component 0 of
+the stripe-line, and components 1 and 2 use the same NEAR. NEAR therefore changes only between stripe-lines.
+When a component-line has been coded, V grows by its payload length (SW x BITS for a raw component-line) and
+shrinks by BUDGET.BITS_PER_STRIPE_LINE, and it never goes below zero. BUDGET is therefore a number of bits for
+each component-line, and a stripe-line drains three budgets. NEAR.LOCK and NEAR.CEILING apply to all three
+components of a stripe.
+
+Shadowing and counters in color frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+MODE and the plane bases are shadowed like every other field. The encoder copies MODE and SRC_BASE1_* and
+SRC_BASE2_* at its frame start, and the decoder copies DST_BASE1_* and DST_BASE2_* at a decoder frame start.
+The decoder takes the mode of each frame from its packets and not from a register. A packet that starts a new
+frame for its lane through a change of MODE is also a decoder frame start when it is the first packet of that
+frame in the whole decoder.
+
+ENC_LINES, DEC_LINES, RAW_LINES, LOST_LINES and CONCEALED_LINES count one for each component-line, so a color
+frame of H lines sends 3 x H x LANES packets. The context store check of `Context store`_ holds at the end of
+every band in color frames as well, with the one store that a lane uses for all three components.
+
 Registers
 ---------
 
@@ -490,6 +632,43 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - That line is completed. The rest of the old frame's owed lines are not written and count in LOST_LINES
        only
      - ``owed_at_new_frame``
+   * - A component-line turns raw on its last code, and the lane's next component-line is ready to start
+     - The next component-line starts only after the reset that the raw component-line causes, and its CTXRST
+       is set
+     - ``color_raw_last_code``
+   * - One component-line of a stripe-line is raw and the other two are coded
+     - Only that packet is raw. The component-line after it begins with a context reset
+     - ``color_raw_one_component``, ``color_checker_raw``
+   * - A component-0 packet is lost in the last line of a band, under the transform
+     - The rest of the band is concealed, and the next band decodes exactly, since a band's first line reads
+       no row of an earlier band in any component
+     - ``color_loss_c0_band_end``
+   * - The last component-line of a band is lost
+     - The loss is found at component 0 of the next band, which is decoded at once. The owed component-line is
+       written in the background and counted in LOST_LINES and CONCEALED_LINES
+     - ``color_loss_c2_band_end``
+   * - A component-1 packet is lost
+     - Components 1 and 2 of that line and every later component-line up to the next band start are
+       concealed, each from its own component
+     - ``color_loss_c1``
+   * - NEAR changes between two stripe-lines under the transform
+     - All three packets of a stripe-line carry the same NEAR, and the contexts carry over
+     - ``color_near_change_xform``
+   * - A run of component 2 reaches the stripe edge
+     - The run is not coded, as in grayscale
+     - ``color_run_edge_c2``
+   * - A prediction under the transform leaves 0 to MAXVAL
+     - It is clamped in the sample's own values
+     - ``color_clamp_b8``, ``color_clamp_b16``, ``color_edges_l1``, ``color_edges_l8``
+   * - Grayscale, color and grayscale frames back to back
+     - Every MODE change starts a new frame in each decoder lane, and each frame uses its own planes
+     - ``color_gray_mix``
+   * - A color FRAME in a build with COLOR 0, and a color packet sent to that build
+     - The encoder stops on a configuration error. The packet is discarded and counted in HDR_ERRORS
+     - ``color0_refuses``
+   * - Reset in the middle of a color frame
+     - As for a grayscale frame, and the next color frame is coded and decoded exactly
+     - ``color_reset_mid``
 
 Context store
 -------------
