@@ -669,3 +669,174 @@ x   Ix    Coding                                                      Bits      
 The payload is the 28 bits ``1011100111000101000000000001``, the bytes B9 C5 00 10. Every Rx is within 2 of
 its Ix. At x = 2 the error of -2 quantizes to 0, so the decoder reconstructs 105 for a source value of 103.
 After the line RUNindex is 0.
+
+Three-component color
+---------------------
+
+In a color frame a lane codes each stripe-line as three component-lines, component 0, then 1, then 2, and the
+code of each component-line is the payload of one packet. Every rule of the sections above holds for each
+component-line, with the B, NEAR and thresholds of its stripe-line, except for the coding state and, with the
+transform, the prediction. The three component-lines of a stripe-line have the same NEAR.
+
+Coding state
+~~~~~~~~~~~~
+
+=============  =====================================================================================
+State          Contents
+=============  =====================================================================================
+Regular        One store of A, B, C and N for the three components, as for grayscale
+Interruption   One pair of run-interruption contexts for the three components
+RUNindex       One for each component, RUNindex(k)
+Row above      One for each component, above_k, the previous line of that component in the band
+=============  =====================================================================================
+
+A band's component-lines are coded in the order (y, 0), (y, 1), (y, 2), (y + 1, 0), and the contexts pass from
+each component-line to the next in that order, so component 1 of line y begins with the contexts that
+component 0 of line y left. A run length code and a run interruption sample of component k use and update
+RUNindex(k) only.
+
+On a band's first line the row above of component k is the constant c(k), the first source sample (x = 0) of
+that component-line, which its header carries as P0. On every other line it is the reconstructed previous line
+of the same component and stripe, whether or not that was sent raw.
+
+A raw component-line carries the reconstructed samples of its component, B bits each, and the decoder copies
+them into that component's line without touching the contexts.
+
+A context reset sets the whole state except the rows above to the initial values of `Context resets`_, which
+includes RUNindex of all three components. INITIAL_A is computed with the NEAR of the component-line that begins
+after the reset. A reset happens at two points:
+
+* before every component-line whose BAND flag is set, which is each of the three component-lines of a band's
+  first line,
+* at the end of every raw component-line, taking effect when the next component-line in coding order begins.
+  After component 2 that is component 0 of the next line, whose NEAR can differ.
+
+CTXRST is set on every component-line that begins with a reset.
+
+Without the transform
+~~~~~~~~~~~~~~~~~~~~~
+
+With MODE 1 every component-line is coded exactly as a grayscale stripe-line, with its own row above and its own
+RUNindex, and with the contexts shared as described above.
+
+With the transform
+~~~~~~~~~~~~~~~~~~
+
+With MODE 2 component 0 is coded as in MODE 1. Components 1 and 2 are coded on differences with component 0's
+reconstruction. For component k of line y, R_k[x] is the reconstructed current line and above_k[x] its row
+above, and g(x) = R_0[x] is component 0's reconstruction of the same line, which the lane has finished before
+component k begins. Differences are formed only at positions inside the stripe, and the stripe-edge rules are
+then applied to the differences:
+
+.. code-block:: none
+
+   b'(x) = above_k[x] - above_0[x]          x = 0 to SW - 1
+   a'(x) = R_k[x] - g(x)                    x = 0 to SW - 1
+
+   neighbours'(x):
+     Rb' = b'(x)
+     Rd' = (x == SW - 1) ? Rb' : b'(x + 1)
+     if x == 0:  Ra' = Rb';  Rc' = Rb'
+     else:       Ra' = a'(x - 1);  Rc' = b'(x - 1)
+
+On a band's first line above_k is c(k) and above_0 is c(0) at every x, so Rb' = Rc' = Rd' = c(k) - c(0), and a
+band reads no row of an earlier band in any component. Since g(0) = c(0), the first sample of a band's line
+starts a run with RUNval' = c(k) - c(0) and is reconstructed exactly, as in grayscale. At x = 0, Rc' is Rb' as
+in grayscale, not the previous line's Rb'(0) that the first fix of finding DR14 in *Frogbit-LS design review*
+gave, so a lane keeps no register of the previous line. The differences are B + 1 bits signed and the gradients
+B + 2 bits signed.
+
+The gradients D1 = Rd' - Rb', D2 = Rb' - Rc' and D3 = Rc' - Ra' are quantized, sign-merged and numbered exactly
+as in `Context determination`_, with the frame's thresholds and the line's NEAR. When Q1 = Q2 = Q3 = 0 the
+sample starts run mode, otherwise it is a regular sample.
+
+A regular sample is predicted on the differences and the prediction is then returned to the sample's own values.
+The bias correction has no clamp of its own, and only the final prediction is clamped:
+
+.. code-block:: none
+
+   if Rc' >= max(Ra', Rb'):      P' = min(Ra', Rb')
+   else if Rc' <= min(Ra', Rb'): P' = max(Ra', Rb')
+   else:                         P' = Ra' + Rb' - Rc'
+
+   P' = P' + SIGN * C[Q]
+   Px = clamp(P' + g(x), 0, MAXVAL)
+
+From there the sample is coded exactly as a grayscale regular pixel of B bits with prediction Px, from
+Errval = SIGN * (Ix - Px) on: near-lossless quantization, reconstruction, modulo reduction, Golomb parameter,
+mapping, code and context update.
+
+A run starts with RUNval' = Ra' and continues over every sample whose run reconstruction lies within NEAR of
+its source:
+
+.. code-block:: none
+
+   RUNval' = Ra'
+   R = 0
+   while x + R < SW and |I[x + R] - clamp(RUNval' + g(x + R), 0, MAXVAL)| <= NEAR:
+     R_k[x + R] = clamp(RUNval' + g(x + R), 0, MAXVAL)
+     R = R + 1
+
+The run length code and the end-of-line run are those of `Run mode`_, with RUNindex(k). A run that reaches the
+stripe edge is not coded, and the decoder fills it with the same clamped values.
+
+The run interruption sample takes Ra' = RUNval' and Rb' = b'(x) at its own position x. When the run had R > 0
+samples this Ra' is RUNval' even if the last of them was clamped, in the same way that grayscale takes Ra as
+RUNval:
+
+.. code-block:: none
+
+   Ra'    = RUNval'
+   Rb'    = b'(x)
+   RItype = (|Ra' - Rb'| <= NEAR) ? 1 : 0
+   Px     = clamp((RItype ? Ra' : Rb') + g(x), 0, MAXVAL)
+   SIGN   = (RItype == 0 and Ra' > Rb') ? -1 : +1
+   Errval = SIGN * (Ix - Px)
+
+From there the sample is coded exactly as a grayscale run interruption pixel: quantization, reconstruction,
+modulo reduction, TEMP, k, map, EMErrval, the code with L = LIMIT - J[RUNindex(k)] - 1, the update of the
+interruption context of RItype and the step back of RUNindex(k). With RItype = 1 the run test has failed at x
+for the same Px, so the quantized Errval is never zero, as in grayscale.
+
+The decoder forms the same differences from its own reconstruction, which equals the encoder's, and runs the same
+classification, prediction and context update. Where the grayscale decoder writes RUNval into a run, the
+decoder of component 1 or 2 writes clamp(RUNval' + g(x), 0, MAXVAL) at each position x of the run, up to the
+stripe edge when the payload is exhausted at the start of the run.
+
+Every Rx is reconstructed in the sample's own values, so ``|Rx - Ix| <= NEAR`` holds for every sample of every
+component, and at NEAR 0 every component is exact. At NEAR 0 and with no clamp active the transform is the
+reversible (G, R - G, B - G) of an RGB source with green in component 0.
+
+Color example
+~~~~~~~~~~~~~
+
+The example codes component 1 of a band's first line under the transform, with SW = 8, B = 8, NEAR = 0 and the
+default thresholds T1 = 3, T2 = 7 and T3 = 21, so RANGE = 256, qbpp = 8, LIMIT = 32 and INITIAL_A = 4. BAND is
+set, so the contexts are reset before the component-line and RUNindex(1) is 0. Component 0 of the line is 10,
+10, 10, 10, 210, 200, 250, 250, and at NEAR 0 that is also g. Component 1 is 60, 60, 60, 60, 255, 240, 255, 245,
+so c(1) = 60, c(0) = 10 and Rb' = Rc' = Rd' = 50 at every x.
+
+==  ====  ===  ==============================================================  =========  ===
+x   Ix    g    Coding                                                          Bits       Rx
+==  ====  ===  ==============================================================  =========  ===
+0   60    10   Run start, Ra' = Rb' = 50, RUNval' = 50. x = 0 to 3             111101     60
+               reconstruct as 60. At x = 4, 50 + 210 = 260 is clamped to
+               255, which equals Ix, so the run goes on. At x = 5 it gives
+               250, not 240, so R = 5. Segments of 1, 1, 1 and 1 sample
+               (RUNindex(1) 0 to 4), then 0 and R = 1 in J[4] = 1 bit.
+5   240   200  Interruption: Ra' = RUNval' = 50, Rb' = 50, RItype 1,           0000110    240
+               Px = 250, Errval = -10, TEMP = 4, k = 2, map 1,
+               EMErrval = 18, L = 30. 4 zeros, 1, then 10. RUNindex(1)
+               steps back to 3.
+6   255   250  Regular: Ra' = 240 - 200 = 40, Rc' = Rd' = 50, D3 = 10,         100        255
+               Q = (0, 0, 3), SIGN +1, bank 7, row 0. P' = min(40, 50) =
+               40, Px = clamp(290) = 255, Errval = 0, k = 2, MErrval = 0.
+7   245   250  Regular: Ra' = 5, Rd' = Rb' at the edge, D3 = 45,               0000111    245
+               Q = (0, 0, 4), bank 8, row 0. P' = 5, Px = 255,
+               Errval = -10, k = 2, MErrval = 19.
+==  ====  ===  ==============================================================  =========  ===
+
+The payload is the 23 bits ``11110100001101000000111``, the bytes F4 34 0E. The clamped run sample at x = 4 has
+a'(4) = 255 - 210 = 45, but the interruption sample at x = 5 uses RUNval' = 50. After the line RUNindex(1) is 3,
+interruption context 1 holds A = 13, N = 2, Nn = 1, context (bank 7, row 0) holds A = 4, B = 0, C = 0, N = 2 and
+context (bank 8, row 0) holds A = 14, B = -1, C = -1, N = 2.
