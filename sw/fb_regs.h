@@ -39,6 +39,16 @@
 #define FB_SYNC_ERRORS          0x0ACu
 #define FB_NEAR_MAX_SEEN        0x0B0u
 
+/* plane bases of components 1 and 2, unmapped when BUILD.COLOR is 0 */
+#define FB_SRC_BASE1_LO         0x0C0u
+#define FB_SRC_BASE1_HI         0x0C4u
+#define FB_SRC_BASE2_LO         0x0C8u
+#define FB_SRC_BASE2_HI         0x0CCu
+#define FB_DST_BASE1_LO         0x0D0u
+#define FB_DST_BASE1_HI         0x0D4u
+#define FB_DST_BASE2_LO         0x0D8u
+#define FB_DST_BASE2_HI         0x0DCu
+
 #define FB_ID_VALUE             0x46424C53u
 
 /* field access: FB_GET(value, FIELD) and FB_SET(FIELD, x) */
@@ -47,6 +57,7 @@
 
 #define FB_BUILD_LANES_SHIFT            0
 #define FB_BUILD_LANES_MASK             0xFu
+#define FB_BUILD_COLOR                  (1u << 4)
 #define FB_BUILD_MAX_BITS_SHIFT         8
 #define FB_BUILD_MAX_BITS_MASK          0x1Fu
 #define FB_BUILD_ADDR_W_SHIFT           16
@@ -79,6 +90,11 @@
 #define FB_FRAME_SIZE_HEIGHT_MASK       0xFFFu
 #define FB_FRAME_FMT_BITS_SHIFT         0
 #define FB_FRAME_FMT_BITS_MASK          0x1Fu
+#define FB_FRAME_FMT_MODE_SHIFT         8
+#define FB_FRAME_FMT_MODE_MASK          0x3u
+#define FB_MODE_GRAY                    0u
+#define FB_MODE_COMP3                   1u
+#define FB_MODE_XFORM                   2u
 
 /* base and stride registers: bits [4:0] read as zero */
 #define FB_ADDRESS_ALIGN                32u
