@@ -3,9 +3,9 @@ Design review
 
 The architecture was reviewed before any RTL was written, against the requirements alone, by working concrete
 cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and
-the budgets recomputed. A second review of the plan added cases R1 to R4. Each finding is listed with the fix
-that the architecture took and the test or run that covers it. Tests are named as ``make test`` runs them
-(see *Frogbit-LS verification*).
+the budgets recomputed. A second review of the plan added cases R1 to R4, and the review of the three-component
+color extension added cases DR11 to DR15. Each finding is listed with the fix that the architecture took and the
+test or run that covers it. Tests are named as ``make test`` runs them (see *Frogbit-LS verification*).
 
 .. list-table::
    :header-rows: 1
@@ -96,6 +96,52 @@ that the architecture took and the test or run that covers it. Tests are named a
        next frame, decoded lines keep their latency), ``outage_all_lanes``, ``loss_three_runs``, and
        ``rx_wait_third_run`` for the one case in which reception waits, a third run of owed lines, within the
        bound that ``fb_rx_wait_chk`` asserts
+   * - DR11
+     - Transform on, RESTART_LINES 16, component 0 of line 10 lost. The decoder's component-0 row 15 is a
+       concealed copy, and component 1 of line 16, a band start, took g on the line above from it, while the
+       encoder used its true row 15. The band after the loss decodes wrong, and at frame line 0 there is no row
+       above at all.
+     - high
+     - On a band's first line g on the line above is component 0's header constant, so
+       Rb' = Rc' = Rd' = c(k) - c(0), and a band reads no row of an earlier band in any component.
+     - ``color_loss_c0_band_end`` (the next band decoded exactly against the model), and frame line 0 of every
+       ``color_loopback_*`` test
+   * - DR12
+     - B = 16 noise under the transform. Component 0 crosses SW x B only on the escape code of its last
+       sample, component 1 starts a cycle later with contexts not yet reset by the raw component-line, and the
+       decoder, which resets before component 1, misparses the rest of the band.
+     - high
+     - A component-line starts only when the previous one's payload count is final and the reset of a raw
+       component-line has been applied. The wait costs about 10 cycles a component-line, 1,758 cycles a line
+       within 1,851.
+     - ``color_raw_last_code`` (components 1 and 2 bit-exact against the model), ``color_checker_raw``,
+       ``perf_color_*``
+   * - DR13
+     - Component 2 of a band's last line lost. The loss is seen only at component 0 of the next band, and a
+       rule that resumed at the first band start after the concealment writes released that packet undecoded,
+       so one loss cost two bands.
+     - medium
+     - The lane decodes the band-start packet that reveals the loss at once and writes the owed component-lines
+       in the background, as for grayscale lines (R2).
+     - ``color_loss_c2_band_end`` (the next band decoded, the concealed count equal to the model's)
+   * - DR14
+     - At x = 0 the transform needed g(-1), a sample of the neighbouring stripe, and Rc' needed component 0's
+       row two lines above. At x = SW - 1, Rd' needed g above at SW. The RTL and the model would each guess.
+     - medium
+     - Differences are formed only inside the stripe, and the grayscale edge rules are applied to the
+       differences: Ra'(0) = Rb'(0), Rc'(0) = Rb'(0) and Rd'(SW - 1) = Rb'(SW - 1). The first form of this fix
+       took Rc'(0) from the previous line's Rb'(0), which needs a register of the previous line in every lane.
+       The grayscale rule needs none.
+     - ``color_edges_l1``, ``color_edges_l8`` (bit-exact against the model), ``color_run_edge_c2``
+   * - DR15
+     - Raising the format version for every packet made a decoder of the first release reject or misread the
+       grayscale packets of this release.
+     - medium
+     - Grayscale packets keep the first format and VERSION 1 bit for bit. Only color packets carry VERSION 2,
+       the component index and the mode.
+     - The grayscale suite unchanged, every ``loopback_*`` test bit-exact against the model's first-format
+       packets, and ``color0_refuses`` (a color packet sent to a build with COLOR 0 is discarded and counted in
+       HDR_ERRORS)
    * - R1
      - An outage of exactly 256 frames resumes at a frame with the same 8-bit number, and a line below the
        expected one was dropped as old, so the lanes decode new lines with old contexts and show no error.
