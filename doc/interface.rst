@@ -524,7 +524,7 @@ The rules of `Frames and lines`_ hold with these changes:
 * an intact packet whose MODE differs from that of the lane's current frame starts a new frame, as one with
   another WIDTH, HEIGHT or BITS does,
 * an intact packet whose (LINE, COMP) comes before the component-line that the lane expects, in coding order,
-  starts a new frame, which expects component 0 of line 0,
+  starts a new frame, which expects component 0 of line 0. This takes the place of the rule on LINE alone,
 * an intact packet that comes after the expected component-line means that the component-lines between, in
   coding order, were lost. Each of them increments LOST_LINES and sets IRQ_STATUS.LOST.
 
@@ -562,8 +562,8 @@ Shadowing and counters in color frames
 MODE and the plane bases are shadowed like every other field. The encoder copies MODE and SRC_BASE1_* and
 SRC_BASE2_* at its frame start, and the decoder copies DST_BASE1_* and DST_BASE2_* at a decoder frame start.
 The decoder takes the mode of each frame from its packets and not from a register. A packet that starts a new
-frame for its lane through a change of MODE is also a decoder frame start when it is the first packet of that
-frame in the whole decoder.
+frame for its lane by one of the rules of `Decoder order, loss and concealment`_, a change of MODE included, is a
+decoder frame start when it is the first packet of that frame in the whole decoder.
 
 ENC_LINES, DEC_LINES, RAW_LINES, LOST_LINES and CONCEALED_LINES count one for each component-line, so a color
 frame of H lines sends 3 x H x LANES packets. The context store check of `Context store`_ holds at the end of
