@@ -9,6 +9,11 @@ Features not yet built, targets not yet met and tests that fail are listed here,
 
    * - Item
      - Reason
+   * - Three-component color
+     - Specified in *Frogbit-LS interface specification*, section "Three-component color", and *Frogbit-LS
+       bitstream specification*, but not yet built in the RTL. Until the whole color path passes its
+       top-level tests, the encoder refuses FRAME_FMT.MODE 1 and 2 as an invalid configuration in every build,
+       and the decoder takes color packets as bad headers.
    * - Margin of the whole-block timing
      - ``make synth`` meets 80 MHz at the slow corner with 0.03 ns to spare on the release RTL (run H of
        *Frogbit-LS implementation*, section "Full design"), on the decoder loop. Synthesis spends time it does
