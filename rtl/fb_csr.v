@@ -3,7 +3,8 @@
 module fb_csr #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -73,6 +74,12 @@ module fb_csr #(
   localparam [7:0] BUILD_ADDR_W = ADDR_W[7:0];
   localparam [4:0] BUILD_MAX_BITS = MAX_BITS[4:0];
   localparam [3:0] BUILD_LANES = LANES[3:0];
+  localparam [0:0] BUILD_COLOR = (COLOR != 0);
+  localparam integer PLANE_BASES = 4;
+  localparam integer PLANE_SRC1 = 0;
+  localparam integer PLANE_SRC2 = 1;
+  localparam integer PLANE_DST1 = 2;
+  localparam integer PLANE_DST2 = 3;
 
   // apb access
   reg active_q;
@@ -205,6 +212,7 @@ module fb_csr #(
   reg [WIDTH_W-1:0] frame_width_q;
   reg [HEIGHT_W-1:0] frame_height_q;
   reg [BITS_W-1:0] frame_bits_q;
+  reg [MODE_W-1:0] frame_mode_q;
   reg [ADDR_W-1:BASE_ALIGN_BITS] src_base_q;
   reg [STRIDE_W-1:BASE_ALIGN_BITS] src_stride_q;
   reg [CONTAINER_W-1:0] src_fmt_q;
@@ -226,6 +234,7 @@ module fb_csr #(
   wire [WIDTH_W-1:0] frame_width_d = write_frame_size ? pwdata_i[FRAME_WIDTH_LSB+:WIDTH_W] : frame_width_q;
   wire [HEIGHT_W-1:0] frame_height_d = write_frame_size ? pwdata_i[FRAME_HEIGHT_LSB+:HEIGHT_W] : frame_height_q;
   wire [BITS_W-1:0] frame_bits_d = write_frame_fmt ? pwdata_i[FRAME_BITS_LSB+:BITS_W] : frame_bits_q;
+  wire [MODE_W-1:0] frame_mode_d = write_frame_fmt ? pwdata_i[FRAME_MODE_LSB+:MODE_W] : frame_mode_q;
   wire [ADDR_W-1:BASE_ALIGN_BITS] src_base_d;
   wire [STRIDE_W-1:BASE_ALIGN_BITS] src_stride_d = write_src_stride ? pwdata_i[31:BASE_ALIGN_BITS] : src_stride_q;
   wire [CONTAINER_W-1:0] src_fmt_d = write_src_fmt ? pwdata_i[FMT_CONTAINER_LSB+:CONTAINER_W] : src_fmt_q;
@@ -258,11 +267,49 @@ module fb_csr #(
   assign src_base_d[31:BASE_ALIGN_BITS] = write_src_base_lo ? pwdata_i[31:BASE_ALIGN_BITS] : src_base_q[31:BASE_ALIGN_BITS];
   assign dst_base_d[31:BASE_ALIGN_BITS] = write_dst_base_lo ? pwdata_i[31:BASE_ALIGN_BITS] : dst_base_q[31:BASE_ALIGN_BITS];
 
+  // plane 1 and 2 bases of both sides, in offset order, only in a color build
+  wire [PLANE_BASES*ADDR_W-1:0] plane_base_d;
+  wire [PLANE_BASES*ADDR_W-1:0] plane_base_q;
+  genvar plane;
+
+  generate
+    for (plane = 0; plane < PLANE_BASES; plane = plane + 1) begin : g_plane_base
+      if (COLOR != 0) begin : g_reg
+        reg  [ADDR_W-1:BASE_ALIGN_BITS] base_q;
+        wire [ADDR_W-1:BASE_ALIGN_BITS] base_d;
+        wire write_lo = write && (addr == REG_SRC_BASE1_LO + 8 * plane);
+
+        assign base_d[31:BASE_ALIGN_BITS] = write_lo ? pwdata_i[31:BASE_ALIGN_BITS] : base_q[31:BASE_ALIGN_BITS];
+
+        if (ADDR_W > 32) begin : g_hi
+          wire write_hi = write && (addr == REG_SRC_BASE1_HI + 8 * plane);
+
+          assign base_d[ADDR_W-1:32] = write_hi ? pwdata_i[ADDR_W-33:0] : base_q[ADDR_W-1:32];
+        end
+
+        always @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            base_q <= {(ADDR_W - BASE_ALIGN_BITS) {1'b0}};
+          end else begin
+            base_q <= base_d;
+          end
+        end
+
+        assign plane_base_d[plane*ADDR_W+:ADDR_W] = {base_d, {BASE_ALIGN_BITS{1'b0}}};
+        assign plane_base_q[plane*ADDR_W+:ADDR_W] = {base_q, {BASE_ALIGN_BITS{1'b0}}};
+      end else begin : g_none
+        assign plane_base_d[plane*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+        assign plane_base_q[plane*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+      end
+    end
+  endgenerate
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_width_q <= {WIDTH_W{1'b0}};
       frame_height_q <= {HEIGHT_W{1'b0}};
       frame_bits_q <= {BITS_W{1'b0}};
+      frame_mode_q <= {MODE_W{1'b0}};
       src_base_q <= {(ADDR_W - BASE_ALIGN_BITS) {1'b0}};
       src_stride_q <= {(STRIDE_W - BASE_ALIGN_BITS) {1'b0}};
       src_fmt_q <= {CONTAINER_W{1'b0}};
@@ -284,6 +331,7 @@ module fb_csr #(
       frame_width_q <= frame_width_d;
       frame_height_q <= frame_height_d;
       frame_bits_q <= frame_bits_d;
+      frame_mode_q <= frame_mode_d;
       src_base_q <= src_base_d;
       src_stride_q <= src_stride_d;
       src_fmt_q <= src_fmt_d;
@@ -354,7 +402,13 @@ module fb_csr #(
     endcase
   end
 
-  assign enc_cfg_ok_o = width_ok && height_ok && bits_ok && container_ok;
+  wire mode_ok = (frame_mode_d == MODE_GRAY) ||
+                 (BUILD_COLOR && ((frame_mode_d == MODE_COMP3) || (frame_mode_d == MODE_XFORM)));
+
+  // color not yet enabled
+  wire color_refused = (frame_mode_d != MODE_GRAY);
+
+  assign enc_cfg_ok_o = width_ok && height_ok && bits_ok && container_ok && mode_ok && !color_refused;
 
   // applied copies
   wire [ENC_CFG_W-1:0] enc_next;
@@ -381,10 +435,15 @@ module fb_csr #(
   assign enc_next[EC_WATERMARK_LSB+:EC_WATERMARK_W] = watermark_d;
   assign enc_next[EC_STRIDE_LSB+:STRIDE_W] = {src_stride_d, {BASE_ALIGN_BITS{1'b0}}};
   assign enc_next[EC_BASE_LSB+:ADDR_W] = {src_base_d, {BASE_ALIGN_BITS{1'b0}}};
+  assign enc_next[EC_MODE_LSB+:MODE_W] = frame_mode_d;
+  assign enc_next[EC_BASE1_LSB+:ADDR_W] = plane_base_d[PLANE_SRC1*ADDR_W+:ADDR_W];
+  assign enc_next[EC_BASE2_LSB+:ADDR_W] = plane_base_d[PLANE_SRC2*ADDR_W+:ADDR_W];
 
   assign dec_next[DC_CONTAINER_LSB+:CONTAINER_W] = dst_fmt_d;
   assign dec_next[DC_STRIDE_LSB+:STRIDE_W] = {dst_stride_d, {BASE_ALIGN_BITS{1'b0}}};
   assign dec_next[DC_BASE_LSB+:ADDR_W] = {dst_base_d, {BASE_ALIGN_BITS{1'b0}}};
+  assign dec_next[DC_BASE1_LSB+:ADDR_W] = plane_base_d[PLANE_DST1*ADDR_W+:ADDR_W];
+  assign dec_next[DC_BASE2_LSB+:ADDR_W] = plane_base_d[PLANE_DST2*ADDR_W+:ADDR_W];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,10 +536,12 @@ module fb_csr #(
   end
 
   // read data and address map
-  wire [31:0] build_value = {FORMAT_VERSION, BUILD_ADDR_W, 3'd0, BUILD_MAX_BITS, 4'd0, BUILD_LANES};
+  wire [31:0] build_value = {FORMAT_VERSION, BUILD_ADDR_W, 3'd0, BUILD_MAX_BITS, 3'd0, BUILD_COLOR, BUILD_LANES};
 
   wire [63:0] src_base_wide = {{(64 - ADDR_W) {1'b0}}, src_base_q, {BASE_ALIGN_BITS{1'b0}}};
   wire [63:0] dst_base_wide = {{(64 - ADDR_W) {1'b0}}, dst_base_q, {BASE_ALIGN_BITS{1'b0}}};
+  wire [ADDR_W-1:0] plane_base_read = plane_base_q[addr[4:3]*ADDR_W+:ADDR_W];
+  wire [63:0] plane_base_wide = {{(64 - ADDR_W) {1'b0}}, plane_base_read};
 
   always @(*) begin
     mapped = 1'b1;
@@ -493,7 +554,7 @@ module fb_csr #(
       REG_IRQ_STATUS: read_data = {24'd0, irq_status_q};
       REG_IRQ_ENABLE: read_data = {24'd0, irq_enable_q};
       REG_FRAME_SIZE: read_data = {4'd0, frame_height_q, 3'd0, frame_width_q};
-      REG_FRAME_FMT: read_data = {27'd0, frame_bits_q};
+      REG_FRAME_FMT: read_data = {22'd0, frame_mode_q, 3'd0, frame_bits_q};
       REG_SRC_BASE_LO: read_data = src_base_wide[31:0];
       REG_SRC_BASE_HI: read_data = src_base_wide[63:32];
       REG_SRC_STRIDE: read_data = {src_stride_q, {BASE_ALIGN_BITS{1'b0}}};
@@ -521,6 +582,14 @@ module fb_csr #(
       REG_WR_ERRORS: read_data = counter_values[CNT_WR_ERRORS*32+:32];
       REG_SYNC_ERRORS: read_data = counter_values[CNT_SYNC_ERRORS*32+:32];
       REG_NEAR_MAX_SEEN: read_data = {28'd0, near_max_q};
+      REG_SRC_BASE1_LO, REG_SRC_BASE2_LO, REG_DST_BASE1_LO, REG_DST_BASE2_LO: begin
+        mapped = BUILD_COLOR;
+        read_data = plane_base_wide[31:0];
+      end
+      REG_SRC_BASE1_HI, REG_SRC_BASE2_HI, REG_DST_BASE1_HI, REG_DST_BASE2_HI: begin
+        mapped = BUILD_COLOR;
+        read_data = plane_base_wide[63:32];
+      end
       default: mapped = 1'b0;
     endcase
   end

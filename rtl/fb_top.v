@@ -1,7 +1,8 @@
 module fb_top #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -184,7 +185,8 @@ module fb_top #(
   fb_csr #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_csr (
       .clk_i(clk_i),
       .rst_ni(rst_n),

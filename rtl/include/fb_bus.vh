@@ -1,8 +1,8 @@
 // widths of buses that appear in port lists, where body localparams are not yet visible
 `ifndef FB_BUS_VH
 `define FB_BUS_VH
-`define FB_ENC_CFG_W(addr_w) (189 + (addr_w))
-`define FB_DEC_CFG_W(addr_w) (34 + (addr_w))
+`define FB_ENC_CFG_W(addr_w) (191 + 3 * (addr_w))
+`define FB_DEC_CFG_W(addr_w) (34 + 3 * (addr_w))
 `define FB_PKT_DESC_W 142
 `define FB_SYM_W 60
 `define FB_DLINE_W 42

@@ -1,7 +1,10 @@
 module tb_fb_csr #(
     parameter int LANES = 8,
     parameter int MAX_BITS = 16,
-    parameter int ADDR_W = 32
+    parameter int ADDR_W = 32,
+    parameter int COLOR = 1,
+    // color not yet enabled: MODE 1 and 2 are refused in every build
+    parameter bit COLOR_REFUSED = 1
 );
 
   `include "fb_defs.vh"
@@ -61,7 +64,8 @@ module tb_fb_csr #(
   fb_csr #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -133,7 +137,9 @@ module tb_fb_csr #(
     kind_t kind;
   } reg_t;
 
-  localparam logic [31:0] BUILD_VALUE = {8'd1, 8'(ADDR_W), 3'd0, 5'(MAX_BITS), 4'd0, 4'(LANES)};
+  localparam logic [31:0] BUILD_VALUE = {
+    8'd1, 8'(ADDR_W), 3'd0, 5'(MAX_BITS), 3'd0, 1'(COLOR != 0), 4'(LANES)
+  };
   localparam logic [31:0] HI_BITS = (ADDR_W > 32) ? ((64'd1 << (ADDR_W - 32)) - 1) : 32'd0;
   localparam logic [31:0] LOCK_BITS = ((32'd1 << LANES) - 1) << 8;
 
@@ -159,7 +165,7 @@ module tb_fb_csr #(
     add(12'h010, "IRQ_STATUS", 32'h0, 32'hFF, W1C);
     add(12'h014, "IRQ_ENABLE", 32'h0, 32'hFF, RW);
     add(12'h020, "FRAME_SIZE", 32'h0, 32'h0FFF_1FFF, RW);
-    add(12'h024, "FRAME_FMT", 32'h0, 32'h1F, RW);
+    add(12'h024, "FRAME_FMT", 32'h0, 32'h31F, RW);
     add(12'h030, "SRC_BASE_LO", 32'h0, 32'hFFFF_FFE0, RW);
     add(12'h034, "SRC_BASE_HI", 32'h0, HI_BITS, RW);
     add(12'h038, "SRC_STRIDE", 32'h0, 32'hFFFF_FFE0, RW);
@@ -187,6 +193,16 @@ module tb_fb_csr #(
     add(12'h0A8, "WR_ERRORS", 32'h0, 32'hFFFF_FFFF, CNT);
     add(12'h0AC, "SYNC_ERRORS", 32'h0, 32'hFFFF_FFFF, CNT);
     add(12'h0B0, "NEAR_MAX_SEEN", 32'h0, 32'hF, CNT);
+    if (COLOR != 0) begin
+      add(12'h0C0, "SRC_BASE1_LO", 32'h0, 32'hFFFF_FFE0, RW);
+      add(12'h0C4, "SRC_BASE1_HI", 32'h0, HI_BITS, RW);
+      add(12'h0C8, "SRC_BASE2_LO", 32'h0, 32'hFFFF_FFE0, RW);
+      add(12'h0CC, "SRC_BASE2_HI", 32'h0, HI_BITS, RW);
+      add(12'h0D0, "DST_BASE1_LO", 32'h0, 32'hFFFF_FFE0, RW);
+      add(12'h0D4, "DST_BASE1_HI", 32'h0, HI_BITS, RW);
+      add(12'h0D8, "DST_BASE2_LO", 32'h0, 32'hFFFF_FFE0, RW);
+      add(12'h0DC, "DST_BASE2_HI", 32'h0, HI_BITS, RW);
+    end
   end
 
   function automatic int find(input logic [11:0] offset);
@@ -280,6 +296,8 @@ module tb_fb_csr #(
     logic [31:0] frame_size;
     logic [31:0] frame_fmt;
     logic [63:0] src_base;
+    logic [63:0] src_base1;
+    logic [63:0] src_base2;
     logic [31:0] src_stride;
     logic [31:0] src_fmt;
     logic [31:0] near;
@@ -290,19 +308,29 @@ module tb_fb_csr #(
     logic [31:0] thresh_b;
   } enc_regs_t;
 
+  function automatic logic [63:0] address_field(input logic [63:0] value);
+    logic [63:0] a;
+    a = value & ~64'h1F;
+    if (ADDR_W < 64) a &= (64'd1 << ADDR_W) - 1;
+    return a;
+  endfunction
+
   function automatic logic [ENC_CFG_W-1:0] enc_expected(input enc_regs_t r);
     logic [ENC_CFG_W-1:0] c;
     logic [47:0] d;
     logic [15:0] t1, t2, t3;
     logic [63:0] base;
+    logic [63:0] base1;
+    logic [63:0] base2;
     int bits;
     bits = r.frame_fmt[4:0];
     d = default_thresholds(bits < 8 ? 8 : bits);
     t1 = r.thresh_a[15:0] == 0 ? d[15:0] : r.thresh_a[15:0];
     t2 = r.thresh_a[31:16] == 0 ? d[31:16] : r.thresh_a[31:16];
     t3 = r.thresh_b[15:0] == 0 ? d[47:32] : r.thresh_b[15:0];
-    base = r.src_base & ~64'h1F;
-    if (ADDR_W < 64) base &= (64'd1 << ADDR_W) - 1;
+    base = address_field(r.src_base);
+    base1 = (COLOR != 0) ? address_field(r.src_base1) : 64'h0;
+    base2 = (COLOR != 0) ? address_field(r.src_base2) : 64'h0;
     c = '0;
     c[EC_WIDTH_LSB+:13] = r.frame_size[12:0];
     c[EC_HEIGHT_LSB+:12] = r.frame_size[27:16];
@@ -321,6 +349,9 @@ module tb_fb_csr #(
     c[EC_WATERMARK_LSB+:8] = r.rate[15:8];
     c[EC_STRIDE_LSB+:32] = r.src_stride & ~32'h1F;
     c[EC_BASE_LSB+:ADDR_W] = base[ADDR_W-1:0];
+    c[EC_MODE_LSB+:2] = r.frame_fmt[9:8];
+    c[EC_BASE1_LSB+:ADDR_W] = base1[ADDR_W-1:0];
+    c[EC_BASE2_LSB+:ADDR_W] = base2[ADDR_W-1:0];
     return c;
   endfunction
 
@@ -329,6 +360,12 @@ module tb_fb_csr #(
     write_reg(12'h024, r.frame_fmt);
     write_reg(12'h030, r.src_base[31:0]);
     write_reg(12'h034, r.src_base[63:32]);
+    if (COLOR != 0) begin
+      write_reg(12'h0C0, r.src_base1[31:0]);
+      write_reg(12'h0C4, r.src_base1[63:32]);
+      write_reg(12'h0C8, r.src_base2[31:0]);
+      write_reg(12'h0CC, r.src_base2[63:32]);
+    end
     write_reg(12'h038, r.src_stride);
     write_reg(12'h03C, r.src_fmt);
     write_reg(12'h050, r.near);
@@ -344,6 +381,8 @@ module tb_fb_csr #(
     r.frame_size = $urandom;
     r.frame_fmt = $urandom;
     r.src_base = {$urandom, $urandom};
+    r.src_base1 = {$urandom, $urandom};
+    r.src_base2 = {$urandom, $urandom};
     r.src_stride = $urandom;
     r.src_fmt = $urandom;
     r.near = $urandom;
@@ -550,6 +589,8 @@ module tb_fb_csr #(
     logic [ENC_CFG_W-1:0] copy0;
     logic [ENC_CFG_W-1:0] copy1;
     logic [63:0] dst_base;
+    logic [63:0] dst_base1;
+    logic [63:0] dst_base2;
     logic [31:0] dst_stride;
     logic [1:0] dst_fmt;
     logic [DEC_CFG_W-1:0] dec_expect;
@@ -596,8 +637,20 @@ module tb_fb_csr #(
       write_reg(12'h044, dst_base[63:32]);
       write_reg(12'h048, dst_stride);
       write_reg(12'h04C, {30'h0, dst_fmt});
+      dst_base1 = {$urandom, $urandom};
+      dst_base2 = {$urandom, $urandom};
+      if (COLOR != 0) begin
+        write_reg(12'h0D0, dst_base1[31:0]);
+        write_reg(12'h0D4, dst_base1[63:32]);
+        write_reg(12'h0D8, dst_base2[31:0]);
+        write_reg(12'h0DC, dst_base2[63:32]);
+      end
       if (ADDR_W < 64) dst_base &= (64'd1 << ADDR_W) - 1;
       dec_expect = '0;
+      if (COLOR != 0) begin
+        dec_expect[DC_BASE1_LSB+:ADDR_W] = ADDR_W'(address_field(dst_base1));
+        dec_expect[DC_BASE2_LSB+:ADDR_W] = ADDR_W'(address_field(dst_base2));
+      end
       dec_expect[DC_CONTAINER_LSB+:2] = dst_fmt;
       dec_expect[DC_STRIDE_LSB+:32] = dst_stride & ~32'h1F;
       dec_expect[DC_BASE_LSB+:ADDR_W] = dst_base[ADDR_W-1:0] & ~32'h1F;
@@ -617,24 +670,90 @@ module tb_fb_csr #(
     int heights[] = '{8, 4095, 7, 0, 1080};
     int bits_list[] = '{8, MAX_BITS, 7, MAX_BITS + 1, 10, 12, 9};
     bit expected;
-    for (int t = 0; t < 80; t++) begin
+    for (int t = 0; t < 160; t++) begin
       int w;
       int h;
       int b;
       int container;
+      int mode;
+      bit mode_ok;
       w = widths[$urandom_range(widths.size()-1, 0)];
       h = heights[$urandom_range(heights.size()-1, 0)];
       b = bits_list[$urandom_range(bits_list.size()-1, 0)];
       container = $urandom_range(3, 0);
+      mode = ($urandom_range(1, 0) == 1) ? 0 : $urandom_range(3, 0);
       write_reg(12'h020, {4'h0, 12'(h), 3'h0, 13'(w)});
-      write_reg(12'h024, 32'(b));
+      write_reg(12'h024, {22'h0, 2'(mode), 3'h0, 5'(b)});
       write_reg(12'h03C, 32'(container));
       expected = (w % (8 * LANES) == 0) && (w / LANES >= 8) && (w / LANES <= 480) && (w < 8192) &&
                  (h >= 8) && (h <= 4095) && (b >= 8) && (b <= MAX_BITS) &&
                  (container == 3 || (container == 2 && b <= 12) || (container == 1 && b <= 10) ||
                   (container == 0 && b == 8));
+      mode_ok = (mode == 0) || ((COLOR != 0) && !COLOR_REFUSED && (mode == 1 || mode == 2));
+      expected = expected && mode_ok;
       check(enc_cfg_ok === expected, $sformatf(
-            "enc_cfg_ok for W %0d H %0d B %0d container %0d: %b", w, h, b, container, enc_cfg_ok));
+            "enc_cfg_ok for W %0d H %0d B %0d container %0d MODE %0d: %b", w, h, b, container, mode,
+            enc_cfg_ok));
+    end
+  endtask
+
+  // each MODE on an otherwise valid configuration; a write in the cycle of the check counts
+  task automatic test_modes();
+    bit mode_ok;
+    write_reg(12'h020, {4'h0, 12'd64, 3'h0, 13'(64 * LANES)});
+    write_reg(12'h03C, 32'h3);
+    for (int mode = 3; mode >= 0; mode--) begin
+      write_reg(12'h024, {22'h0, 2'(mode), 3'h0, 5'd8});
+      expect_reg(12'h024, {22'h0, 2'(mode), 3'h0, 5'd8}, "MODE reads back as written");
+      mode_ok = (mode == 0) || ((COLOR != 0) && !COLOR_REFUSED && (mode == 1 || mode == 2));
+      check(enc_cfg_ok === mode_ok, $sformatf("enc_cfg_ok for MODE %0d: %b", mode, enc_cfg_ok));
+      fork
+        write_reg(12'h024, {22'h0, 2'(3 - mode), 3'h0, 5'd8});
+        begin
+          @(negedge clk);
+          @(negedge clk);
+          #1;
+          check(enc_cfg_ok === ((3 - mode) == 0 ||
+                                ((COLOR != 0) && !COLOR_REFUSED && ((3 - mode) == 1 || (3 - mode) == 2))),
+                $sformatf("enc_cfg_ok in the write cycle of MODE %0d", 3 - mode));
+        end
+      join
+    end
+    write_reg(12'h024, 32'h0);
+  endtask
+
+  // plane registers are unmapped without color, and never alias plane 0
+  task automatic test_planes();
+    logic [31:0] data;
+    logic error;
+    write_reg(12'h030, 32'h0);
+    write_reg(12'h040, 32'h0);
+    if (COLOR != 0) for (int a = 12'h0C0; a < 12'h0E0; a += 4) write_reg(a, 32'h0);
+    for (int plane = 0; plane < 4; plane++) begin
+      logic [11:0] lo;
+      lo = 12'h0C0 + 12'(8 * plane);
+      if (COLOR != 0) begin
+        write_reg(lo, 32'hFFFF_FFFF);
+        write_reg(lo + 12'h4, 32'hFFFF_FFFF);
+        for (int other = 0; other < 4; other++) begin
+          if (other == plane) continue;
+          expect_reg(12'h0C0 + 12'(8 * other), 32'h0, "other plane base untouched");
+        end
+        expect_reg(12'h030, 32'h0, "SRC_BASE_LO untouched by a plane base");
+        expect_reg(12'h040, 32'h0, "DST_BASE_LO untouched by a plane base");
+        expect_reg(lo, 32'hFFFF_FFE0, "plane base low word");
+        expect_reg(lo + 12'h4, HI_BITS, "plane base high word");
+        write_reg(lo, 32'h0);
+        write_reg(lo + 12'h4, 32'h0);
+      end else begin
+        apb(1'b1, lo, 32'hFFFF_FFFF, data, error);
+        check(error === 1'b1, $sformatf("write of plane base %h without color: no PSLVERR", lo));
+        apb(1'b0, lo, 32'h0, data, error);
+        check(error === 1'b1 && data === 32'h0, $sformatf(
+              "read of plane base %h without color: no PSLVERR", lo));
+        apb(1'b0, lo + 12'h4, 32'h0, data, error);
+        check(error === 1'b1, $sformatf("read of plane base %h without color: no PSLVERR", lo + 4));
+      end
     end
   endtask
 
@@ -865,6 +984,8 @@ module tb_fb_csr #(
     test_saturation();
     test_shadowing();
     test_cfg_ok();
+    test_modes();
+    test_planes();
     test_reset_in_traffic();
 
     if (errors == 0 && checks > 500) $display("PASS tb_fb_csr: %0d checks", checks);
