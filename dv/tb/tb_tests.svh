@@ -153,7 +153,7 @@ task automatic check_register_table();
   table_rw.push_back('{REG_CTRL, 32'h0000_0003, "CTRL"});
   table_rw.push_back('{REG_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE"});
   table_rw.push_back('{REG_FRAME_SIZE, 32'h0FFF_1FFF, "FRAME_SIZE"});
-  table_rw.push_back('{REG_FRAME_FMT, 32'h0000_001F, "FRAME_FMT"});
+  table_rw.push_back('{REG_FRAME_FMT, 32'h0000_031F, "FRAME_FMT"});
   table_rw.push_back('{REG_SRC_BASE_LO, 32'hFFFF_FFE0, "SRC_BASE_LO"});
   table_rw.push_back('{REG_SRC_BASE_HI, 32'h0000_0000, "SRC_BASE_HI"});
   table_rw.push_back('{REG_SRC_STRIDE, 32'hFFFF_FFE0, "SRC_STRIDE"});
@@ -162,6 +162,16 @@ task automatic check_register_table();
   table_rw.push_back('{REG_DST_BASE_HI, 32'h0000_0000, "DST_BASE_HI"});
   table_rw.push_back('{REG_DST_STRIDE, 32'hFFFF_FFE0, "DST_STRIDE"});
   table_rw.push_back('{REG_DST_FMT, 32'h0000_0003, "DST_FMT"});
+  if (COLOR != 0) begin
+    table_rw.push_back('{REG_SRC_BASE1_LO, 32'hFFFF_FFE0, "SRC_BASE1_LO"});
+    table_rw.push_back('{REG_SRC_BASE1_HI, 32'h0000_0000, "SRC_BASE1_HI"});
+    table_rw.push_back('{REG_SRC_BASE2_LO, 32'hFFFF_FFE0, "SRC_BASE2_LO"});
+    table_rw.push_back('{REG_SRC_BASE2_HI, 32'h0000_0000, "SRC_BASE2_HI"});
+    table_rw.push_back('{REG_DST_BASE1_LO, 32'hFFFF_FFE0, "DST_BASE1_LO"});
+    table_rw.push_back('{REG_DST_BASE1_HI, 32'h0000_0000, "DST_BASE1_HI"});
+    table_rw.push_back('{REG_DST_BASE2_LO, 32'hFFFF_FFE0, "DST_BASE2_LO"});
+    table_rw.push_back('{REG_DST_BASE2_HI, 32'h0000_0000, "DST_BASE2_HI"});
+  end
   table_rw.push_back('{REG_NEAR, 32'h0000_000F | lock_bits, "NEAR"});
   table_rw.push_back('{REG_BUDGET, 32'h00FF_FFFF, "BUDGET"});
   table_rw.push_back('{REG_RATE, 32'h0000_FF01, "RATE"});
@@ -210,7 +220,7 @@ endtask
 task automatic test_reg_reset();
   logic [31:0] build;
   build = (32'(FORMAT_VERSION) << BUILD_VERSION_LSB) | (32'(ADDR_W) << BUILD_ADDR_W_LSB) |
-      (32'(MAX_BITS) << BUILD_MAX_BITS_LSB) | (32'(LANES) << BUILD_LANES_LSB);
+      (32'(MAX_BITS) << BUILD_MAX_BITS_LSB) | (32'(COLOR != 0) << BUILD_COLOR_BIT) | (32'(LANES) << BUILD_LANES_LSB);
   check_register(REG_ID, REG_ID_VALUE, "ID");
   check_register(REG_BUILD, build, "BUILD");
   check_register(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");

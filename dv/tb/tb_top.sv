@@ -4,11 +4,15 @@
 `ifndef TB_MAX_BITS
 `define TB_MAX_BITS 16
 `endif
+`ifndef TB_COLOR
+`define TB_COLOR 1
+`endif
 
 module tb_top;
 
   localparam int LANES = `TB_LANES;
   localparam int MAX_BITS = `TB_MAX_BITS;
+  localparam int COLOR = `TB_COLOR;
   localparam int ADDR_W = 32;
   localparam int ID_W = 4;
   localparam int AXI_W = 256;
@@ -68,7 +72,8 @@ module tb_top;
   fb_top #(
       .LANES   (LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W  (ADDR_W)
+      .ADDR_W  (ADDR_W),
+      .COLOR   (COLOR)
   ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
