@@ -19,7 +19,7 @@ EQ_TAG ?=
 .PHONY: eq eq-all eq-syn
 
 # a unit of PNR_PARTS_UNITS is proved in two links by eqparts.sh: its routed netlist against the synthesized
-# one (EQ_SYNTH), and each part that synthesis kept, and the top with the parts as boxes, against the RTL
+# one (EQ_SYNTH), and each part, and the top with the parts as boxes, against the RTL, each with its own stages
 EQ_SYNTH = $(or $(SYNTH),$(EQ_PNR)/$(UNIT)/synth.v)
 # parts proved at once; the largest part needed 3 GB and the run about 1,240 s with two at once
 EQ_JOBS ?= 2
@@ -49,12 +49,18 @@ eq-all:
 EQ_SYN_OUT = $(BUILD)/eqsyn/$(UNIT)$(if $(PARAMS),_$(subst =,,$(subst $(comma),_,$(PARAMS))))
 comma := ,
 
+# a unit of PNR_PARTS_UNITS is synthesized by parts as for layout, into synth.v and one stages folder a module
 eq-syn:
 	@test -n "$(UNIT)" || { echo "eq-syn: UNIT is not set"; exit 1; }
 	@mkdir -p $(EQ_SYN_OUT)
-	@PDK_ROOT=$(PDK_ROOT) $(if $(filter $(UNIT),$(PNR_PARTS_UNITS)),EQ_SYN_PARTS="$(call pnr_parts,$(UNIT))") \
-	    $(SYN_TOOL) tools/eqsyn.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
+ifneq ($(filter $(UNIT),$(PNR_PARTS_UNITS)),)
+	@test -z "$(PARAMS)" || { echo "eq-syn: $(UNIT) is synthesized by parts at its default parameters only"; exit 1; }
+	@$(call pnr_synthesize,$(EQ_SYN_OUT)) > $(EQ_SYN_OUT)/synth.log 2>&1 || { tail -40 $(EQ_SYN_OUT)/synth.log; exit 1; }
+	@cat $(EQ_SYN_OUT)/synth.log
+else
+	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/eqsyn.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
 	    $(EQ_SYN_OUT)/stages $(or $(PARAMS),-) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(EQ_SYN_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(EQ_SYN_OUT)/synth.log; exit 1; }
 	@grep -E '^(cells|registers|area) ' $(EQ_SYN_OUT)/synth.log
 	@echo "eq-syn: $(EQ_SYN_OUT)/$(UNIT).v and $(EQ_SYN_OUT)/stages"
+endif

@@ -136,8 +136,11 @@ print(f"{report['comparison']['compare_points_compared']} points compared, "
       f"{report['resources']['wall_s']:.0f} s")
 PY
 )
+hints=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["hints"])' "$out/report.json" \
+    2>/dev/null || true)
 echo "eq $label: netlist $netlist, exit $status, ${summary:-no report}"
 echo "eq $label: ${verdict:-no verdict line}"
+echo "eq $label: stages: ${hints:-no hints line in the report}" | cut -c1-300
 case $status in
     0) ;;
     1) fail "the netlist differs from the RTL (differences in $out/report.json)" ;;
@@ -145,4 +148,11 @@ case $status in
     *) tail -20 "$out/run.log"; fail "eqcheck refused the job or could not run (exit $status)" ;;
 esac
 echo "$verdict" | grep -q '^Verdict: EQUIVALENT' || fail "exit 0 without an equivalent verdict"
+
+# stages that do not describe this netlist are left out, and the proof is then a search alone; that fails, so
+# that a ladder of another synthesis is seen
+[ -n "$hints" ] || fail "the report does not say whether the stages were read"
+if echo "$hints" | grep -q 'ladder left out' || grep -q 'ladder left out' "$out/run.log"; then
+    fail "the stages $stages were not read (ladder left out), so the proof ran without them"
+fi
 echo "eq $label: PASS"

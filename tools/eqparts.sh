@@ -2,10 +2,11 @@
 # equivalence of a routed unit whose synthesis kept the modules that its top instantiates, in two links:
 #   layout  the routed netlist against the synthesized netlist, gate to gate, register by register, from any
 #           state (the layout only buffers, resizes, clones gates and adds hold and tie cells)
-#   parts   each kept module of the synthesized netlist against the RTL of its module, at the parameters of
-#           its instance in the unit's RTL, and the top against the unit's RTL with the kept modules as black
-#           boxes, by tools/eq.sh
+#   parts   each part of the synthesized netlist against the RTL of its module, at the parameters of its
+#           instance in the unit's RTL, and the top against the unit's RTL with the parts as black boxes, by
+#           tools/eq.sh, each with the stages of its own synthesis (tools/partsyn.sh)
 # usage: tools/eqparts.sh UNIT ROUTED SYNTHESIZED STAGES OUT
+# STAGES holds one stages folder for each part and for the top, named by its module
 # the environment gives EQ_PARTS (the kept modules), EQ_JOBS (parts proved at once, 1 by default) and what
 # tools/eq.sh takes; EQ_RESET applies to the top and to every part that has that input, the others are proved
 # from any power-up state
@@ -159,7 +160,7 @@ fi
 prove_part() {
     local module=$1 values=$2 from=$3 part_reset=""
     [ "$from" = reset ] && part_reset=$reset
-    EQ_RESET=$part_reset EQ_LABEL="$unit/$module" tools/eq.sh "$module" "$out/part_$module.v" "$stages" \
+    EQ_RESET=$part_reset EQ_LABEL="$unit/$module" tools/eq.sh "$module" "$out/part_$module.v" "$stages/$module" \
         "$out/$module" "$([ "$values" = - ] || echo "$values")" > "$out/$module.log" 2>&1
     echo $? > "$out/$module.status"
 }
@@ -180,7 +181,8 @@ while read -r module values from; do
     fi
 done < "$out/boxes.txt"
 
-EQ_BOXES="$parts" EQ_LABEL="$unit/top" tools/eq.sh "$unit" "$out/top.v" "$stages" "$out/top" > "$out/top.log" 2>&1
+EQ_BOXES="$parts" EQ_LABEL="$unit/top" tools/eq.sh "$unit" "$out/top.v" "$stages/$unit" "$out/top" > "$out/top.log" \
+    2>&1
 status=$?
 grep "^eq $unit/top: " "$out/top.log"
 if [ $status -eq 0 ]; then

@@ -39,11 +39,6 @@ if {$params ne "-"} {
     }
 }
 
-# EQ_SYN_PARTS keeps these modules with the ports of their text, as the layout synthesis of eq.mk's part units
-if {[info exists ::env(EQ_SYN_PARTS)] && $::env(EQ_SYN_PARTS) ne ""} {
-    set_keep_hierarchy -in_place {*}$::env(EQ_SYN_PARTS)
-}
-
 read_rtl -top $top -include rtl/include -library_dir rtl {*}$overrides {*}$files
 set_design_rules -same_polarity
 set_thread_count 8

@@ -16,22 +16,32 @@ PNR_SDC := syn/fb.sdc
 # no answer in about 50 minutes on their routed netlists built with free registers
 PNR_PROVABLE_UNITS := fb_ctx fb_dlane
 
-# fb_dlane keeps the modules that its top instantiates, each with the ports of its text, so that its routed
-# netlist can be proved part by part (eq.mk); pnr_parts lists them from the unit's own RTL
-PNR_PARTS_UNITS ?= fb_dlane
+# the lane units are synthesized by parts (tools/partsyn.sh): each module that the top instantiates alone, at
+# the parameters of its instance and with stages of its own, and the top with those modules as black boxes, so
+# that eq.mk proves each part with its own stages; pnr_parts lists them from the unit's own RTL
+PNR_PARTS_UNITS ?= fb_ctx fb_dlane
 pnr_parts = $(sort $(shell sed -n 's/^  \(fb_[a-z0-9_]*\) [\#u].*/\1/p' rtl/$(1).v))
 
 # slow corner cells and every sram macro, technology and cell LEF for the wires, the platform's barred cells
-PNR_SYN_FLAGS = --top $(UNIT) -I rtl/include -y rtl +libext+.v rtl/$(UNIT).v \
+PNR_SYN_COMMON = -I rtl/include -y rtl +libext+.v \
     --lib $(PNR_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
     $(addprefix --lib ,$(wildcard $(PNR_KIT)/sg13g2_sram/lib/*_slow_1p08V_125C.lib)) \
     --lef $(PNR_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef --lef $(PNR_KIT)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
     $(addprefix --lef ,$(wildcard $(PNR_KIT)/sg13g2_sram/lef/*.lef)) \
     --sdc $(PNR_SDC) --same-polarity \
     --dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
-    --threads $(PNR_CORES) --stages $(PNR_UNIT_DIR)/stages --stat $(PNR_UNIT_DIR)/synth_stat.txt \
-    $(if $(filter $(UNIT),$(PNR_PROVABLE_UNITS)),--registers keep --provable) \
-    $(if $(filter $(UNIT),$(PNR_PARTS_UNITS)),--in-place $(addprefix --keep ,$(call pnr_parts,$(UNIT))))
+    --threads $(PNR_CORES) $(if $(filter $(UNIT),$(PNR_PROVABLE_UNITS)),--registers keep --provable)
+PNR_SYN_FLAGS = --top $(UNIT) rtl/$(UNIT).v $(PNR_SYN_COMMON) \
+    --stages $(PNR_UNIT_DIR)/stages --stat $(PNR_UNIT_DIR)/synth_stat.txt
+
+# synthesis of UNIT into folder $(1): synth.v, synth_stat.txt and stages, with one stages folder a module for
+# the units of PNR_PARTS_UNITS
+ifneq ($(filter $(UNIT),$(PNR_PARTS_UNITS)),)
+pnr_synthesize = PARTSYN_FLAGS="$(PNR_SYN_COMMON)" PARTSYN_LIB=$(SYN_SLOW_LIB) \
+    tools/partsyn.sh $(UNIT) $(1) $(call pnr_parts,$(UNIT))
+else
+pnr_synthesize = gatesyn $(PNR_SYN_FLAGS) -o $(1)/synth.v
+endif
 
 .PHONY: pnr pnr-unit
 
@@ -50,7 +60,7 @@ pnr-unit:
 	@rm -rf $(PNR_UNIT_DIR) && mkdir -p $(PNR_UNIT_DIR)
 	@echo "pnr: $(UNIT) synthesis"
 	@start=$$(date +%s); \
-	gatesyn $(PNR_SYN_FLAGS) -o $(PNR_UNIT_DIR)/synth.v > $(PNR_UNIT_DIR)/synth.log 2>&1 \
+	$(call pnr_synthesize,$(PNR_UNIT_DIR)) > $(PNR_UNIT_DIR)/synth.log 2>&1 \
 	    || { tail -20 $(PNR_UNIT_DIR)/synth.log; exit 1; }; \
 	echo "synthesis_s $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/runtime.txt
 	@echo "pnr: $(UNIT) layout"
