@@ -1,7 +1,8 @@
 module fb_rdma #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -38,6 +39,7 @@ module fb_rdma #(
     rdma_alloc_o,
     rdma_alloc_frame_o,
     rdma_alloc_line_o,
+    rdma_alloc_comp_o,
     rdma_alloc_last_o,
     rdma_alloc_offset_o,
     rdma_alloc_container_o,
@@ -97,6 +99,7 @@ module fb_rdma #(
   output wire [LANES-1:0] rdma_alloc_o;
   output wire [FRAME_W-1:0] rdma_alloc_frame_o;
   output wire [LINE_W-1:0] rdma_alloc_line_o;
+  output wire [COMP_W-1:0] rdma_alloc_comp_o;
   output wire rdma_alloc_last_o;
   output wire [LANES*BEAT_OFFSET_W-1:0] rdma_alloc_offset_o;
   output wire [CONTAINER_W-1:0] rdma_alloc_container_o;
@@ -114,6 +117,7 @@ module fb_rdma #(
   wire line_go;
   wire [FRAME_W-1:0] line_frame;
   wire [LINE_W-1:0] line_num;
+  wire [COMP_W-1:0] line_comp;
   wire line_last;
   wire seq_busy;
   wire desc_push;
@@ -147,7 +151,8 @@ module fb_rdma #(
   fb_rdma_seq #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -169,6 +174,7 @@ module fb_rdma #(
       .line_go_o(line_go),
       .line_frame_o(line_frame),
       .line_num_o(line_num),
+      .line_comp_o(line_comp),
       .line_last_o(line_last),
       .seq_busy_o(seq_busy)
   );
@@ -176,7 +182,8 @@ module fb_rdma #(
   fb_rdma_burst #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_burst (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -186,6 +193,7 @@ module fb_rdma #(
       .line_go_i(line_go),
       .line_frame_i(line_frame),
       .line_num_i(line_num),
+      .line_comp_i(line_comp),
       .line_last_i(line_last),
       .line_ready_o(line_ready),
       .issue_idle_o(issue_idle),
@@ -195,6 +203,7 @@ module fb_rdma #(
       .rdma_alloc_o(rdma_alloc_o),
       .rdma_alloc_frame_o(rdma_alloc_frame_o),
       .rdma_alloc_line_o(rdma_alloc_line_o),
+      .rdma_alloc_comp_o(rdma_alloc_comp_o),
       .rdma_alloc_last_o(rdma_alloc_last_o),
       .rdma_alloc_offset_o(rdma_alloc_offset_o),
       .rdma_alloc_container_o(rdma_alloc_container_o),

@@ -1,7 +1,8 @@
 module fb_rdma_burst #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -11,6 +12,7 @@ module fb_rdma_burst #(
     line_go_i,
     line_frame_i,
     line_num_i,
+    line_comp_i,
     line_last_i,
     line_ready_o,
     issue_idle_o,
@@ -20,6 +22,7 @@ module fb_rdma_burst #(
     rdma_alloc_o,
     rdma_alloc_frame_o,
     rdma_alloc_line_o,
+    rdma_alloc_comp_o,
     rdma_alloc_last_o,
     rdma_alloc_offset_o,
     rdma_alloc_container_o,
@@ -68,6 +71,7 @@ module fb_rdma_burst #(
   input wire line_go_i;
   input wire [FRAME_W-1:0] line_frame_i;
   input wire [LINE_W-1:0] line_num_i;
+  input wire [COMP_W-1:0] line_comp_i;
   input wire line_last_i;
   output wire line_ready_o;
   output wire issue_idle_o;
@@ -77,6 +81,7 @@ module fb_rdma_burst #(
   output reg [LANES-1:0] rdma_alloc_o;
   output reg [FRAME_W-1:0] rdma_alloc_frame_o;
   output reg [LINE_W-1:0] rdma_alloc_line_o;
+  output reg [COMP_W-1:0] rdma_alloc_comp_o;
   output reg rdma_alloc_last_o;
   output reg [LANES*BEAT_OFFSET_W-1:0] rdma_alloc_offset_o;
   output reg [CONTAINER_W-1:0] rdma_alloc_container_o;
@@ -102,6 +107,7 @@ module fb_rdma_burst #(
   reg [BITS_W-1:0] bits_q;
   reg [STRIDE_BEAT_W-1:0] stride_q;
   reg [BEAT_ADDR_W-1:0] line_beat_q;
+  wire [BEAT_ADDR_W-1:0] plane_beat;
   reg [WORDS_W-1:0] words_q;
   reg [STRIPE_BYTES_W-1:0] stripe_bytes_q;
   reg [STRIPE_OFFSET_W-1:0] stripe_offset_q[0:LANES-1];
@@ -191,15 +197,47 @@ module fb_rdma_burst #(
     end
   endgenerate
 
+  // line address of each plane, stepped by the stride after that plane's component-line
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_beat_q <= {BEAT_ADDR_W{1'b0}};
     end else if (setup_i) begin
       line_beat_q <= enc_cfg_i[setup_parity_i*ENC_CFG_W+EC_BASE_LSB+BEAT_OFFSET_W+:BEAT_ADDR_W];
-    end else if (line_go_i) begin
+    end else if (line_go_i && (line_comp_i == {COMP_W{1'b0}})) begin
       line_beat_q <= line_beat_q + {{(BEAT_ADDR_W - STRIDE_BEAT_W) {1'b0}}, stride_q};
     end
   end
+
+  generate
+    if (COLOR != 0) begin : g_planes
+      reg [BEAT_ADDR_W-1:0] plane1_beat_q;
+      reg [BEAT_ADDR_W-1:0] plane2_beat_q;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          plane1_beat_q <= {BEAT_ADDR_W{1'b0}};
+          plane2_beat_q <= {BEAT_ADDR_W{1'b0}};
+        end else if (setup_i) begin
+          plane1_beat_q <= enc_cfg_i[setup_parity_i*ENC_CFG_W+EC_BASE1_LSB+BEAT_OFFSET_W+:BEAT_ADDR_W];
+          plane2_beat_q <= enc_cfg_i[setup_parity_i*ENC_CFG_W+EC_BASE2_LSB+BEAT_OFFSET_W+:BEAT_ADDR_W];
+        end else if (line_go_i) begin
+          if (line_comp_i == 2'd1) begin
+            plane1_beat_q <= plane1_beat_q + {{(BEAT_ADDR_W - STRIDE_BEAT_W) {1'b0}}, stride_q};
+          end
+          if (line_comp_i == 2'd2) begin
+            plane2_beat_q <= plane2_beat_q + {{(BEAT_ADDR_W - STRIDE_BEAT_W) {1'b0}}, stride_q};
+          end
+        end
+      end
+
+      // line_comp_i names the next line start's component and changes at a line start, two or more cycles
+      // before the next one, so the start beat below has settled by then
+      assign plane_beat = (line_comp_i == 2'd1) ? plane1_beat_q :
+                          (line_comp_i == 2'd2) ? plane2_beat_q : line_beat_q;
+    end else begin : g_gray
+      assign plane_beat = line_beat_q;
+    end
+  endgenerate
 
   // line start: reserve a slot in every lane and load the burst state
   always @(posedge clk_i or negedge rst_ni) begin
@@ -214,6 +252,7 @@ module fb_rdma_burst #(
     if (line_go_i) begin
       rdma_alloc_frame_o <= line_frame_i;
       rdma_alloc_line_o <= line_num_i;
+      rdma_alloc_comp_o <= line_comp_i;
       rdma_alloc_last_o <= line_last_i;
       rdma_alloc_container_o <= container_q;
       rdma_alloc_bits_o <= bits_q;
@@ -255,7 +294,7 @@ module fb_rdma_burst #(
 
       // the next line's first beat, ready before the line starts
       always @(posedge clk_i) begin
-        start_beat_q[g] <= line_beat_q + {{(BEAT_ADDR_W - STRIPE_OFFSET_W + BEAT_OFFSET_W) {1'b0}},
+        start_beat_q[g] <= plane_beat + {{(BEAT_ADDR_W - STRIPE_OFFSET_W + BEAT_OFFSET_W) {1'b0}},
                                           stripe_offset_q[g][STRIPE_OFFSET_W-1:BEAT_OFFSET_W]};
         if (line_go_i) begin
           rdma_alloc_offset_o[g*BEAT_OFFSET_W+:BEAT_OFFSET_W] <=

@@ -1,7 +1,8 @@
 module fb_rdma_seq #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -23,6 +24,7 @@ module fb_rdma_seq #(
     line_go_o,
     line_frame_o,
     line_num_o,
+    line_comp_o,
     line_last_o,
     seq_busy_o
 );
@@ -51,6 +53,7 @@ module fb_rdma_seq #(
   output wire line_go_o;
   output wire [FRAME_W-1:0] line_frame_o;
   output wire [LINE_W-1:0] line_num_o;
+  output wire [COMP_W-1:0] line_comp_o;
   output wire line_last_o;
   output wire seq_busy_o;
 
@@ -69,6 +72,8 @@ module fb_rdma_seq #(
   localparam [STATE_W-1:0] ST_SETUP = 3'd2;
   localparam [STATE_W-1:0] ST_RUN = 3'd3;
   localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
+  localparam [0:0] COLOR_BUILD = (COLOR != 0);
+  localparam [COMP_W-1:0] COMP_LAST = 2'd2;
 
   reg [STATE_W-1:0] state_q;
   reg [FRAME_W-1:0] frame_q;
@@ -76,6 +81,8 @@ module fb_rdma_seq #(
   reg parity_q;
   reg [SETUP_W-1:0] setup_count_q;
   reg [HEIGHT_W-1:0] height_q;
+  reg color_q;
+  reg [COMP_W-1:0] comp_q;
   reg [COUNT_W-1:0] received_q;
   reg [COUNT_W-1:0] issued_q;
   reg next_seen_q;
@@ -102,6 +109,8 @@ module fb_rdma_seq #(
   wire start_ok;
   wire [FRAME_W-1:0] frame_next;
   wire [HEIGHT_W-1:0] cfg_height;
+  wire [MODE_W-1:0] cfg_mode;
+  wire comp_last;
 
   assign frame_active = (state_q == ST_SETUP) || (state_q == ST_RUN);
   assign received_all = (state_q == ST_RUN) && (received_q >= {1'b0, height_q});
@@ -112,13 +121,17 @@ module fb_rdma_seq #(
   assign line_go_o = (state_q == ST_RUN) && more_lines && line_credit && line_ready_i;
   assign line_frame_o = frame_q;
   assign line_num_o = issued_q[LINE_W-1:0];
-  assign line_last_o = (issued_q + 1'b1) == {1'b0, height_q};
+  assign line_comp_o = comp_q;
+  // a color line is three component-lines, and only the frame's last one is marked last
+  assign comp_last = !color_q || (comp_q == COMP_LAST);
+  assign line_last_o = ((issued_q + 1'b1) == {1'b0, height_q}) && comp_last;
   assign frame_next = (first_q || enc_start_i) ? {FRAME_W{1'b0}} : frame_q + 1'b1;
   assign start_ok = enc_cfg_ok_i;
   assign setup_o = (state_q == ST_SETUP) && (setup_count_q == SETUP_CAPTURE);
   assign setup_parity_o = parity_q;
   assign seq_busy_o = frame_active || (state_q == ST_DRAIN);
   assign cfg_height = enc_cfg_i[parity_q*ENC_CFG_W+EC_HEIGHT_LSB+:HEIGHT_W];
+  assign cfg_mode = enc_cfg_i[parity_q*ENC_CFG_W+EC_MODE_LSB+:MODE_W];
 
   // sideband pulses, registered before they reach the line sequence
   always @(posedge clk_i or negedge rst_ni) begin
@@ -177,6 +190,8 @@ module fb_rdma_seq #(
       parity_q <= 1'b0;
       setup_count_q <= {SETUP_W{1'b0}};
       height_q <= {HEIGHT_W{1'b0}};
+      color_q <= 1'b0;
+      comp_q <= {COMP_W{1'b0}};
       received_q <= {COUNT_W{1'b0}};
       issued_q <= {COUNT_W{1'b0}};
       next_seen_q <= 1'b0;
@@ -211,8 +226,14 @@ module fb_rdma_seq #(
         restart_q <= 1'b1;
       end
 
+      // one credit serves the three component-lines of a color line
       if (line_go_o) begin
-        issued_q <= issued_q + 1'b1;
+        if (comp_last) begin
+          issued_q <= issued_q + 1'b1;
+          comp_q   <= {COMP_W{1'b0}};
+        end else begin
+          comp_q <= comp_q + 1'b1;
+        end
       end
 
       case (state_q)
@@ -252,8 +273,10 @@ module fb_rdma_seq #(
 
         ST_SETUP: begin
           setup_count_q <= setup_count_q + 1'b1;
+          comp_q <= {COMP_W{1'b0}};
           if (setup_o) begin
             height_q <= cfg_height;
+            color_q  <= COLOR_BUILD && (cfg_mode != MODE_GRAY);
           end
           if (setup_count_q == SETUP_LAST) begin
             state_q <= ST_RUN;

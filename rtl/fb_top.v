@@ -110,6 +110,10 @@ module fb_top #(
   wire [LANES-1:0] rdma_alloc;
   wire [FRAME_W-1:0] rdma_alloc_frame;
   wire [LINE_W-1:0] rdma_alloc_line;
+  // read by the encoder lanes once their line buffers take the component
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [COMP_W-1:0] rdma_alloc_comp;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rdma_alloc_last;
   wire [LANES*BEAT_OFFSET_W-1:0] rdma_alloc_offset;
   wire [CONTAINER_W-1:0] rdma_alloc_container;
@@ -232,7 +236,8 @@ module fb_top #(
   fb_rdma #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_rdma (
       .clk_i(clk_i),
       .rst_ni(rst_n),
@@ -269,6 +274,7 @@ module fb_top #(
       .rdma_alloc_o(rdma_alloc),
       .rdma_alloc_frame_o(rdma_alloc_frame),
       .rdma_alloc_line_o(rdma_alloc_line),
+      .rdma_alloc_comp_o(rdma_alloc_comp),
       .rdma_alloc_last_o(rdma_alloc_last),
       .rdma_alloc_offset_o(rdma_alloc_offset),
       .rdma_alloc_container_o(rdma_alloc_container),

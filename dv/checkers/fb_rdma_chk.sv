@@ -20,6 +20,9 @@ module fb_rdma_chk #(
     input logic evt_rd_err_o,
     input logic [LANES-1:0] lb_src_free_i,
     input logic [LANES-1:0] rdma_alloc_o,
+    input logic [11:0] rdma_alloc_line_o,
+    input logic [1:0] rdma_alloc_comp_o,
+    input logic rdma_alloc_last_o,
     input logic [LANES-1:0] rdma_wr_en_o
 );
 
@@ -92,6 +95,41 @@ module fb_rdma_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rdma_alloc_o != '0 |-> rdma_alloc_o == '1 && lb_src_free_i == '1);
 
+  // component-lines of one line are given in coding order, and only a frame's last one is marked last
+  logic alloc_seen;
+  logic [11:0] alloc_line_q;
+  logic [1:0] alloc_comp_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_seen <= 1'b0;
+    end else if (rdma_alloc_o != '0) begin
+      alloc_seen   <= 1'b1;
+      alloc_line_q <= rdma_alloc_line_o;
+      alloc_comp_q <= rdma_alloc_comp_o;
+    end
+  end
+
+  a_comp_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rdma_alloc_o != '0 |-> rdma_alloc_comp_o <= 2'd2);
+
+  a_comp_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdma_alloc_o != '0 && rdma_alloc_comp_o != 2'd0 |->
+      alloc_seen && alloc_line_q == rdma_alloc_line_o && alloc_comp_q + 2'd1 == rdma_alloc_comp_o);
+
+  a_comp_completed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdma_alloc_o != '0 && alloc_seen && alloc_comp_q != 2'd0 && alloc_comp_q != 2'd2 |->
+      rdma_alloc_comp_o != 2'd0);
+
+  a_last_on_final_comp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdma_alloc_o != '0 && rdma_alloc_last_o && rdma_alloc_comp_o != 2'd0 |-> rdma_alloc_comp_o == 2'd2);
+
+  c_comp_two :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rdma_alloc_o != '0 && rdma_alloc_comp_o == 2'd2);
+
   a_one_lane_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rdma_wr_en_o));
 
@@ -128,5 +166,8 @@ bind fb_rdma fb_rdma_chk #(
     .evt_rd_err_o(evt_rd_err_o),
     .lb_src_free_i(lb_src_free_i),
     .rdma_alloc_o(rdma_alloc_o),
+    .rdma_alloc_line_o(rdma_alloc_line_o),
+    .rdma_alloc_comp_o(rdma_alloc_comp_o),
+    .rdma_alloc_last_o(rdma_alloc_last_o),
     .rdma_wr_en_o(rdma_wr_en_o)
 );

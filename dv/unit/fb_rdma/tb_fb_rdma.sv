@@ -5,6 +5,7 @@ module tb_fb_rdma;
   parameter int LANES = 8;
   parameter int MAX_BITS = 16;
   parameter int ADDR_W = 32;
+  parameter int COLOR = 1;
 
   `include "fb_defs.vh"
   `include "fb_widths.vh"
@@ -52,6 +53,7 @@ module tb_fb_rdma;
   logic [LANES-1:0] alloc;
   logic [FRAME_W-1:0] alloc_frame;
   logic [LINE_W-1:0] alloc_line;
+  logic [COMP_W-1:0] alloc_comp;
   logic alloc_last;
   logic [LANES*BEAT_OFFSET_W-1:0] alloc_offset;
   logic [CONTAINER_W-1:0] alloc_container;
@@ -81,7 +83,8 @@ module tb_fb_rdma;
   fb_rdma #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -118,6 +121,7 @@ module tb_fb_rdma;
       .rdma_alloc_o(alloc),
       .rdma_alloc_frame_o(alloc_frame),
       .rdma_alloc_line_o(alloc_line),
+      .rdma_alloc_comp_o(alloc_comp),
       .rdma_alloc_last_o(alloc_last),
       .rdma_alloc_offset_o(alloc_offset),
       .rdma_alloc_container_o(alloc_container),
@@ -205,6 +209,8 @@ module tb_fb_rdma;
   int unsigned container;
   int unsigned stride;
   longint unsigned base_addr[2];
+  longint unsigned plane_addr[2][1:2];
+  int unsigned mode = 0;
   int unsigned frames;
   int unsigned latency_min = 20;
   int unsigned latency_max = 100;
@@ -226,15 +232,20 @@ module tb_fb_rdma;
     endcase
   endfunction
 
+  // component-lines of a line in the frame's mode
+  function automatic int unsigned components();
+    return (mode != 0) ? 3 : 1;
+  endfunction
+
   // expected pixel, read from the byte image independently of the design
   function automatic int unsigned pixel(input int unsigned frame, input int unsigned line,
-                                        input int unsigned x);
+                                        input int unsigned x, input int unsigned comp = 0);
     int unsigned cb;
     longint unsigned bit_pos;
     longint unsigned line_addr;
     int unsigned value;
     cb = container_bits(container);
-    line_addr = base_addr[frame%2] + longint'(line) * stride;
+    line_addr = ((comp == 0) ? base_addr[frame%2] : plane_addr[frame%2][comp]) + longint'(line) * stride;
     bit_pos = longint'(x) * cb;
     value = 0;
     for (int b = 0; b < cb; b++) begin
@@ -257,6 +268,9 @@ module tb_fb_rdma;
     c[EC_CONTAINER_LSB+:CONTAINER_W] = container;
     c[EC_STRIDE_LSB+:STRIDE_W] = stride;
     c[EC_BASE_LSB+:ADDR_W] = base_addr[parity];
+    c[EC_MODE_LSB+:MODE_W] = mode;
+    c[EC_BASE1_LSB+:ADDR_W] = plane_addr[parity][1];
+    c[EC_BASE2_LSB+:ADDR_W] = plane_addr[parity][2];
     return c;
   endfunction
 
@@ -387,6 +401,7 @@ module tb_fb_rdma;
   int unsigned words_checked = 0;
   int unsigned lane_frame[LANES];
   int unsigned lane_line[LANES];
+  int unsigned lane_comp[LANES];
   bit consumers_on = 1'b0;
   bit have_above[LANES];
   int unsigned above_frame[LANES];
@@ -406,6 +421,8 @@ module tb_fb_rdma;
         if (consumers_on && line_valid[l] && rst_n) begin
           int unsigned f;
           int unsigned y;
+          int unsigned k;
+          bit last;
           int unsigned sw;
           int unsigned w;
           bit taken;
@@ -413,10 +430,13 @@ module tb_fb_rdma;
           logic [WORD_W-1:0] above;
           f = lane_frame[l];
           y = lane_line[l];
+          k = lane_comp[l];
+          last = (y == height - 1) && (k == components() - 1);
           if (line_frame[l*FRAME_W+:FRAME_W] != f[FRAME_W-1:0] ||
-              line_num[l*LINE_W+:LINE_W] != y[LINE_W-1:0] || line_last[l] != (y == height - 1)) begin
-            $error("lane %0d: line tag frame %0d line %0d last %0d, expected %0d %0d", l,
-                   line_frame[l*FRAME_W+:FRAME_W], line_num[l*LINE_W+:LINE_W], line_last[l], f, y);
+              line_num[l*LINE_W+:LINE_W] != y[LINE_W-1:0] || line_last[l] != last) begin
+            $error("lane %0d: line tag frame %0d line %0d last %0d, expected %0d %0d %0d", l,
+                   line_frame[l*FRAME_W+:FRAME_W], line_num[l*LINE_W+:LINE_W], line_last[l], f, y,
+                   last);
             errors++;
           end
           sw = width / LANES;
@@ -439,14 +459,15 @@ module tb_fb_rdma;
             if (taken) begin
               for (int p = 0; p < 8; p++) begin
                 int unsigned expected;
-                expected = pixel(f, y, l * sw + w * 8 + p);
+                expected = pixel(f, y, l * sw + w * 8 + p, k);
                 if (src[p*MAX_BITS+:MAX_BITS] != expected) begin
                   if (errors < 20)
                     $error(
-                        "lane %0d frame %0d line %0d x %0d: pixel %h, expected %h",
+                        "lane %0d frame %0d line %0d comp %0d x %0d: pixel %h, expected %h",
                         l,
                         f,
                         y,
+                        k,
                         w * 8 + p,
                         src[p*MAX_BITS+:MAX_BITS],
                         expected
@@ -496,13 +517,18 @@ module tb_fb_rdma;
           line_done[l] = 1'b0;
           rec_en[l] = 1'b0;
           lines_seen[l]++;
-          have_above[l]  = 1'b1;
+          // the row above of a component-line belongs to the line buffer's color rows, not checked here
+          have_above[l]  = (components() == 1);
           above_frame[l] = f;
           above_line[l]  = y;
-          if (y == height - 1) begin
+          if (k + 1 < components()) begin
+            lane_comp[l] = k + 1;
+          end else if (y == height - 1) begin
+            lane_comp[l]  = 0;
             lane_line[l]  = 0;
             lane_frame[l] = f + 1;
           end else begin
+            lane_comp[l] = 0;
             lane_line[l] = y + 1;
           end
           // the next line may start in the cycle after line done
@@ -560,6 +586,7 @@ module tb_fb_rdma;
       lines_seen[l] = 0;
       lane_frame[l] = 0;
       lane_line[l]  = 0;
+      lane_comp[l]  = 0;
     end
     frame_starts = 0;
     sync_errors = 0;
@@ -591,7 +618,16 @@ module tb_fb_rdma;
     stride = ((width * container_bits(c) / 8 + 31) / 32) * 32 + stride_extra * 32;
     base_addr[0] = 64'h8000_0000 + 32 * $urandom_range(200, 0);
     base_addr[1] = 64'h9000_0fe0 - 32 * $urandom_range(3, 0);
+    set_planes();
     reset_counts();
+  endtask
+
+  // planes 1 and 2 away from plane 0 and from each other, one of them next to a 4 KB boundary
+  task automatic set_planes();
+    for (int parity = 0; parity < 2; parity++) begin
+      plane_addr[parity][1] = 64'hA000_0000 + 64'h0100_0000 * parity + 32 * $urandom_range(500, 0);
+      plane_addr[parity][2] = 64'hB000_0fe0 + 64'h0100_0000 * parity - 32 * $urandom_range(3, 0);
+    end
   endtask
 
   // one configuration: several frames, each line checked pixel by pixel
@@ -607,6 +643,7 @@ module tb_fb_rdma;
     stride = ((width * container_bits(c) / 8 + 31) / 32) * 32 + stride_extra * 32;
     base_addr[0] = 64'h8000_0000 + 32 * $urandom_range(200, 0);
     base_addr[1] = 64'h9000_0fe0 - 32 * $urandom_range(3, 0);
+    set_planes();
     reset_counts();
     enc_cfg_ok <= 1'b1;
     enc_en <= 1'b1;
@@ -615,15 +652,15 @@ module tb_fb_rdma;
     enc_start <= 1'b0;
     consumers_on = 1'b1;
     for (int f = 0; f < nframes; f++) pace_frame(height, gap);
-    wait_lines(nframes * height, 200000);
+    wait_lines(nframes * height * components(), 200000);
     stop_and_idle();
     check(frame_starts == nframes, $sformatf("%s: %0d frame starts", name, frame_starts));
     check(sync_errors == 0, $sformatf("%s: no sync error", name));
     check(rd_errors == error_bursts, $sformatf(
           "%s: %0d read error events for %0d bursts", name, rd_errors, error_bursts));
     for (int l = 0; l < LANES; l++)
-      check(lines_seen[l] == nframes * height, $sformatf(
-            "%s: lane %0d lines %0d", name, l, lines_seen[l]));
+      check(lines_seen[l] == nframes * height * components(), $sformatf(
+            "%s: lane %0d component-lines %0d", name, l, lines_seen[l]));
     if (errors == errors_before) $display("PASS %s", name);
     else $display("FAIL %s", name);
   endtask
@@ -639,26 +676,28 @@ module tb_fb_rdma;
     stride = width * 2;
     base_addr[0] = 64'h8000_0000;
     base_addr[1] = 64'h8100_0000;
+    set_planes();
     reset_counts();
     enc_en <= 1'b1;
     enc_start <= 1'b1;
     @(posedge clk);
     enc_start <= 1'b0;
     consumers_on = 1'b1;
-    pace_frame(3, 20);
+    pace_frame(3, 20 * components());
     pace_frame(height, 20);
     // the old frame is still being fetched: this frame is discarded too
     pace_frame(height, 20);
     repeat (5000) @(posedge clk);
     pace_frame(height, 20);
-    wait_lines(2 * height, 200000);
+    wait_lines(2 * height * components(), 200000);
     stop_and_idle();
     check(sync_errors == 1, $sformatf("sync: %0d sync errors", sync_errors));
     check(frame_starts == 2, $sformatf("sync: %0d frame starts", frame_starts));
     for (int l = 0; l < LANES; l++)
-      check(lines_seen[l] == 2 * height, $sformatf("sync: lane %0d lines %0d", l, lines_seen[l]));
-    if (errors == errors_before) $display("PASS early frame start");
-    else $display("FAIL early frame start");
+      check(lines_seen[l] == 2 * height * components(), $sformatf(
+            "sync: lane %0d component-lines %0d", l, lines_seen[l]));
+    if (errors == errors_before) $display("PASS early frame start, mode %0d", mode);
+    else $display("FAIL early frame start, mode %0d", mode);
   endtask
 
   // lost first pulse and configuration error
@@ -833,6 +872,32 @@ module tb_fb_rdma;
     run_start_cases();
     run_timeout_case();
     run_reset_case();
+
+    // color frames: three component-lines a credit, each from its own plane
+    if (COLOR != 0) begin
+      for (int m = 1; m <= 2; m++) begin
+        mode = m;
+        run_case($sformatf("mode %0d container 16 full width", m), 3, 16, 60, 1, 2, 100);
+        run_case($sformatf("mode %0d container 10 narrow", m), 1, 10, 3, 0, 2, 20);
+      end
+      run_case("mode 2 container 12 one word", 2, 12, 1, 2, 2, 0);
+      error_percent = 10;
+      mode = 1;
+      run_case("mode 1 container 8 with read errors", 0, 8, 45, 0, 2, 100);
+      error_percent = 0;
+      run_sync_case();
+      // back to grayscale in the next enable, then color again, on the same lanes
+      mode = 0;
+      run_case("grayscale after color", 3, 16, 20, 0, 1, 30);
+      mode = 2;
+      latency_on = 1'b1;
+      pulse_latency_max = 0;
+      run_case("mode 2 paced lines", 3, 16, 60, 0, 1, 4500);
+      latency_on = 1'b0;
+      $display("color: line pulse to first read address: at most %0d cycles", pulse_latency_max);
+      check(pulse_latency_max <= 3, "color: read address within 3 cycles of a line pulse");
+      mode = 0;
+    end
 
     $display("outstanding bursts at most %0d, %0d words checked", outstanding_max, words_checked);
     check(outstanding_max <= 16, "at most 16 bursts in flight");
