@@ -63,6 +63,7 @@ void fb_state_reset(fb_state_t *st, const fb_line_params_t *p) {
   }
   st->run_index = 0;
   st->reset_pending = 0;
+  for (i = 0; i < FB_COMPONENTS; i++) st->comp_run_index[i] = 0;
 }
 
 int fb_context_row(int q1, int q2) {
@@ -252,17 +253,34 @@ typedef struct {
   int rd;
 } neighbours_t;
 
+/* component 0's value at x under the transform, 0 without it */
+static int base_at(const uint16_t *base, int x) { return base ? base[x] : 0; }
+
+static int clamp_sample(const fb_line_params_t *p, int value) {
+  if (value < 0) return 0;
+  if (value > p->maxval) return p->maxval;
+  return value;
+}
+
+/* clamp of a value formed on differences, counted for the self-tests */
+static int clamp_xform(const fb_line_params_t *p, const uint16_t *base, int value) {
+  int clamped = clamp_sample(p, value);
+  if (base && clamped != value) fb_stats.xform_clamps++;
+  return clamped;
+}
+
+/* differences from component 0 are formed inside the stripe only, then the edge rules apply to them */
 static neighbours_t neighbours(const fb_line_params_t *p, const uint16_t *above, const uint16_t *recon,
-                               int x) {
+                               const uint16_t *base, const uint16_t *base_above, int x) {
   neighbours_t n;
-  n.rb = above[x];
-  n.rd = x == p->sw - 1 ? n.rb : above[x + 1];
+  n.rb = above[x] - base_at(base_above, x);
+  n.rd = x == p->sw - 1 ? n.rb : above[x + 1] - base_at(base_above, x + 1);
   if (x == 0) {
     n.ra = n.rb;
     n.rc = n.rb;
   } else {
-    n.ra = recon[x - 1];
-    n.rc = above[x - 1];
+    n.ra = recon[x - 1] - base_at(base, x - 1);
+    n.rc = above[x - 1] - base_at(base_above, x - 1);
   }
   return n;
 }
@@ -327,15 +345,20 @@ static void apply_pending_reset(const fb_line_params_t *p, fb_state_t *st) {
 
 /* encoder */
 
+/* the prediction returns to the sample's own values before the one clamp */
+static int regular_prediction(const fb_line_params_t *p, const neighbours_t *n, const context_t *ctx,
+                              const fb_context_t *c, const uint16_t *base, int x) {
+  int px = med_predict(n->ra, n->rb, n->rc);
+  px += ctx->sign * c->c;
+  return clamp_xform(p, base, px + base_at(base, x));
+}
+
 static void encode_regular(const fb_line_params_t *p, const neighbours_t *n, const context_t *ctx,
-                           int ix, fb_state_t *st, fb_bits_t *out, uint16_t *recon, int x) {
+                           int ix, const uint16_t *base, fb_state_t *st, fb_bits_t *out, uint16_t *recon, int x) {
   fb_context_t *c = &st->regular[ctx->bank][ctx->row];
   size_t start = out->bits;
-  int px = med_predict(n->ra, n->rb, n->rc);
+  int px = regular_prediction(p, n, ctx, c, base, x);
   int errval, rx, k, merrval;
-  px += ctx->sign * c->c;
-  if (px < 0) px = 0;
-  if (px > p->maxval) px = p->maxval;
   errval = ix - px;
   if (ctx->sign < 0) errval = -errval;
   errval = near_quantize(p, errval);
@@ -357,13 +380,13 @@ static void encode_regular(const fb_line_params_t *p, const neighbours_t *n, con
   recon[x] = (uint16_t)rx;
 }
 
-static void encode_interruption(const fb_line_params_t *p, const neighbours_t *n, int ix, fb_state_t *st,
-                                fb_bits_t *out, uint16_t *recon, int x) {
+static void encode_interruption(const fb_line_params_t *p, const neighbours_t *n, int ix, const uint16_t *base,
+                                fb_state_t *st, fb_bits_t *out, uint16_t *recon, int x) {
   int ritype = iabs(n->ra - n->rb) <= p->near;
   fb_ri_context_t *c = &st->ri[ritype];
   size_t start = out->bits;
   fb_stats.interruptions[ritype]++;
-  int px = ritype ? n->ra : n->rb;
+  int px = clamp_xform(p, base, (ritype ? n->ra : n->rb) + base_at(base, x));
   int sign = 1;
   int errval = ix - px;
   int rx, k, map, emerrval, limit;
@@ -394,14 +417,20 @@ static void encode_interruption(const fb_line_params_t *p, const neighbours_t *n
 
 size_t fb_encode_line(const fb_line_params_t *p, const uint16_t *source, const uint16_t *above,
                       fb_state_t *st, fb_bits_t *out, uint16_t *recon, int *raw) {
+  return fb_encode_line_xform(p, source, above, NULL, NULL, st, out, recon, raw);
+}
+
+size_t fb_encode_line_xform(const fb_line_params_t *p, const uint16_t *source, const uint16_t *above,
+                            const uint16_t *base, const uint16_t *base_above, fb_state_t *st, fb_bits_t *out,
+                            uint16_t *recon, int *raw) {
   size_t start = out->bits;
   int x = 0;
   apply_pending_reset(p, st);
   while (x < p->sw) {
-    neighbours_t n = neighbours(p, above, recon, x);
+    neighbours_t n = neighbours(p, above, recon, base, base_above, x);
     context_t ctx = classify(p, &n);
     if (!ctx.run) {
-      encode_regular(p, &n, &ctx, source[x], st, out, recon, x);
+      encode_regular(p, &n, &ctx, source[x], base, st, out, recon, x);
       x++;
       continue;
     }
@@ -411,8 +440,10 @@ size_t fb_encode_line(const fb_line_params_t *p, const uint16_t *source, const u
       int length = 0;
       size_t run_start = out->bits;
       int run_index_start = st->run_index;
-      while (x + length < p->sw && iabs((int)source[x + length] - runval) <= p->near) {
-        recon[x + length] = (uint16_t)runval;
+      /* the run goes on while the sample is within NEAR of its reconstruction, the clamp included */
+      while (x + length < p->sw &&
+             iabs((int)source[x + length] - clamp_sample(p, runval + base_at(base, x + length))) <= p->near) {
+        recon[x + length] = (uint16_t)clamp_xform(p, base, runval + base_at(base, x + length));
         length++;
       }
       if (x + length == p->sw) {
@@ -441,9 +472,11 @@ size_t fb_encode_line(const fb_line_params_t *p, const uint16_t *source, const u
         for (i = run_start; i < out->bits; i++) fputc('0' + fb_bits_get(out, i), fb_trace);
         fputc('\n', fb_trace);
       }
+      /* Ra' of the interruption sample is RUNval', which a clamped run reconstruction does not give back */
       x += length;
-      n = neighbours(p, above, recon, x);
-      encode_interruption(p, &n, source[x], st, out, recon, x);
+      n = neighbours(p, above, recon, base, base_above, x);
+      n.ra = runval;
+      encode_interruption(p, &n, source[x], base, st, out, recon, x);
       x++;
     }
   }
@@ -465,6 +498,12 @@ void fb_raw_payload(const fb_line_params_t *p, const uint16_t *recon, fb_bits_t 
 
 int fb_decode_line(const fb_line_params_t *p, const uint8_t *payload, size_t length_bits, int raw,
                    const uint16_t *above, fb_state_t *st, uint16_t *recon) {
+  return fb_decode_line_xform(p, payload, length_bits, raw, above, NULL, NULL, st, recon);
+}
+
+int fb_decode_line_xform(const fb_line_params_t *p, const uint8_t *payload, size_t length_bits, int raw,
+                         const uint16_t *above, const uint16_t *base, const uint16_t *base_above, fb_state_t *st,
+                         uint16_t *recon) {
   bit_reader_t r;
   int x = 0;
   r.data = payload;
@@ -481,16 +520,13 @@ int fb_decode_line(const fb_line_params_t *p, const uint8_t *payload, size_t len
   }
 
   while (x < p->sw) {
-    neighbours_t n = neighbours(p, above, recon, x);
+    neighbours_t n = neighbours(p, above, recon, base, base_above, x);
     context_t ctx = classify(p, &n);
     if (!ctx.run) {
       fb_context_t *c = &st->regular[ctx.bank][ctx.row];
-      int px = med_predict(n.ra, n.rb, n.rc);
+      int px = regular_prediction(p, &n, &ctx, c, base, x);
       int k = golomb_k(c->n, c->a);
       int merrval, errval;
-      px += ctx.sign * c->c;
-      if (px < 0) px = 0;
-      if (px > p->maxval) px = p->maxval;
       merrval = (int)golomb_get(&r, k, p->limit, p->qbpp);
       if (r.error) return r.error;
       errval = unmap_regular(p, c, k, merrval);
@@ -505,7 +541,7 @@ int fb_decode_line(const fb_line_params_t *p, const uint8_t *payload, size_t len
       int length = 0;
       int i;
       if (r.pos == r.length) {
-        for (i = x; i < p->sw; i++) recon[i] = (uint16_t)runval;
+        for (i = x; i < p->sw; i++) recon[i] = (uint16_t)clamp_sample(p, runval + base_at(base, i));
         advance_run_index(st, p->sw - x);
         x = p->sw;
         break;
@@ -524,13 +560,14 @@ int fb_decode_line(const fb_line_params_t *p, const uint8_t *payload, size_t len
           break;
         }
       }
-      for (i = 0; i < length; i++) recon[x + i] = (uint16_t)runval;
+      for (i = 0; i < length; i++) recon[x + i] = (uint16_t)clamp_sample(p, runval + base_at(base, x + i));
       x += length;
-      n = neighbours(p, above, recon, x);
+      n = neighbours(p, above, recon, base, base_above, x);
+      n.ra = runval;
       {
         int ritype = iabs(n.ra - n.rb) <= p->near;
         fb_ri_context_t *c = &st->ri[ritype];
-        int px = ritype ? n.ra : n.rb;
+        int px = clamp_xform(p, base, (ritype ? n.ra : n.rb) + base_at(base, x));
         int sign = (!ritype && n.ra > n.rb) ? -1 : 1;
         int k = ri_k(c, ritype);
         int limit = p->limit - fb_j_table[st->run_index] - 1;
@@ -620,7 +657,7 @@ void fb_header_pack(const fb_header_t *h, uint8_t *beats) {
   uint8_t *beat1 = beats + FB_BEAT_BYTES;
   memset(beats, 0, 2 * FB_BEAT_BYTES);
   field_put(beat0, 0, 16, FB_PKT_SYNC);
-  field_put(beat0, 16, 4, FB_PKT_VERSION);
+  field_put(beat0, 16, 4, h->mode ? FB_PKT_VERSION_COLOR : FB_PKT_VERSION);
   field_put(beat0, 20, 4, (uint32_t)h->near);
   field_put(beat0, 24, 16, (uint32_t)h->frame);
   field_put(beat0, 40, 12, (uint32_t)h->line);
@@ -628,6 +665,10 @@ void fb_header_pack(const fb_header_t *h, uint8_t *beats) {
   field_put(beat0, 55, 1, (uint32_t)h->raw);
   field_put(beat0, 56, 1, (uint32_t)h->band_start);
   field_put(beat0, 57, 1, (uint32_t)h->ctx_reset);
+  if (h->mode) {
+    field_put(beat0, 58, 2, (uint32_t)h->comp);
+    field_put(beat0, 60, 2, (uint32_t)h->mode);
+  }
   field_put(beat0, 64, 13, (uint32_t)h->length);
   field_put(beat1, 0, 13, (uint32_t)h->width);
   field_put(beat1, 16, 12, (uint32_t)h->height);
@@ -639,8 +680,12 @@ void fb_header_pack(const fb_header_t *h, uint8_t *beats) {
   field_put(beat1, 96, 16, (uint32_t)h->p0);
 }
 
-static int header_sync_ok(const uint8_t *beats) {
-  return field_get(beats, 0, 16) == FB_PKT_SYNC && field_get(beats, 16, 4) == FB_PKT_VERSION;
+static int header_version(const uint8_t *beats) { return (int)field_get(beats, 16, 4); }
+
+static int header_sync_ok(const uint8_t *beats, int build_color) {
+  int version = header_version(beats);
+  if (field_get(beats, 0, 16) != FB_PKT_SYNC) return 0;
+  return version == FB_PKT_VERSION || (build_color && version == FB_PKT_VERSION_COLOR);
 }
 
 void fb_header_unpack(const uint8_t *beats, fb_header_t *h) {
@@ -662,6 +707,14 @@ void fb_header_unpack(const uint8_t *beats, fb_header_t *h) {
   h->t2 = (int)field_get(beat1, 64, 16);
   h->t3 = (int)field_get(beat1, 80, 16);
   h->p0 = (int)field_get(beat1, 96, 16);
+  /* bits [61:58] are reserved in a grayscale header */
+  if (header_version(beats) == FB_PKT_VERSION_COLOR) {
+    h->comp = (int)field_get(beat0, 58, 2);
+    h->mode = (int)field_get(beat0, 60, 2);
+  } else {
+    h->comp = 0;
+    h->mode = 0;
+  }
 }
 
 void fb_frame_thresholds(const fb_frame_config_t *cfg, int *t1, int *t2, int *t3) {
@@ -682,6 +735,7 @@ int fb_frame_config_check(const fb_frame_config_t *cfg) {
   if (cfg->height < 8 || cfg->height > 4095) return 0;
   if (cfg->restart_lines < 0 || cfg->restart_lines > 255) return 0;
   if (cfg->near_ceiling < 0 || cfg->near_ceiling > FB_NEAR_MAX) return 0;
+  if (cfg->mode < FB_MODE_GRAY || cfg->mode > FB_MODE_XFORM) return 0;
   fb_frame_thresholds(cfg, &t1, &t2, &t3);
   if (!(t1 <= t2 && t2 <= t3 && t3 <= (1 << cfg->bits) - 1)) return 0;
   return 1;
@@ -695,7 +749,8 @@ static int band_last_line(int restart_lines, int height, int y) {
   return y == height - 1 || (restart_lines != 0 && (y + 1) % restart_lines == 0);
 }
 
-static void dump_state(FILE *f, const char *side, int frame, int stripe, int line, const fb_state_t *st) {
+static void dump_state(FILE *f, const char *side, int frame, int stripe, int line, int planes,
+                       const fb_state_t *st) {
   int bank, row, i;
   int pending = st->reset_pending;
   if (!f) return;
@@ -714,7 +769,24 @@ static void dump_state(FILE *f, const char *side, int frame, int stripe, int lin
     fprintf(f, "%s ri %d %d %d %d %d %d %d %d\n", side, frame, stripe, line, i, valid, valid ? c->a : 0,
             valid ? c->n : 0, valid ? c->nn : 0);
   }
-  fprintf(f, "%s runindex %d %d %d %d\n", side, frame, stripe, line, pending ? 0 : st->run_index);
+  if (planes == 1) {
+    fprintf(f, "%s runindex %d %d %d %d\n", side, frame, stripe, line, pending ? 0 : st->run_index);
+  } else {
+    fprintf(f, "%s runindex %d %d %d", side, frame, stripe, line);
+    for (i = 0; i < planes; i++) fprintf(f, " %d", pending ? 0 : st->comp_run_index[i]);
+    fputc('\n', f);
+  }
+}
+
+int fb_mode_planes(int mode) { return mode == FB_MODE_GRAY ? 1 : FB_COMPONENTS; }
+
+/* a color component-line runs with its own RUNindex in the shared set */
+static void run_index_enter(fb_state_t *st, int planes, int comp) {
+  if (planes > 1) st->run_index = st->comp_run_index[comp];
+}
+
+static void run_index_leave(fb_state_t *st, int planes, int comp) {
+  if (planes > 1) st->comp_run_index[comp] = st->run_index;
 }
 
 static int fixed_near(const fb_frame_config_t *cfg, int stripe) {
@@ -723,9 +795,11 @@ static int fixed_near(const fb_frame_config_t *cfg, int stripe) {
 
 int fb_encode_frame(const fb_frame_config_t *cfg, const uint16_t *frame, const int *near_map,
                     fb_packet_list_t *out, uint16_t *recon, FILE *ctxdump) {
-  int t1, t2, t3, sw, y, s, x;
+  int t1, t2, t3, sw, y, s, x, comp, planes;
+  size_t plane;
   fb_state_t *states;
   uint16_t above[FB_SW_MAX];
+  uint16_t base_above[FB_SW_MAX];
   uint16_t line_recon[FB_SW_MAX];
   uint8_t beats[(FB_HEADER_BEATS + 2 + (FB_SW_MAX * FB_BITS_MAX) / 128) * FB_BEAT_BYTES];
   int raw_lines = 0;
@@ -733,67 +807,89 @@ int fb_encode_frame(const fb_frame_config_t *cfg, const uint16_t *frame, const i
   if (!fb_frame_config_check(cfg)) return -1;
   fb_frame_thresholds(cfg, &t1, &t2, &t3);
   sw = cfg->width / cfg->lanes;
+  planes = fb_mode_planes(cfg->mode);
+  plane = (size_t)cfg->width * (size_t)cfg->height;
   states = (fb_state_t *)calloc((size_t)cfg->lanes, sizeof(fb_state_t));
 
+  /* transmit order: line, then component, then lane; each lane codes its components in turn */
   for (y = 0; y < cfg->height; y++) {
     int band_start = band_start_line(cfg->restart_lines, y);
-    for (s = 0; s < cfg->lanes; s++) {
-      const uint16_t *source = frame + (size_t)y * cfg->width + (size_t)s * sw;
-      int near = near_map ? near_map[y * cfg->lanes + s] : fixed_near(cfg, s);
-      fb_line_params_t p;
-      fb_header_t h;
-      fb_bits_t bits;
-      int raw, payload_beats, beat_count;
-      size_t coded;
-      uint32_t crc;
+    for (comp = 0; comp < planes; comp++) {
+      for (s = 0; s < cfg->lanes; s++) {
+        size_t at = (size_t)y * cfg->width + (size_t)s * sw;
+        const uint16_t *source = frame + comp * plane + at;
+        uint16_t *row = recon + comp * plane + at;
+        const uint16_t *base = NULL;
+        const uint16_t *base_row_above = NULL;
+        int near = near_map ? near_map[y * cfg->lanes + s] : fixed_near(cfg, s);
+        fb_line_params_t p;
+        fb_header_t h;
+        fb_bits_t bits;
+        int raw, payload_beats, beat_count;
+        uint32_t crc;
 
-      fb_line_params(&p, cfg->bits, near, t1, t2, t3, sw);
-      memset(&h, 0, sizeof(h));
-      h.ctx_reset = band_start || states[s].reset_pending;
-      if (band_start) {
-        fb_state_reset(&states[s], &p);
-        h.p0 = source[0];
-        for (x = 0; x < sw; x++) above[x] = source[0];
-      } else {
-        for (x = 0; x < sw; x++) above[x] = recon[(size_t)(y - 1) * cfg->width + (size_t)s * sw + x];
-      }
+        fb_line_params(&p, cfg->bits, near, t1, t2, t3, sw);
+        memset(&h, 0, sizeof(h));
+        /* each component-line of a band's first line begins with a reset of the whole set */
+        h.ctx_reset = band_start || states[s].reset_pending;
+        if (band_start) {
+          fb_state_reset(&states[s], &p);
+          h.p0 = source[0];
+          for (x = 0; x < sw; x++) above[x] = source[0];
+        } else {
+          for (x = 0; x < sw; x++) above[x] = row[(ptrdiff_t)x - cfg->width];
+        }
+        if (cfg->mode == FB_MODE_XFORM && comp > 0) {
+          /* component 0 of this line is coded already; on a band's first line its row above is c(0) */
+          base = recon + at;
+          if (band_start) {
+            for (x = 0; x < sw; x++) base_above[x] = frame[at];
+            base_row_above = base_above;
+          } else {
+            base_row_above = recon + at - cfg->width;
+          }
+        }
 
-      fb_bits_init(&bits);
-      coded = fb_encode_line(&p, source, above, &states[s], &bits, line_recon, &raw);
-      if (raw) {
+        fb_bits_init(&bits);
+        run_index_enter(&states[s], planes, comp);
+        fb_encode_line_xform(&p, source, above, base, base_row_above, &states[s], &bits, line_recon, &raw);
+        run_index_leave(&states[s], planes, comp);
+        if (raw) {
+          fb_bits_free(&bits);
+          fb_raw_payload(&p, line_recon, &bits);
+          raw_lines++;
+        }
+        for (x = 0; x < sw; x++) row[x] = line_recon[x];
+
+        h.frame = cfg->frame_number & 0xFFFF;
+        h.line = y;
+        h.stripe = s;
+        h.near = near;
+        h.raw = raw;
+        h.band_start = band_start;
+        h.length = (int)bits.bits;
+        h.width = cfg->width;
+        h.height = cfg->height;
+        h.bits = cfg->bits;
+        h.lanes = cfg->lanes;
+        h.t1 = t1;
+        h.t2 = t2;
+        h.t3 = t3;
+        h.comp = planes > 1 ? comp : 0;
+        h.mode = cfg->mode;
+        payload_beats = (int)((bits.bits + 127) / 128);
+        beat_count = FB_HEADER_BEATS + payload_beats + 1;
+        memset(beats, 0, (size_t)beat_count * FB_BEAT_BYTES);
+        fb_header_pack(&h, beats);
+        if (bits.bits) memcpy(beats + FB_HEADER_BEATS * FB_BEAT_BYTES, bits.data, (bits.bits + 7) / 8);
+        crc = ~fb_crc32(0xFFFFFFFFu, beats, (size_t)(beat_count - 1) * FB_BEAT_BYTES);
+        field_put(beats + (size_t)(beat_count - 1) * FB_BEAT_BYTES, 0, 32, crc);
+        fb_packet_list_add(out, beats, beat_count);
         fb_bits_free(&bits);
-        fb_raw_payload(&p, line_recon, &bits);
-        raw_lines++;
+
+        if (comp == planes - 1 && band_last_line(cfg->restart_lines, cfg->height, y))
+          dump_state(ctxdump, "enc", cfg->frame_number & 0xFFFF, s, y, planes, &states[s]);
       }
-      (void)coded;
-      for (x = 0; x < sw; x++) recon[(size_t)y * cfg->width + (size_t)s * sw + x] = line_recon[x];
-
-      h.frame = cfg->frame_number & 0xFFFF;
-      h.line = y;
-      h.stripe = s;
-      h.near = near;
-      h.raw = raw;
-      h.band_start = band_start;
-      h.length = (int)bits.bits;
-      h.width = cfg->width;
-      h.height = cfg->height;
-      h.bits = cfg->bits;
-      h.lanes = cfg->lanes;
-      h.t1 = t1;
-      h.t2 = t2;
-      h.t3 = t3;
-      payload_beats = (int)((bits.bits + 127) / 128);
-      beat_count = FB_HEADER_BEATS + payload_beats + 1;
-      memset(beats, 0, (size_t)beat_count * FB_BEAT_BYTES);
-      fb_header_pack(&h, beats);
-      if (bits.bits) memcpy(beats + FB_HEADER_BEATS * FB_BEAT_BYTES, bits.data, (bits.bits + 7) / 8);
-      crc = ~fb_crc32(0xFFFFFFFFu, beats, (size_t)(beat_count - 1) * FB_BEAT_BYTES);
-      field_put(beats + (size_t)(beat_count - 1) * FB_BEAT_BYTES, 0, 32, crc);
-      fb_packet_list_add(out, beats, beat_count);
-      fb_bits_free(&bits);
-
-      if (band_last_line(cfg->restart_lines, cfg->height, y))
-        dump_state(ctxdump, "enc", cfg->frame_number & 0xFFFF, s, y, &states[s]);
     }
   }
   free(states);
@@ -808,33 +904,50 @@ void fb_decoded_free(fb_decoded_frame_t *f) {
   free(f->concealed);
 }
 
+/* expected: the next coding position of the lane, line x planes + component */
 typedef struct {
   int frame_index;
   int frame;
   int expected;
   int in_step;
+  int band_p0[FB_COMPONENTS];
   fb_state_t state;
 } lane_t;
 
-static void conceal_line(fb_decoded_frame_t *f, int stripe, int y, fb_counters_t *counters) {
+static int line_cell(const fb_decoded_frame_t *f, int y, int comp, int stripe) {
+  return (y * f->planes + comp) * f->lanes + stripe;
+}
+
+static uint16_t *stripe_row(fb_decoded_frame_t *f, int comp, int y, int stripe) {
   int sw = f->width / f->lanes;
+  return f->pixels + (size_t)comp * f->width * f->height + (size_t)y * f->width + (size_t)stripe * sw;
+}
+
+/* a concealed component-line copies the row above of its own component */
+static void conceal_line(fb_decoded_frame_t *f, int stripe, int position, fb_counters_t *counters) {
+  int sw = f->width / f->lanes;
+  int y = position / f->planes;
+  int comp = position % f->planes;
   int x;
-  uint16_t *row = f->pixels + (size_t)y * f->width + (size_t)stripe * sw;
+  uint16_t *row = stripe_row(f, comp, y, stripe);
   for (x = 0; x < sw; x++) row[x] = y == 0 ? 0 : row[x - f->width];
-  f->concealed[y * f->lanes + stripe] = 1;
-  f->near_used[y * f->lanes + stripe] = -1;
+  f->concealed[line_cell(f, y, comp, stripe)] = 1;
+  f->near_used[line_cell(f, y, comp, stripe)] = -1;
   counters->concealed_lines++;
   counters->lost_lines++;
   counters->lines_written++;
 }
 
 /* receive checks: 0 intact, 1 header error, 2 crc error */
-static int packet_check(const fb_packet_t *packet, int build_lanes, int max_bits, fb_header_t *h) {
+static int packet_check(const fb_packet_t *packet, int build_lanes, int max_bits, int build_color, fb_header_t *h) {
   uint32_t crc;
   int payload_beats, sw;
   if (packet->beat_count < FB_HEADER_BEATS + 1) return 1;
   fb_header_unpack(packet->beats, h);
-  if (!header_sync_ok(packet->beats)) return 1;
+  if (!header_sync_ok(packet->beats, build_color)) return 1;
+  if (header_version(packet->beats) == FB_PKT_VERSION_COLOR &&
+      (h->comp >= FB_COMPONENTS || (h->mode != FB_MODE_COMP3 && h->mode != FB_MODE_XFORM)))
+    return 1;
   if (build_lanes ? h->lanes != build_lanes : (h->lanes != 1 && h->lanes != 2 && h->lanes != 4 && h->lanes != 8))
     return 1;
   if (h->stripe >= h->lanes) return 1;
@@ -852,7 +965,8 @@ static int packet_check(const fb_packet_t *packet, int build_lanes, int max_bits
 
 static int new_frame_record(fb_decoded_frame_t **frames, int *count, const fb_header_t *h,
                             fb_counters_t *counters) {
-  size_t cells = (size_t)h->height * (size_t)h->lanes;
+  int planes = fb_mode_planes(h->mode);
+  size_t cells = (size_t)h->height * (size_t)h->lanes * (size_t)planes;
   fb_decoded_frame_t *f;
   size_t c;
   *frames = (fb_decoded_frame_t *)realloc(*frames, (size_t)(*count + 1) * sizeof(fb_decoded_frame_t));
@@ -863,7 +977,9 @@ static int new_frame_record(fb_decoded_frame_t **frames, int *count, const fb_he
   f->height = h->height;
   f->bits = h->bits;
   f->lanes = h->lanes;
-  f->pixels = (uint16_t *)calloc((size_t)h->width * (size_t)h->height, sizeof(uint16_t));
+  f->mode = h->mode;
+  f->planes = planes;
+  f->pixels = (uint16_t *)calloc((size_t)h->width * (size_t)h->height * (size_t)planes, sizeof(uint16_t));
   f->near_used = (int *)malloc(cells * sizeof(int));
   f->concealed = (int *)malloc(cells * sizeof(int));
   for (c = 0; c < cells; c++) {
@@ -874,20 +990,32 @@ static int new_frame_record(fb_decoded_frame_t **frames, int *count, const fb_he
   return (*count)++;
 }
 
+static int same_frame(const fb_decoded_frame_t *f, const fb_header_t *h) {
+  return f->frame == h->frame && f->width == h->width && f->height == h->height && f->bits == h->bits &&
+         f->lanes == h->lanes && f->mode == h->mode;
+}
+
 int fb_decode_stream(const fb_packet_list_t *in, int build_lanes, int max_bits, fb_decoded_frame_t **frames_out,
                      int *frame_count, fb_counters_t *counters, FILE *ctxdump) {
-  return fb_decode_stream_stop(in, build_lanes, max_bits, 0, frames_out, frame_count, counters, ctxdump);
+  return fb_decode_stream_color(in, build_lanes, max_bits, 1, 0, frames_out, frame_count, counters, ctxdump);
 }
 
 int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_bits, int stop,
                           fb_decoded_frame_t **frames_out, int *frame_count, fb_counters_t *counters,
                           FILE *ctxdump) {
+  return fb_decode_stream_color(in, build_lanes, max_bits, 1, stop, frames_out, frame_count, counters, ctxdump);
+}
+
+int fb_decode_stream_color(const fb_packet_list_t *in, int build_lanes, int max_bits, int build_color, int stop,
+                           fb_decoded_frame_t **frames_out, int *frame_count, fb_counters_t *counters,
+                           FILE *ctxdump) {
   lane_t lanes[FB_LANES_MAX];
   fb_decoded_frame_t *frames = NULL;
   int count = 0;
   int i, l;
 
   memset(counters, 0, sizeof(*counters));
+  memset(lanes, 0, sizeof(lanes));
   for (l = 0; l < FB_LANES_MAX; l++) {
     lanes[l].frame_index = -1;
     lanes[l].frame = -1;
@@ -900,9 +1028,9 @@ int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_b
     fb_header_t h;
     lane_t *lane;
     fb_decoded_frame_t *f;
-    int sw, y, x, verdict;
+    int sw, q, x, verdict, planes, position, resync;
 
-    verdict = packet_check(packet, build_lanes, max_bits, &h);
+    verdict = packet_check(packet, build_lanes, max_bits, build_color, &h);
     if (verdict == 1) {
       counters->header_errors++;
       continue;
@@ -913,21 +1041,23 @@ int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_b
     }
     if (h.near > counters->near_max_seen) counters->near_max_seen = h.near;
     lane = &lanes[h.stripe];
+    planes = fb_mode_planes(h.mode);
+    position = h.line * planes + h.comp;
 
-    /* another frame number or a lower line starts a new frame for this lane */
-    if (lane->frame_index < 0 || h.frame != lane->frame || h.line < lane->expected ||
+    /* another frame number, geometry or mode, or an earlier coding position starts a new frame for this lane */
+    if (lane->frame_index < 0 || h.frame != lane->frame || position < lane->expected ||
         h.width != frames[lane->frame_index].width || h.height != frames[lane->frame_index].height ||
-        h.bits != frames[lane->frame_index].bits || h.lanes != frames[lane->frame_index].lanes) {
+        h.bits != frames[lane->frame_index].bits || h.lanes != frames[lane->frame_index].lanes ||
+        h.mode != frames[lane->frame_index].mode) {
       int index = -1;
       int j;
       /* lines still owed for the old frame are never written, so they cannot overwrite the new one */
       if (lane->frame_index >= 0) {
         f = &frames[lane->frame_index];
-        if (lane->expected < f->height) counters->lost_lines += f->height - lane->expected;
+        if (lane->expected < f->height * f->planes) counters->lost_lines += f->height * f->planes - lane->expected;
       }
       for (j = lane->frame_index + 1; j < count; j++) {
-        if (frames[j].frame == h.frame && frames[j].width == h.width && frames[j].height == h.height &&
-            frames[j].lanes == h.lanes && frames[j].bits == h.bits && !frames[j].joined[h.stripe]) {
+        if (same_frame(&frames[j], &h) && !frames[j].joined[h.stripe]) {
           index = j;
           break;
         }
@@ -941,16 +1071,18 @@ int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_b
     }
 
     f = &frames[lane->frame_index];
-    for (y = lane->expected; y < h.line; y++) {
-      conceal_line(f, h.stripe, y, counters);
+    for (q = lane->expected; q < position; q++) {
+      conceal_line(f, h.stripe, q, counters);
       lane->in_step = 0;
     }
-    if (h.band_start && lane->in_step && h.line > 0)
-      dump_state(ctxdump, "dec", h.frame, h.stripe, h.line - 1, &lane->state);
-    lane->expected = h.line + 1;
-    if (h.band_start) lane->in_step = 1;
+    /* decoding resumes only at component 0 of a band's first line */
+    resync = h.band_start && h.comp == 0;
+    if (resync && lane->in_step && h.line > 0)
+      dump_state(ctxdump, "dec", h.frame, h.stripe, h.line - 1, planes, &lane->state);
+    lane->expected = position + 1;
+    if (resync) lane->in_step = 1;
     if (!lane->in_step) {
-      conceal_line(f, h.stripe, h.line, counters);
+      conceal_line(f, h.stripe, position, counters);
       continue;
     }
 
@@ -958,42 +1090,58 @@ int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_b
     {
       fb_line_params_t p;
       uint16_t above[FB_SW_MAX];
+      uint16_t base_above[FB_SW_MAX];
       uint16_t line_recon[FB_SW_MAX];
-      uint16_t *row = f->pixels + (size_t)h.line * h.width + (size_t)h.stripe * sw;
+      uint16_t *row = stripe_row(f, h.comp, h.line, h.stripe);
+      const uint16_t *base = NULL;
+      const uint16_t *base_row_above = NULL;
       int status;
       fb_line_params(&p, h.bits, h.near, h.t1, h.t2, h.t3, sw);
       if (h.band_start) {
         fb_state_reset(&lane->state, &p);
+        lane->band_p0[h.comp] = h.p0;
         for (x = 0; x < sw; x++) above[x] = (uint16_t)h.p0;
       } else {
         for (x = 0; x < sw; x++) above[x] = row[x - h.width];
       }
-      status = fb_decode_line(&p, packet->beats + FB_HEADER_BEATS * FB_BEAT_BYTES, (size_t)h.length, h.raw,
-                              above, &lane->state, line_recon);
+      if (h.mode == FB_MODE_XFORM && h.comp > 0) {
+        base = stripe_row(f, 0, h.line, h.stripe);
+        if (h.band_start) {
+          for (x = 0; x < sw; x++) base_above[x] = (uint16_t)lane->band_p0[0];
+          base_row_above = base_above;
+        } else {
+          base_row_above = base - h.width;
+        }
+      }
+      run_index_enter(&lane->state, planes, h.comp);
+      status = fb_decode_line_xform(&p, packet->beats + FB_HEADER_BEATS * FB_BEAT_BYTES, (size_t)h.length, h.raw,
+                                    above, base, base_row_above, &lane->state, line_recon);
+      run_index_leave(&lane->state, planes, h.comp);
       if (status != FB_OK) {
         counters->decode_errors++;
         lane->in_step = 0;
-        conceal_line(f, h.stripe, h.line, counters);
+        conceal_line(f, h.stripe, position, counters);
         continue;
       }
       for (x = 0; x < sw; x++) row[x] = line_recon[x];
-      f->near_used[h.line * h.lanes + h.stripe] = h.near;
-      f->concealed[h.line * h.lanes + h.stripe] = 0;
+      f->near_used[line_cell(f, h.line, h.comp, h.stripe)] = h.near;
+      f->concealed[line_cell(f, h.line, h.comp, h.stripe)] = 0;
       counters->lines_decoded++;
       counters->lines_written++;
       if (h.raw) counters->raw_lines++;
-      if (h.line == h.height - 1) dump_state(ctxdump, "dec", h.frame, h.stripe, h.line, &lane->state);
+      if (h.line == h.height - 1 && h.comp == planes - 1)
+        dump_state(ctxdump, "dec", h.frame, h.stripe, h.line, planes, &lane->state);
     }
   }
   /* a decoder disabled after the last packet conceals the rest of every lane's frame */
   if (stop) {
     for (l = 0; l < FB_LANES_MAX; l++) {
       fb_decoded_frame_t *f;
-      int y;
+      int q;
       if (lanes[l].frame_index < 0) continue;
       f = &frames[lanes[l].frame_index];
-      for (y = lanes[l].expected; y < f->height; y++) conceal_line(f, l, y, counters);
-      lanes[l].expected = f->height;
+      for (q = lanes[l].expected; q < f->height * f->planes; q++) conceal_line(f, l, q, counters);
+      lanes[l].expected = f->height * f->planes;
     }
   }
   *frames_out = frames;
@@ -1001,13 +1149,13 @@ int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_b
   return 0;
 }
 
-/* one intact packet; above is the row above, ignored on a band start */
+/* one intact grayscale packet; above is the row above, ignored on a band start */
 int fb_decode_packet(const fb_packet_t *packet, const uint16_t *above, fb_state_t *st, uint16_t *recon,
                      fb_header_t *h) {
   fb_line_params_t p;
   uint16_t band_row[FB_SW_MAX];
   int sw, x;
-  if (packet_check(packet, 0, FB_BITS_MAX, h) != 0) return FB_ERR_LENGTH;
+  if (packet_check(packet, 0, FB_BITS_MAX, 0, h) != 0) return FB_ERR_LENGTH;
   sw = h->width / h->lanes;
   fb_line_params(&p, h->bits, h->near, h->t1, h->t2, h->t3, sw);
   if (h->band_start) {

@@ -21,6 +21,11 @@ extern "C" {
 #define FB_HEADER_BEATS 2
 #define FB_PKT_SYNC 0xFB5Au
 #define FB_PKT_VERSION 1u
+#define FB_PKT_VERSION_COLOR 2u
+#define FB_COMPONENTS 3
+
+/* FRAME_FMT MODE */
+enum { FB_MODE_GRAY = 0, FB_MODE_COMP3 = 1, FB_MODE_XFORM = 2 };
 
 /* context store */
 typedef struct {
@@ -44,6 +49,8 @@ typedef struct {
   int run_index;
   /* reset requested at the end of a raw line, applied with the next line's NEAR */
   int reset_pending;
+  /* color: RUNindex of each component, swapped into run_index around a component-line */
+  int comp_run_index[FB_COMPONENTS];
 } fb_state_t;
 
 /* constants of one stripe-line */
@@ -91,6 +98,8 @@ typedef struct {
   long eol_runs;
   long raw_lines;
   long empty_lines;
+  /* transform predictions and run reconstructions that the clamp changed */
+  long xform_clamps;
 } fb_stats_t;
 
 extern fb_stats_t fb_stats;
@@ -114,6 +123,15 @@ void fb_raw_payload(const fb_line_params_t *p, const uint16_t *recon, fb_bits_t 
 int fb_decode_line(const fb_line_params_t *p, const uint8_t *payload, size_t length_bits,
                    int raw, const uint16_t *above, fb_state_t *st, uint16_t *recon);
 
+/* the transform: base is component 0's reconstruction on the current line, base_above its row above (the
+   band-start constant c(0) on a band's first line); NULL for both codes a grayscale line */
+size_t fb_encode_line_xform(const fb_line_params_t *p, const uint16_t *source, const uint16_t *above,
+                            const uint16_t *base, const uint16_t *base_above, fb_state_t *st, fb_bits_t *out,
+                            uint16_t *recon, int *raw);
+int fb_decode_line_xform(const fb_line_params_t *p, const uint8_t *payload, size_t length_bits, int raw,
+                         const uint16_t *above, const uint16_t *base, const uint16_t *base_above, fb_state_t *st,
+                         uint16_t *recon);
+
 uint32_t fb_crc32(uint32_t crc, const uint8_t *data, size_t length);
 
 /* frames and packets */
@@ -129,6 +147,7 @@ typedef struct {
   int near_ceiling;
   unsigned lock_mask;
   int frame_number;
+  int mode;
 } fb_frame_config_t;
 
 typedef struct {
@@ -148,6 +167,9 @@ typedef struct {
   int t2;
   int t3;
   int p0;
+  /* color packets (VERSION 2) only, zero in grayscale */
+  int comp;
+  int mode;
 } fb_header_t;
 
 typedef struct {
@@ -170,7 +192,11 @@ void fb_header_unpack(const uint8_t *beats, fb_header_t *h);
 void fb_frame_thresholds(const fb_frame_config_t *cfg, int *t1, int *t2, int *t3);
 int fb_frame_config_check(const fb_frame_config_t *cfg);
 
-/* near_map: NULL for the fixed rule, else height x lanes NEAR values (from received headers) */
+int fb_mode_planes(int mode);
+
+/* frame and recon hold fb_mode_planes(mode) planes of width x height samples back to back.
+   near_map: NULL for the fixed rule, else height x lanes NEAR values (from received headers), shared by the
+   three component-lines of a stripe-line */
 int fb_encode_frame(const fb_frame_config_t *cfg, const uint16_t *frame, const int *near_map,
                     fb_packet_list_t *out, uint16_t *recon, FILE *ctxdump);
 
@@ -187,7 +213,8 @@ typedef struct {
   int near_max_seen;
 } fb_counters_t;
 
-/* concealed: -1 never written (stream ended, or the lane started a new frame), 0 decoded, 1 concealed */
+/* concealed: -1 never written (stream ended, or the lane started a new frame), 0 decoded, 1 concealed.
+   pixels holds planes planes; near_used and concealed are indexed ((line * planes + comp) * lanes + stripe) */
 typedef struct {
   int frame;
   int width;
@@ -198,6 +225,8 @@ typedef struct {
   uint16_t *pixels;
   int *near_used;
   int *concealed;
+  int mode;
+  int planes;
 } fb_decoded_frame_t;
 
 /* one intact packet of a lane in step; returns FB_OK or an error */
@@ -211,6 +240,9 @@ int fb_decode_stream(const fb_packet_list_t *in, int build_lanes, int max_bits, 
 /* stop set: the decoder is disabled after the last packet, so the rest of every lane's frame is concealed */
 int fb_decode_stream_stop(const fb_packet_list_t *in, int build_lanes, int max_bits, int stop,
                           fb_decoded_frame_t **frames, int *frame_count, fb_counters_t *counters, FILE *ctxdump);
+/* build_color 0 takes every color packet as a bad header, as a COLOR 0 build does */
+int fb_decode_stream_color(const fb_packet_list_t *in, int build_lanes, int max_bits, int build_color, int stop,
+                           fb_decoded_frame_t **frames, int *frame_count, fb_counters_t *counters, FILE *ctxdump);
 
 int fb_write_packets(FILE *f, const fb_packet_list_t *list);
 int fb_read_packets(FILE *f, fb_packet_list_t *list);

@@ -9,12 +9,14 @@ int fb_selftest(int verbose);
 static void usage(void) {
   fprintf(stderr,
           "usage:\n"
-          "  fbref encode --cfg CFG --in FRAME.pgm|FRAME.raw --out PACKETS.hex [--recon RECON.raw]\n"
+          "  fbref encode --cfg CFG --in FRAME.pgm|FRAME.ppm|FRAME.raw --out PACKETS.hex [--recon RECON.raw]\n"
           "               [--ctxdump FILE] [--near-from PACKETS.hex] [--near-map FILE] [--counters FILE]\n"
-          "               [--trace FILE]\n"
+          "               [--trace FILE] [--mode MODE]\n"
           "  fbref decode --in PACKETS.hex --out FRAMES.raw [--counters FILE] [--lines FILE] [--ctxdump FILE]\n"
-          "               [--geometry FILE] [--lanes LANES] [--max-bits MAX_BITS] [--stop]\n"
+          "               [--geometry FILE] [--lanes LANES] [--max-bits MAX_BITS] [--color 0|1] [--stop]\n"
+          "  fbref payload --cfg CFG --in FRAME.ppm|FRAME.raw [--modes M,M,..]\n"
           "  fbref line --bits B --near NEAR --pixels P,P,.. [--above P,P,..] [--t1 T --t2 T --t3 T]\n"
+          "             [--base P,P,.. --base-above P,P,..]\n"
           "  fbref selftest [-v]\n");
 }
 
@@ -63,6 +65,7 @@ static int read_config(const char *path, fb_frame_config_t *cfg) {
     else if (!strcmp(key, "near_ceiling")) cfg->near_ceiling = (int)number;
     else if (!strcmp(key, "lock_mask")) cfg->lock_mask = (unsigned)number;
     else if (!strcmp(key, "frame_number")) cfg->frame_number = (int)number;
+    else if (!strcmp(key, "mode")) cfg->mode = (int)number;
     else {
       fprintf(stderr, "%s: unknown key %s\n", path, key);
       fclose(f);
@@ -73,10 +76,13 @@ static int read_config(const char *path, fb_frame_config_t *cfg) {
   return 0;
 }
 
-/* pgm (one frame, 8 or 16 bit samples) or raw little-endian 16-bit, one or more frames */
+/* pgm (one grayscale frame), ppm (one color frame, component 0 green, 1 red, 2 blue), 8 or 16 bit samples, or
+   raw little-endian 16-bit with one or more frames, a color frame being its three planes back to back */
 static uint16_t *read_frames(const char *path, const fb_frame_config_t *cfg, int *frames) {
   FILE *f = fopen(path, "rb");
-  size_t pixels = (size_t)cfg->width * (size_t)cfg->height;
+  int planes = fb_mode_planes(cfg->mode);
+  size_t plane = (size_t)cfg->width * (size_t)cfg->height;
+  size_t pixels = plane * (size_t)planes;
   uint16_t *data;
   size_t i, length;
   int c;
@@ -85,8 +91,11 @@ static uint16_t *read_frames(const char *path, const fb_frame_config_t *cfg, int
     return NULL;
   }
   c = fgetc(f);
-  if (c == 'P' && fgetc(f) == '5') {
+  if (c == 'P' && fgetc(f) == (planes == 1 ? '5' : '6')) {
     int width, height, maxval;
+    int channels = planes;
+    /* ppm channel order r, g, b onto components 1, 0, 2 */
+    static const int component_of[3] = {1, 0, 2};
     if (fscanf(f, " %d %d %d", &width, &height, &maxval) != 3 || width != cfg->width || height != cfg->height) {
       fprintf(stderr, "%s: size does not match the configuration\n", path);
       fclose(f);
@@ -94,16 +103,20 @@ static uint16_t *read_frames(const char *path, const fb_frame_config_t *cfg, int
     }
     fgetc(f);
     data = (uint16_t *)malloc(pixels * sizeof(uint16_t));
-    for (i = 0; i < pixels; i++) {
+    for (i = 0; i < plane * (size_t)channels; i++) {
       int high = fgetc(f);
       int low = maxval > 255 ? fgetc(f) : 0;
+      int value = maxval > 255 ? (high << 8 | low) : high;
       if (high == EOF || low == EOF) {
         fprintf(stderr, "%s: short file\n", path);
         free(data);
         fclose(f);
         return NULL;
       }
-      data[i] = (uint16_t)(maxval > 255 ? (high << 8 | low) : high);
+      if (channels == 1)
+        data[i] = (uint16_t)value;
+      else
+        data[(size_t)component_of[i % 3] * plane + i / 3] = (uint16_t)value;
     }
     *frames = 1;
     fclose(f);
@@ -113,7 +126,8 @@ static uint16_t *read_frames(const char *path, const fb_frame_config_t *cfg, int
   length = (size_t)ftell(f);
   fseek(f, 0, SEEK_SET);
   if (length == 0 || length % (pixels * 2) != 0) {
-    fprintf(stderr, "%s: size is not a whole number of %dx%d 16-bit frames\n", path, cfg->width, cfg->height);
+    fprintf(stderr, "%s: size is not a whole number of %dx%d 16-bit frames of %d plane%s\n", path, cfg->width,
+            cfg->height, planes, planes == 1 ? "" : "s");
     fclose(f);
     return NULL;
   }
@@ -147,6 +161,7 @@ static int command_encode(int argc, char **argv) {
   const char *near_map_path = option(argc, argv, "--near-map");
   const char *counters_path = option(argc, argv, "--counters");
   const char *trace_path = option(argc, argv, "--trace");
+  const char *mode_text = option(argc, argv, "--mode");
   long raw_lines = 0;
   fb_frame_config_t cfg;
   fb_packet_list_t packets, reference;
@@ -161,13 +176,14 @@ static int command_encode(int argc, char **argv) {
     return 2;
   }
   if (read_config(cfg_path, &cfg)) return 1;
+  if (mode_text) cfg.mode = atoi(mode_text);
   if (!fb_frame_config_check(&cfg)) {
     fprintf(stderr, "invalid configuration\n");
     return 1;
   }
   frames = read_frames(in_path, &cfg, &frame_count);
   if (!frames) return 1;
-  pixels = (size_t)cfg.width * (size_t)cfg.height;
+  pixels = (size_t)cfg.width * (size_t)cfg.height * (size_t)fb_mode_planes(cfg.mode);
   recon = (uint16_t *)malloc(pixels * sizeof(uint16_t));
   fb_packet_list_init(&packets);
   fb_packet_list_init(&reference);
@@ -208,9 +224,17 @@ static int command_encode(int argc, char **argv) {
           frame_index++;
           last_frame = h.frame;
         }
+        /* the three component-lines of a stripe-line share component 0's NEAR */
         if (frame_index < frame_count && h.line < cfg.height && h.stripe < cfg.lanes) {
-          near_map[(frame_index * cfg.height + h.line) * cfg.lanes + h.stripe] = h.near;
-          seen++;
+          int *cell = &near_map[(frame_index * cfg.height + h.line) * cfg.lanes + h.stripe];
+          if (h.comp == 0) {
+            *cell = h.near;
+            seen++;
+          } else if (*cell != h.near) {
+            fprintf(stderr, "%s: frame %d line %d stripe %d: component %d has NEAR %d, component 0 has %d\n",
+                    near_from, h.frame, h.line, h.stripe, h.comp, h.near, *cell);
+            return 1;
+          }
         }
       }
     }
@@ -257,8 +281,18 @@ static int command_encode(int argc, char **argv) {
   fclose(out);
   if (counters_path) {
     FILE *f = fopen(counters_path, "w");
+    long payload_bits = 0;
+    long packet_beats = 0;
+    int i;
     if (!f) return 1;
-    fprintf(f, "frames %d\npackets %d\nraw_lines %ld\n", frame_count, packets.count, raw_lines);
+    for (i = 0; i < packets.count; i++) {
+      fb_header_t h;
+      fb_header_unpack(packets.packets[i].beats, &h);
+      payload_bits += h.length;
+      packet_beats += packets.packets[i].beat_count;
+    }
+    fprintf(f, "frames %d\npackets %d\nraw_lines %ld\npayload_bits %ld\npacket_beats %ld\n", frame_count,
+            packets.count, raw_lines, payload_bits, packet_beats);
     fclose(f);
   }
   if (dump) fclose(dump);
@@ -296,14 +330,15 @@ static int command_decode(int argc, char **argv) {
   }
   fclose(f);
   if (dump_path) dump = fopen(dump_path, "w");
-  fb_decode_stream_stop(&packets, option(argc, argv, "--lanes") ? atoi(option(argc, argv, "--lanes")) : 0,
-                        option(argc, argv, "--max-bits") ? atoi(option(argc, argv, "--max-bits")) : FB_BITS_MAX,
-                        flag(argc, argv, "--stop"), &frames, &frame_count, &counters, dump);
+  fb_decode_stream_color(&packets, option(argc, argv, "--lanes") ? atoi(option(argc, argv, "--lanes")) : 0,
+                         option(argc, argv, "--max-bits") ? atoi(option(argc, argv, "--max-bits")) : FB_BITS_MAX,
+                         option(argc, argv, "--color") ? atoi(option(argc, argv, "--color")) : 1,
+                         flag(argc, argv, "--stop"), &frames, &frame_count, &counters, dump);
   if (dump) fclose(dump);
   f = fopen(out_path, "wb");
   if (!f) return 1;
   for (i = 0; i < frame_count; i++)
-    write_raw(f, frames[i].pixels, (size_t)frames[i].width * (size_t)frames[i].height);
+    write_raw(f, frames[i].pixels, (size_t)frames[i].width * (size_t)frames[i].height * (size_t)frames[i].planes);
   fclose(f);
   if (counters_path) {
     f = fopen(counters_path, "w");
@@ -315,26 +350,106 @@ static int command_decode(int argc, char **argv) {
             counters.decode_errors, counters.near_max_seen);
     fclose(f);
   }
+  /* color frames add the component to each line record and the mode to the geometry */
   if (lines_path) {
     f = fopen(lines_path, "w");
-    for (i = 0; i < frame_count; i++)
-      for (y = 0; y < frames[i].height; y++)
-        for (s = 0; s < frames[i].lanes; s++)
-          fprintf(f, "%d %d %d %d %d\n", frames[i].frame, y, s, frames[i].near_used[y * frames[i].lanes + s],
-                  frames[i].concealed[y * frames[i].lanes + s]);
+    for (i = 0; i < frame_count; i++) {
+      const fb_decoded_frame_t *d = &frames[i];
+      int comp;
+      for (y = 0; y < d->height; y++)
+        for (comp = 0; comp < d->planes; comp++)
+          for (s = 0; s < d->lanes; s++) {
+            int cell = (y * d->planes + comp) * d->lanes + s;
+            if (d->planes == 1)
+              fprintf(f, "%d %d %d %d %d\n", d->frame, y, s, d->near_used[cell], d->concealed[cell]);
+            else
+              fprintf(f, "%d %d %d %d %d %d\n", d->frame, y, s, d->near_used[cell], d->concealed[cell], comp);
+          }
+    }
     fclose(f);
   }
   if (geometry_path) {
     f = fopen(geometry_path, "w");
     if (!f) return 1;
-    for (i = 0; i < frame_count; i++)
-      fprintf(f, "%d %d %d %d %d\n", frames[i].frame, frames[i].width, frames[i].height, frames[i].bits,
+    for (i = 0; i < frame_count; i++) {
+      fprintf(f, "%d %d %d %d %d", frames[i].frame, frames[i].width, frames[i].height, frames[i].bits,
               frames[i].lanes);
+      if (frames[i].mode) fprintf(f, " %d", frames[i].mode);
+      fputc('\n', f);
+    }
     fclose(f);
   }
   for (i = 0; i < frame_count; i++) fb_decoded_free(&frames[i]);
   free(frames);
   fb_packet_list_free(&packets);
+  return 0;
+}
+
+/* payload of every frame in each color mode, for the compression report */
+static int command_payload(int argc, char **argv) {
+  const char *cfg_path = option(argc, argv, "--cfg");
+  const char *in_path = option(argc, argv, "--in");
+  const char *modes_text = option(argc, argv, "--modes");
+  fb_frame_config_t cfg;
+  uint16_t *frames, *recon;
+  int modes[8];
+  int mode_count = 0;
+  int frame_count, n, m;
+  size_t pixels;
+  if (!cfg_path || !in_path) {
+    usage();
+    return 2;
+  }
+  if (read_config(cfg_path, &cfg)) return 1;
+  if (!modes_text) modes_text = "1,2";
+  while (*modes_text && mode_count < 8) {
+    char *end;
+    modes[mode_count++] = (int)strtol(modes_text, &end, 10);
+    if (end == modes_text || (*end && *end != ',') || modes[mode_count - 1] < FB_MODE_COMP3 ||
+        modes[mode_count - 1] > FB_MODE_XFORM) {
+      fprintf(stderr, "--modes takes a list of 1 and 2\n");
+      return 2;
+    }
+    modes_text = *end ? end + 1 : end;
+  }
+  cfg.mode = FB_MODE_COMP3;
+  if (!fb_frame_config_check(&cfg)) {
+    fprintf(stderr, "invalid configuration\n");
+    return 1;
+  }
+  frames = read_frames(in_path, &cfg, &frame_count);
+  if (!frames) return 1;
+  pixels = (size_t)cfg.width * (size_t)cfg.height * FB_COMPONENTS;
+  recon = (uint16_t *)malloc(pixels * sizeof(uint16_t));
+  for (n = 0; n < frame_count; n++) {
+    for (m = 0; m < mode_count; m++) {
+      fb_frame_config_t frame_cfg = cfg;
+      fb_packet_list_t packets;
+      long payload_bits = 0;
+      long packet_beats = 0;
+      int raw, i;
+      frame_cfg.mode = modes[m];
+      frame_cfg.frame_number = (cfg.frame_number + n) & 0xFFFF;
+      fb_packet_list_init(&packets);
+      raw = fb_encode_frame(&frame_cfg, frames + (size_t)n * pixels, NULL, &packets, recon, NULL);
+      if (raw < 0) {
+        free(frames);
+        free(recon);
+        return 1;
+      }
+      for (i = 0; i < packets.count; i++) {
+        fb_header_t h;
+        fb_header_unpack(packets.packets[i].beats, &h);
+        payload_bits += h.length;
+        packet_beats += packets.packets[i].beat_count;
+      }
+      printf("frame %d mode %d payload_bits %ld packet_beats %ld packets %d raw_lines %d\n", n, modes[m],
+             payload_bits, packet_beats, packets.count, raw);
+      fb_packet_list_free(&packets);
+    }
+  }
+  free(frames);
+  free(recon);
   return 0;
 }
 
@@ -354,6 +469,9 @@ static int command_line(int argc, char **argv) {
   const char *near_text = option(argc, argv, "--near");
   const char *pixels_text = option(argc, argv, "--pixels");
   const char *above_text = option(argc, argv, "--above");
+  const char *base_text = option(argc, argv, "--base");
+  const char *base_above_text = option(argc, argv, "--base-above");
+  uint16_t base[FB_SW_MAX], base_above[FB_SW_MAX];
   uint16_t source[FB_SW_MAX], above[FB_SW_MAX], recon[FB_SW_MAX], decoded[FB_SW_MAX];
   fb_line_params_t p;
   fb_state_t st, st_dec;
@@ -373,6 +491,13 @@ static int command_line(int argc, char **argv) {
   } else {
     for (i = 0; i < sw; i++) above[i] = source[0];
   }
+  /* the transform: component 0's reconstruction on the line and on the row above */
+  if ((base_text != NULL) != (base_above_text != NULL) ||
+      (base_text && (parse_list(base_text, base, FB_SW_MAX) != sw ||
+                     parse_list(base_above_text, base_above, FB_SW_MAX) != sw))) {
+    fprintf(stderr, "--base and --base-above need %d values each\n", sw);
+    return 2;
+  }
   fb_default_thresholds(atoi(bits_text), &t1, &t2, &t3);
   if (option(argc, argv, "--t1")) t1 = atoi(option(argc, argv, "--t1"));
   if (option(argc, argv, "--t2")) t2 = atoi(option(argc, argv, "--t2"));
@@ -384,13 +509,15 @@ static int command_line(int argc, char **argv) {
   st_dec = st;
   fb_bits_init(&bits);
   fb_trace = stdout;
-  length = fb_encode_line(&p, source, above, &st, &bits, recon, &raw);
+  length = fb_encode_line_xform(&p, source, above, base_text ? base : NULL, base_text ? base_above : NULL, &st,
+                                &bits, recon, &raw);
   fb_trace = NULL;
   printf("length=%zu raw=%d payload=", length, raw);
   for (i = 0; i < (int)length; i++) putchar('0' + fb_bits_get(&bits, (size_t)i));
   printf("\nrecon=");
   for (i = 0; i < sw; i++) printf("%s%d", i ? "," : "", recon[i]);
-  status = fb_decode_line(&p, bits.data, length, 0, above, &st_dec, decoded);
+  status = fb_decode_line_xform(&p, bits.data, length, 0, above, base_text ? base : NULL,
+                                base_text ? base_above : NULL, &st_dec, decoded);
   printf("\ndecode status=%d match=%d\n", status, memcmp(decoded, recon, (size_t)sw * 2) == 0);
   fb_bits_free(&bits);
   return 0;
@@ -404,6 +531,7 @@ int main(int argc, char **argv) {
   if (!strcmp(argv[1], "encode")) return command_encode(argc, argv);
   if (!strcmp(argv[1], "decode")) return command_decode(argc, argv);
   if (!strcmp(argv[1], "line")) return command_line(argc, argv);
+  if (!strcmp(argv[1], "payload")) return command_payload(argc, argv);
   if (!strcmp(argv[1], "selftest")) return fb_selftest(argc > 2 && !strcmp(argv[2], "-v")) ? 1 : 0;
   usage();
   return 2;
