@@ -53,6 +53,61 @@ int fbref_dpi_config(int width, int height, int bits, int lanes, int t1, int t2,
   return 0;
 }
 
+static size_t dpi_plane(void) { return (size_t)dpi_config.width * (size_t)dpi_config.height; }
+
+/* after fbref_dpi_config: the mode of the frame, which clears all of its planes */
+int fbref_dpi_config_mode(int mode) {
+  size_t samples;
+  if (!dpi_frame || mode < FB_MODE_GRAY || mode > FB_MODE_XFORM) return -1;
+  dpi_config.mode = mode;
+  samples = dpi_plane() * (size_t)fb_mode_planes(mode);
+  free(dpi_frame);
+  free(dpi_recon);
+  dpi_frame = (uint16_t *)calloc(samples, sizeof(uint16_t));
+  dpi_recon = (uint16_t *)calloc(samples, sizeof(uint16_t));
+  fb_packet_list_free(&dpi_packets);
+  return 0;
+}
+
+void fbref_dpi_set_sample(int comp, int x, int y, int value) {
+  if (dpi_frame && comp >= 0 && comp < fb_mode_planes(dpi_config.mode) && x >= 0 && x < dpi_config.width &&
+      y >= 0 && y < dpi_config.height)
+    dpi_frame[(size_t)comp * dpi_plane() + (size_t)y * dpi_config.width + x] = (uint16_t)value;
+}
+
+int fbref_dpi_recon_sample(int comp, int x, int y) {
+  if (!dpi_recon || comp < 0 || comp >= fb_mode_planes(dpi_config.mode) || x < 0 || x >= dpi_config.width ||
+      y < 0 || y >= dpi_config.height)
+    return -1;
+  return dpi_recon[(size_t)comp * dpi_plane() + (size_t)y * dpi_config.width + x];
+}
+
+/* raw little-endian 16-bit file of frames, each its planes back to back; frame n of the file */
+int fbref_dpi_load_planes(const char *path, int n) {
+  FILE *f = fopen(path, "rb");
+  size_t samples = dpi_plane() * (size_t)fb_mode_planes(dpi_config.mode);
+  size_t i;
+  if (!f || !dpi_frame) {
+    if (f) fclose(f);
+    return -1;
+  }
+  if (fseek(f, (long)(samples * 2 * (size_t)n), SEEK_SET) != 0) {
+    fclose(f);
+    return -1;
+  }
+  for (i = 0; i < samples; i++) {
+    int low = fgetc(f);
+    int high = fgetc(f);
+    if (low == EOF || high == EOF) {
+      fclose(f);
+      return -1;
+    }
+    dpi_frame[i] = (uint16_t)(high << 8 | low);
+  }
+  fclose(f);
+  return 0;
+}
+
 void fbref_dpi_set_pixel(int x, int y, int value) {
   if (dpi_frame && x >= 0 && x < dpi_config.width && y >= 0 && y < dpi_config.height)
     dpi_frame[(size_t)y * dpi_config.width + x] = (uint16_t)value;
@@ -107,6 +162,18 @@ int fbref_dpi_encode_frame(void) {
   dpi_next_packet = 0;
   dpi_next_beat = 0;
   return dpi_packets.count;
+}
+
+/* payload bits of the last coded frame, raw component-lines at SW x B */
+int fbref_dpi_payload_bits(void) {
+  long bits = 0;
+  int i;
+  for (i = 0; i < dpi_packets.count; i++) {
+    fb_header_t h;
+    fb_header_unpack(dpi_packets.packets[i].beats, &h);
+    bits += h.length;
+  }
+  return (int)bits;
 }
 
 int fbref_dpi_packet_beats(int packet) {
@@ -178,15 +245,20 @@ void fbref_dpi_rx_beat(int w0, int w1, int w2, int w3, int last) {
   }
 }
 
-/* returns the number of frames started */
-int fbref_dpi_rx_decode(int build_lanes, int max_bits, const char *ctxdump_path) {
+/* returns the number of frames started; build_color 0 decodes as a COLOR 0 build */
+int fbref_dpi_rx_decode_color(int build_lanes, int max_bits, int build_color, const char *ctxdump_path) {
   FILE *dump = ctxdump_path && ctxdump_path[0] ? fopen(ctxdump_path, "w") : NULL;
   int i;
   for (i = 0; i < dpi_decoded_count; i++) fb_decoded_free(&dpi_decoded[i]);
   free(dpi_decoded);
-  fb_decode_stream(&dpi_rx, build_lanes, max_bits, &dpi_decoded, &dpi_decoded_count, &dpi_counters, dump);
+  fb_decode_stream_color(&dpi_rx, build_lanes, max_bits, build_color, 0, &dpi_decoded, &dpi_decoded_count,
+                         &dpi_counters, dump);
   if (dump) fclose(dump);
   return dpi_decoded_count;
+}
+
+int fbref_dpi_rx_decode(int build_lanes, int max_bits, const char *ctxdump_path) {
+  return fbref_dpi_rx_decode_color(build_lanes, max_bits, 1, ctxdump_path);
 }
 
 int fbref_dpi_dec_pixel(int frame, int x, int y) {
@@ -197,13 +269,31 @@ int fbref_dpi_dec_pixel(int frame, int x, int y) {
   return f->pixels[(size_t)y * f->width + x];
 }
 
-/* -1 never written, 0 decoded, 1 concealed */
-int fbref_dpi_dec_line_status(int frame, int line, int stripe) {
+int fbref_dpi_dec_sample(int frame, int comp, int x, int y) {
   const fb_decoded_frame_t *f;
   if (frame < 0 || frame >= dpi_decoded_count) return -1;
   f = &dpi_decoded[frame];
-  if (line < 0 || line >= f->height || stripe < 0 || stripe >= f->lanes) return -1;
-  return f->concealed[line * f->lanes + stripe];
+  if (comp < 0 || comp >= f->planes || x < 0 || x >= f->width || y < 0 || y >= f->height) return -1;
+  return f->pixels[(size_t)comp * f->width * f->height + (size_t)y * f->width + x];
+}
+
+/* -1 never written, 0 decoded, 1 concealed */
+int fbref_dpi_dec_comp_line_status(int frame, int line, int comp, int stripe) {
+  const fb_decoded_frame_t *f;
+  if (frame < 0 || frame >= dpi_decoded_count) return -1;
+  f = &dpi_decoded[frame];
+  if (line < 0 || line >= f->height || comp < 0 || comp >= f->planes || stripe < 0 || stripe >= f->lanes)
+    return -1;
+  return f->concealed[(line * f->planes + comp) * f->lanes + stripe];
+}
+
+int fbref_dpi_dec_line_status(int frame, int line, int stripe) {
+  return fbref_dpi_dec_comp_line_status(frame, line, 0, stripe);
+}
+
+int fbref_dpi_dec_frame_mode(int frame) {
+  if (frame < 0 || frame >= dpi_decoded_count) return -1;
+  return dpi_decoded[frame].mode;
 }
 
 /* 0 frames, 1 lines decoded, 2 lines written, 3 crc errors, 4 header errors, 5 lost lines,
