@@ -703,6 +703,634 @@ static void test_loss_rules(void) {
   fb_packet_list_free(&packets);
 }
 
+/* color: three planes a frame, component 0 first */
+
+static size_t plane_size(const fb_frame_config_t *cfg) { return (size_t)cfg->width * (size_t)cfg->height; }
+
+/* correlated planes: component 0 from make_frame, the others tinted copies with their own noise, or noise */
+static void make_color_frame(uint16_t *frame, const fb_frame_config_t *cfg, int style) {
+  size_t plane = plane_size(cfg);
+  int maxval = (1 << cfg->bits) - 1;
+  size_t i;
+  int comp;
+  make_frame(frame, cfg->width, cfg->height, cfg->bits, style % 5);
+  for (comp = 1; comp < FB_COMPONENTS; comp++) {
+    int offset = random_below(maxval / 2 + 1) - maxval / 4;
+    int noise = style >= 5 ? 1 << random_below(cfg->bits) : 1 + random_below(4);
+    for (i = 0; i < plane; i++) {
+      int v = style == 7 ? random_below(maxval + 1)
+                         : (comp == 2 && style == 6 ? maxval - frame[i] : frame[i] + offset) + random_below(noise) -
+                               noise / 2;
+      if (v < 0) v = 0;
+      if (v > maxval) v = maxval;
+      frame[(size_t)comp * plane + i] = (uint16_t)v;
+    }
+  }
+}
+
+static int stripe_near(const fb_frame_config_t *cfg, const int *near_map, int y, int stripe) {
+  if (near_map) return near_map[y * cfg->lanes + stripe];
+  return ((cfg->lock_mask >> stripe) & 1u) ? 0 : cfg->near_ceiling;
+}
+
+/* encoder and decoder of one frame in any mode: the decode equals the encoder's reconstruction, every sample of
+   every component lies within its stripe-line's NEAR of its source, and the two stores match at every band end */
+static round_trip_t color_round_trip(const fb_frame_config_t *cfg, const uint16_t *frame, const int *near_map) {
+  fb_packet_list_t packets;
+  fb_decoded_frame_t *frames;
+  int frame_count;
+  round_trip_t r;
+  int planes = fb_mode_planes(cfg->mode);
+  size_t samples = plane_size(cfg) * (size_t)planes;
+  uint16_t *recon = (uint16_t *)malloc(samples * sizeof(uint16_t));
+  FILE *enc_dump = tmpfile();
+  FILE *dec_dump = tmpfile();
+  size_t i;
+  memset(&r, 0, sizeof(r));
+  fb_packet_list_init(&packets);
+  if (fb_encode_frame(cfg, frame, near_map, &packets, recon, enc_dump) < 0) {
+    free(recon);
+    return r;
+  }
+  fb_decode_stream(&packets, cfg->lanes, 16, &frames, &frame_count, &r.counters, dec_dump);
+  r.ok = frame_count == 1 && packets.count == cfg->height * cfg->lanes * planes &&
+         r.counters.lines_decoded == (long)cfg->height * cfg->lanes * planes && r.counters.concealed_lines == 0 &&
+         r.counters.crc_errors == 0 && r.counters.decode_errors == 0 && frames[0].mode == cfg->mode;
+  if (frame_count == 1) {
+    r.exact = memcmp(frames[0].pixels, recon, samples * 2) == 0;
+    r.bound = 1;
+    for (i = 0; i < samples; i++) {
+      size_t at = i % plane_size(cfg);
+      int stripe = (int)(at % cfg->width) / (cfg->width / cfg->lanes);
+      int near = stripe_near(cfg, near_map, (int)(at / cfg->width), stripe);
+      int error = (int)frames[0].pixels[i] - (int)frame[i];
+      if (error < -near || error > near) r.bound = 0;
+    }
+  }
+  r.dumps = compare_dumps(enc_dump, dec_dump);
+  fclose(enc_dump);
+  fclose(dec_dump);
+  for (i = 0; i < (size_t)frame_count; i++) fb_decoded_free(&frames[i]);
+  free(frames);
+  fb_packet_list_free(&packets);
+  free(recon);
+  return r;
+}
+
+static void test_color_round_trips(void) {
+  static const int bits_list[] = {8, 10, 12, 16};
+  static const int near_list[] = {0, 1, 3, 15};
+  fb_stats_t before = fb_stats;
+  char name[128];
+  int mode, b, n, style;
+  for (mode = FB_MODE_GRAY; mode <= FB_MODE_XFORM; mode++) {
+    for (b = 0; b < 4; b++) {
+      for (n = 0; n < 4; n++) {
+        fb_frame_config_t cfg;
+        uint16_t *frame;
+        int ok = 1;
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.width = 64;
+        cfg.height = 18;
+        cfg.bits = bits_list[b];
+        cfg.lanes = 2;
+        cfg.restart_lines = 8;
+        cfg.near_ceiling = near_list[n];
+        cfg.lock_mask = (b + n) % 3 == 0 ? 2u : 0u;
+        cfg.mode = mode;
+        cfg.frame_number = 100 + mode * 16 + b * 4 + n;
+        frame = (uint16_t *)malloc(plane_size(&cfg) * FB_COMPONENTS * sizeof(uint16_t));
+        for (style = 0; style < 8; style++) {
+          round_trip_t r;
+          make_color_frame(frame, &cfg, style);
+          r = color_round_trip(&cfg, frame, NULL);
+          if (!(r.ok && r.exact && r.bound && r.dumps > 0)) {
+            printf("  mode %d bits %d near %d style %d: decode %d exact %d bound %d dumps %d\n", mode, cfg.bits,
+                   cfg.near_ceiling, style, r.ok, r.exact, r.bound, r.dumps);
+            ok = 0;
+          }
+        }
+        free(frame);
+        snprintf(name, sizeof(name), "mode %d round trip at %d bits near %d%s", mode, cfg.bits, cfg.near_ceiling,
+                 cfg.near_ceiling == 0 ? " is bit-exact" : " within NEAR");
+        check(ok, name);
+      }
+    }
+  }
+
+  /* NEAR changing between stripe-lines under the transform, shared by the three components */
+  for (b = 0; b < 4; b++) {
+    fb_frame_config_t cfg;
+    uint16_t *frame;
+    int *near_map;
+    int i, ok = 1;
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.width = 128;
+    cfg.height = 24;
+    cfg.bits = bits_list[b];
+    cfg.lanes = 4;
+    cfg.restart_lines = b == 0 ? 0 : 7;
+    cfg.mode = FB_MODE_XFORM;
+    frame = (uint16_t *)malloc(plane_size(&cfg) * FB_COMPONENTS * sizeof(uint16_t));
+    near_map = (int *)malloc((size_t)cfg.height * cfg.lanes * sizeof(int));
+    for (i = 0; i < cfg.height * cfg.lanes; i++) near_map[i] = random_below(16);
+    for (style = 0; style < 8; style++) {
+      round_trip_t r;
+      make_color_frame(frame, &cfg, style);
+      r = color_round_trip(&cfg, frame, near_map);
+      ok = ok && r.ok && r.exact && r.bound && r.dumps > 0;
+    }
+    snprintf(name, sizeof(name), "transform at %d bits with NEAR changing every stripe-line", cfg.bits);
+    check(ok, name);
+    free(frame);
+    free(near_map);
+  }
+  check(fb_stats.xform_clamps > before.xform_clamps, "color frames reach the transform's clamp");
+  check(fb_stats.raw_lines > before.raw_lines && fb_stats.eol_runs > before.eol_runs &&
+            fb_stats.escapes > before.escapes,
+        "color frames reach raw component-lines, end-of-line runs and escapes");
+}
+
+/* the NEAR 0 round trip gives back the source in every mode, checked against the source itself */
+static void test_color_exact(void) {
+  int mode, ok = 1;
+  for (mode = FB_MODE_GRAY; mode <= FB_MODE_XFORM; mode++) {
+    fb_frame_config_t cfg;
+    fb_packet_list_t packets;
+    fb_decoded_frame_t *frames;
+    fb_counters_t counters;
+    uint16_t *frame;
+    uint16_t *recon;
+    int frame_count, style;
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.width = 96;
+    cfg.height = 16;
+    cfg.bits = 8 + 4 * mode;
+    cfg.lanes = 4;
+    cfg.restart_lines = 5;
+    cfg.mode = mode;
+    frame = (uint16_t *)malloc(plane_size(&cfg) * FB_COMPONENTS * sizeof(uint16_t));
+    recon = (uint16_t *)malloc(plane_size(&cfg) * FB_COMPONENTS * sizeof(uint16_t));
+    for (style = 0; style < 8; style++) {
+      make_color_frame(frame, &cfg, style);
+      fb_packet_list_init(&packets);
+      fb_encode_frame(&cfg, frame, NULL, &packets, recon, NULL);
+      fb_decode_stream(&packets, 4, 16, &frames, &frame_count, &counters, NULL);
+      ok = ok && frame_count == 1 &&
+           memcmp(frames[0].pixels, frame, plane_size(&cfg) * fb_mode_planes(mode) * 2) == 0;
+      free_frames(frames, frame_count);
+      fb_packet_list_free(&packets);
+    }
+    free(frame);
+    free(recon);
+  }
+  check(ok, "NEAR 0 decodes every mode to its source bit for bit");
+}
+
+/* one component-line on its own, from a reset, with the transform's rows; expected bits worked out by hand */
+static int xform_line_case(int near, const uint16_t *source, const uint16_t *above, const uint16_t *base,
+                           const uint16_t *base_above, const char *expected, const uint16_t *expected_recon,
+                           int expected_run_index) {
+  fb_line_params_t p;
+  fb_state_t st, st_dec;
+  fb_bits_t b;
+  uint16_t recon[8], decoded[8];
+  int raw, ok;
+  fb_line_params(&p, 8, near, 3, 7, 21, 8);
+  fb_state_reset(&st, &p);
+  st_dec = st;
+  fb_bits_init(&b);
+  fb_encode_line_xform(&p, source, above, base, base_above, &st, &b, recon, &raw);
+  ok = bits_equal(&b, expected) && memcmp(recon, expected_recon, sizeof(recon)) == 0 && !raw &&
+       st.run_index == expected_run_index;
+  ok = ok && fb_decode_line_xform(&p, b.data, b.bits, 0, above, base, base_above, &st_dec, decoded) == FB_OK &&
+       memcmp(decoded, recon, sizeof(recon)) == 0 && memcmp(&st, &st_dec, sizeof(st)) == 0;
+  fb_bits_free(&b);
+  return ok;
+}
+
+static void test_xform_examples(void) {
+  /* band start, B 8, NEAR 0: c(0) = 50, c(1) = 80, so Rb' = 30 everywhere. The differences a' are 30 up to
+     x = 6, then 36. Run from x = 0 with RUNval' = 30 for 7 samples: 1 1 1 1 (J 0), 1 (J 1, two samples), 0 and
+     the remainder 1 in J[5] = 1 bit. Interruption at x = 7: Ra' = Rb' = 30, RItype 1, Px = 30 + 64 = 94,
+     Errval = 6, TEMP = 4, k = 2, map 0, EMErrval = 11, limit 30: 00 1 11. RUNindex 5 back to 4. */
+  static const uint16_t g1[8] = {50, 52, 54, 56, 58, 60, 62, 64};
+  static const uint16_t src1[8] = {80, 82, 84, 86, 88, 90, 92, 100};
+  static const uint16_t c0[8] = {50, 50, 50, 50, 50, 50, 50, 50};
+  static const uint16_t c1[8] = {80, 80, 80, 80, 80, 80, 80, 80};
+  /* band start with the clamp: c(0) = 10, c(1) = 60, RUNval' = 50. The run reconstructions are 60, 60, 250 and
+     clamp(300) = 255 from x = 3 on, all equal to the source, so the run reaches the edge and codes no bits.
+     RUNindex advances for 8 samples: 1, 1, 1, 1, 2, 2 leaves 0 at RUNindex 6. (Ending the run where the
+     unclamped difference 255 - 250 = 5 differs from 50 would leave an interruption with Px = 255 = Ix and
+     RItype 1, which has no code.) */
+  static const uint16_t g2[8] = {10, 10, 200, 250, 250, 250, 250, 250};
+  static const uint16_t src2[8] = {60, 60, 250, 255, 255, 255, 255, 255};
+  static const uint16_t c0b[8] = {10, 10, 10, 10, 10, 10, 10, 10};
+  static const uint16_t c1b[8] = {60, 60, 60, 60, 60, 60, 60, 60};
+  /* the clamp at 0, NEAR 0: component 1's row above is component 0's row above minus 5, so Rb' = -5, and
+     component 0 is 3 on the line. Run with RUNval' = -5 from x = 0: clamp(-2) = 0 equals the source up to x = 2,
+     x = 3 (9) ends it: 1 1 1 (J 0), 0, no remainder bits at J[3] = 0. Interruption at x = 3: Ra' = RUNval' = -5
+     (the reconstruction would give -3), Rb' = -5, RItype 1, Px = clamp(-2) = 0, Errval = 9, TEMP = 4, k = 2,
+     map 0, EMErrval = 17, limit 31: 0000 1 01. RUNindex 3 back to 2. x = 4: Ra' = 6, Rb' = Rc' = Rd' = -5,
+     D3 = -11, Q = (0, 0, -3), SIGN -1, bank 7, row 0, P' = MED(6, -5, -5) = 6, Px = 9, Errval 0, k = 2: 1 00.
+     x = 5 to 7 in the same context with N = 2, 3, 4: k = 1, 1, 0, Errval 0: 1 0, 1 0, 1. */
+  static const uint16_t g3[8] = {3, 3, 3, 3, 3, 3, 3, 3};
+  static const uint16_t g3_above[8] = {20, 20, 20, 20, 20, 20, 20, 20};
+  static const uint16_t above3[8] = {15, 15, 15, 15, 15, 15, 15, 15};
+  static const uint16_t src3[8] = {0, 0, 0, 9, 9, 9, 9, 9};
+  /* the color example of the bitstream specification, with the contexts it gives after the line */
+  static const uint16_t g4[8] = {10, 10, 10, 10, 210, 200, 250, 250};
+  static const uint16_t src4[8] = {60, 60, 60, 60, 255, 240, 255, 245};
+  check(xform_line_case(0, src4, c1b, g4, c0b, "11110100001101000000111", src4, 3),
+        "transform: the specification's color example");
+  {
+    fb_line_params_t p;
+    fb_state_t st;
+    fb_bits_t b;
+    uint16_t recon[8];
+    int raw;
+    fb_line_params(&p, 8, 0, 3, 7, 21, 8);
+    fb_state_reset(&st, &p);
+    fb_bits_init(&b);
+    fb_encode_line_xform(&p, src4, c1b, g4, c0b, &st, &b, recon, &raw);
+    check(st.ri[1].a == 13 && st.ri[1].n == 2 && st.ri[1].nn == 1 && st.regular[7][0].a == 4 &&
+              st.regular[7][0].b == 0 && st.regular[7][0].c == 0 && st.regular[7][0].n == 2 &&
+              st.regular[8][0].a == 14 && st.regular[8][0].b == -1 && st.regular[8][0].c == -1 &&
+              st.regular[8][0].n == 2,
+          "transform: contexts after the specification's color example");
+    fb_bits_free(&b);
+  }
+  check(xform_line_case(0, src1, c1, g1, c0, "111110100111", src1, 4),
+        "transform example: band start, run of 7 and an interruption");
+  check(xform_line_case(0, src2, c1b, g2, c0b, "", src2, 6), "transform example: clamped run reaches the edge");
+  check(xform_line_case(0, src3, above3, g3, g3_above, "1110000010110010101", src3, 2),
+        "transform example: run clamped at 0, interruption predicted from RUNval'");
+}
+
+/* component 0 at 0 under component 1 at MAXVAL and the reverse, with a band of mid values, at B 8 and 16 */
+static void test_color_clamp(void) {
+  int b, near, reverse;
+  for (b = 8; b <= 16; b += 8) {
+    for (near = 0; near <= 15; near += 15) {
+      for (reverse = 0; reverse < 2; reverse++) {
+        fb_frame_config_t cfg;
+        uint16_t frame[64 * 16 * 3];
+        fb_stats_t before = fb_stats;
+        round_trip_t r;
+        int maxval = (1 << b) - 1;
+        int x, y;
+        char name[128];
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.width = 64;
+        cfg.height = 16;
+        cfg.bits = b;
+        cfg.lanes = 2;
+        cfg.restart_lines = 6;
+        cfg.near_ceiling = near;
+        cfg.mode = FB_MODE_XFORM;
+        for (y = 0; y < 16; y++) {
+          for (x = 0; x < 64; x++) {
+            size_t at = (size_t)y * 64 + x;
+            int low = (x / 5 + y) % 4 == 0 ? random_below(maxval / 8 + 1) : 0;
+            int high = (x / 7 + y) % 3 == 0 ? maxval - random_below(maxval / 8 + 1) : maxval;
+            frame[at] = (uint16_t)(reverse ? high : low);
+            frame[64 * 16 + at] = (uint16_t)(reverse ? low : high);
+            frame[2 * 64 * 16 + at] = (uint16_t)((x + y) % 11 == 0 ? maxval / 2 : (reverse ? 0 : maxval));
+          }
+        }
+        r = color_round_trip(&cfg, frame, NULL);
+        snprintf(name, sizeof(name), "clamp at %d bits near %d, component 0 at %s", b, near, reverse ? "MAXVAL" : "0");
+        check(r.ok && r.exact && r.bound && r.dumps > 0 && fb_stats.xform_clamps > before.xform_clamps, name);
+      }
+    }
+  }
+}
+
+/* component 2 ends each stripe-line in a run to the stripe edge; components 0 and 1 never start a run that
+   reaches the edge, so every end-of-line run of the frame is component 2's */
+static void test_color_run_edge(void) {
+  fb_frame_config_t cfg;
+  uint16_t frame[64 * 12 * 3];
+  fb_stats_t before = fb_stats;
+  round_trip_t r;
+  int x, y;
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.width = 64;
+  cfg.height = 12;
+  cfg.bits = 8;
+  cfg.lanes = 2;
+  cfg.restart_lines = 5;
+  cfg.mode = FB_MODE_XFORM;
+  for (y = 0; y < 12; y++) {
+    for (x = 0; x < 64; x++) {
+      size_t at = (size_t)y * 64 + x;
+      int g = (x * 3 + y * 5) % 200;
+      int sx = x % 32;
+      frame[at] = (uint16_t)g;
+      frame[64 * 12 + at] = (uint16_t)((x * 5 + y * 3 + 7) % 256);
+      frame[2 * 64 * 12 + at] = (uint16_t)(sx == 0 ? g + 60 : sx < 16 ? random_below(256) : g + 50);
+    }
+  }
+  r = color_round_trip(&cfg, frame, NULL);
+  /* 12 lines, 3 of them band starts, 2 stripes */
+  check(r.ok && r.exact && r.dumps > 0 && fb_stats.eol_runs - before.eol_runs == (12 - 3) * 2,
+        "run to the stripe edge in component 2 under the transform");
+}
+
+static int packet_index(const fb_frame_config_t *cfg, int y, int comp, int stripe) {
+  return (y * fb_mode_planes(cfg->mode) + comp) * cfg->lanes + stripe;
+}
+
+/* component 0 of line 1, stripe 0 turns raw on its last code: with another last sample the line fits SW x B,
+   so every code before the last one fits. Components 1 and 2 follow the reset of the whole set */
+static void test_color_raw_last_code(void) {
+  fb_frame_config_t cfg;
+  uint16_t frame[64 * 8 * 3], recon[64 * 8 * 3];
+  fb_packet_list_t packets;
+  int tries, found = 0, i;
+  int target, value_raw = -1;
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.width = 64;
+  cfg.height = 8;
+  cfg.bits = 16;
+  cfg.lanes = 2;
+  cfg.restart_lines = 0;
+  cfg.mode = FB_MODE_XFORM;
+  target = packet_index(&cfg, 1, 0, 0);
+  for (tries = 0; tries < 2000 && !found; tries++) {
+    int fits = 0, crosses = 0, candidate;
+    /* noise of 13 to 16 bits puts the line's length near SW x B */
+    int amplitude = 8192 + random_below(65536 - 8192);
+    for (i = 0; i < 64 * 8; i++) {
+      frame[i] = (uint16_t)random_below(amplitude);
+      frame[64 * 8 + i] = (uint16_t)(frame[i] / 2 + random_below(16));
+      frame[2 * 64 * 8 + i] = (uint16_t)(frame[i] / 2 + 1000);
+    }
+    for (candidate = 0; candidate < 4 && !(fits && crosses); candidate++) {
+      fb_header_t h;
+      int value = candidate == 0 ? frame[64 + 30] : candidate == 1 ? (frame[64 + 30] + 32768) % 65536
+                                                                   : candidate == 2 ? 0 : 65535;
+      frame[64 + 31] = (uint16_t)value;
+      fb_packet_list_init(&packets);
+      fb_encode_frame(&cfg, frame, NULL, &packets, recon, NULL);
+      fb_header_unpack(packets.packets[target].beats, &h);
+      if (h.raw) {
+        crosses = 1;
+        value_raw = value;
+      } else {
+        fits = 1;
+      }
+      fb_packet_list_free(&packets);
+    }
+    found = fits && crosses;
+  }
+  check(found, "a component-0 line that turns raw on its last code is found");
+  if (!found) return;
+  frame[64 + 31] = (uint16_t)value_raw;
+  {
+    fb_header_t h0, h1, h2;
+    round_trip_t r = color_round_trip(&cfg, frame, NULL);
+    fb_line_params_t p;
+    fb_state_t st;
+    fb_bits_t bits;
+    uint16_t line[32];
+    int raw, t1, t2, t3;
+    fb_packet_list_init(&packets);
+    fb_encode_frame(&cfg, frame, NULL, &packets, recon, NULL);
+    fb_header_unpack(packets.packets[target].beats, &h0);
+    fb_header_unpack(packets.packets[packet_index(&cfg, 1, 1, 0)].beats, &h1);
+    fb_header_unpack(packets.packets[packet_index(&cfg, 1, 2, 0)].beats, &h2);
+    /* component 1 coded on its own from a reset set with its rows must give the packet's payload */
+    fb_default_thresholds(16, &t1, &t2, &t3);
+    fb_line_params(&p, 16, 0, t1, t2, t3, 32);
+    fb_state_reset(&st, &p);
+    fb_bits_init(&bits);
+    fb_encode_line_xform(&p, frame + 64 * 8 + 64, recon + 64 * 8, recon + 64, recon, &st, &bits, line, &raw);
+    check(h0.raw && h0.length == 32 * 16 && h0.comp == 0 && h1.ctx_reset && !h1.band_start && h1.comp == 1 &&
+              !h1.raw && !h2.ctx_reset && r.ok && r.exact && r.dumps > 0 && bits.bits == (size_t)h1.length &&
+              memcmp(bits.data, packets.packets[packet_index(&cfg, 1, 1, 0)].beats + 32, (bits.bits + 7) / 8) == 0,
+          "raw on the last code: CTXRST on component 1, which is coded from a reset set, all exact");
+    fb_bits_free(&bits);
+    fb_packet_list_free(&packets);
+  }
+}
+
+static int comp_line_state(const fb_decoded_frame_t *f, int y, int comp, int stripe) {
+  return f->concealed[(y * f->planes + comp) * f->lanes + stripe];
+}
+
+static int comp_line_equals(const fb_decoded_frame_t *f, int y, int comp, int stripe, const uint16_t *expected) {
+  int sw = f->width / f->lanes;
+  size_t at = (size_t)comp * f->width * f->height + (size_t)y * f->width + (size_t)stripe * sw;
+  return memcmp(f->pixels + at, expected + at, (size_t)sw * 2) == 0;
+}
+
+/* the decoded frame holds the encoder's reconstruction, except for the listed component-lines of one stripe,
+   which are concealed copies of the row above */
+static int only_concealed(const fb_decoded_frame_t *f, const uint16_t *recon, int stripe, int first, int last) {
+  int sw = f->width / f->lanes;
+  int y, comp, s, ok = 1;
+  for (y = 0; y < f->height; y++) {
+    for (comp = 0; comp < f->planes; comp++) {
+      for (s = 0; s < f->lanes; s++) {
+        int position = y * f->planes + comp;
+        if (s == stripe && position >= first && position <= last) {
+          uint16_t *row = f->pixels + (size_t)comp * f->width * f->height + (size_t)y * f->width + (size_t)s * sw;
+          ok = ok && comp_line_state(f, y, comp, s) == 1 && memcmp(row, row - f->width, (size_t)sw * 2) == 0;
+        } else {
+          ok = ok && comp_line_state(f, y, comp, s) == 0 && comp_line_equals(f, y, comp, s, recon);
+        }
+      }
+    }
+  }
+  return ok;
+}
+
+static void test_color_losses(void) {
+  fb_frame_config_t cfg;
+  uint16_t frame[64 * 12 * 3], recon[64 * 12 * 3];
+  fb_packet_list_t packets, damaged;
+  fb_decoded_frame_t *frames;
+  fb_counters_t counters;
+  FILE *dump;
+  int frame_count, i, ok;
+  char text[256];
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.width = 64;
+  cfg.height = 12;
+  cfg.bits = 10;
+  cfg.lanes = 2;
+  cfg.restart_lines = 4;
+  cfg.near_ceiling = 2;
+  cfg.mode = FB_MODE_XFORM;
+  make_color_frame(frame, &cfg, 1);
+  fb_packet_list_init(&packets);
+  fb_encode_frame(&cfg, frame, NULL, &packets, recon, NULL);
+
+  /* component 0 of line 3, stripe 1, the band's last line: components 1 and 2 of that line are dropped, and the
+     band from line 4 decodes exactly although component 0's row 3 is a concealed copy */
+  fb_packet_list_init(&damaged);
+  for (i = 0; i < packets.count; i++)
+    if (i != packet_index(&cfg, 3, 0, 1)) copy_packets(&damaged, &packets, i, i + 1);
+  dump = tmpfile();
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, dump);
+  ok = frame_count == 1 && counters.lost_lines == 3 && counters.concealed_lines == 3 &&
+       counters.lines_decoded == 72 - 3 && counters.lines_written == 72 && counters.decode_errors == 0 &&
+       only_concealed(&frames[0], recon, 1, 9, 11);
+  /* the decoder did not decode the first band of stripe 1 whole, so it has no dump for it */
+  rewind(dump);
+  while (fgets(text, sizeof(text), dump))
+    if (!strncmp(text, "dec runindex 0 1 3 ", 19)) ok = 0;
+  fclose(dump);
+  check(ok, "lost component 0 in a band's last line: that line concealed, the next band exact");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+
+  /* component 2 of line 3, stripe 0: the loss shows at component 0 of line 4, which is decoded at once */
+  fb_packet_list_init(&damaged);
+  for (i = 0; i < packets.count; i++)
+    if (i != packet_index(&cfg, 3, 2, 0)) copy_packets(&damaged, &packets, i, i + 1);
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 1 && counters.lost_lines == 1 && counters.concealed_lines == 1 &&
+       counters.lines_decoded == 71 && only_concealed(&frames[0], recon, 0, 11, 11);
+  check(ok, "lost last component-line of a band: one component-line concealed, the next band decoded");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+
+  /* component 1 of line 5, stripe 1: the rest of the band, up to component 2 of line 7, is concealed */
+  fb_packet_list_init(&damaged);
+  for (i = 0; i < packets.count; i++)
+    if (i != packet_index(&cfg, 5, 1, 1)) copy_packets(&damaged, &packets, i, i + 1);
+  fb_decode_stream(&damaged, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 1 && counters.lost_lines == 8 && counters.concealed_lines == 8 &&
+       only_concealed(&frames[0], recon, 1, 16, 23);
+  check(ok, "lost component 1: concealed to the end of the band, each component from its own row above");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+
+  /* a COLOR 0 build takes every color packet as a bad header */
+  fb_decode_stream_color(&packets, 2, 16, 0, 0, &frames, &frame_count, &counters, NULL);
+  check(frame_count == 0 && counters.header_errors == packets.count && counters.lines_written == 0 &&
+            counters.lost_lines == 0,
+        "COLOR 0 decoder counts every color packet in HDR_ERRORS and writes nothing");
+  free_frames(frames, frame_count);
+
+  /* the decoder stopped after line 6 of stripe 0: the rest of its frame is concealed component by component */
+  fb_packet_list_init(&damaged);
+  for (i = 0; i < packets.count; i++)
+    if (i < packet_index(&cfg, 7, 0, 0) || i % 2 == 1) copy_packets(&damaged, &packets, i, i + 1);
+  fb_decode_stream_stop(&damaged, 2, 16, 1, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 1 && counters.concealed_lines == 15 && counters.lost_lines == 15 &&
+       counters.lines_written == 72 && only_concealed(&frames[0], recon, 0, 21, 35);
+  check(ok, "decoder stopped in a color frame conceals the rest of the lane's component-lines");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&damaged);
+  fb_packet_list_free(&packets);
+}
+
+/* grayscale, color and grayscale frames back to back, and a MODE change alone starting a decoder frame */
+static void test_color_mix(void) {
+  fb_frame_config_t cfg;
+  uint16_t frame[64 * 10 * 3], recon_gray[64 * 10], recon_comp3[64 * 10 * 3], recon_xform[64 * 10 * 3];
+  fb_packet_list_t stream, other;
+  fb_decoded_frame_t *frames;
+  fb_counters_t counters;
+  int frame_count, ok, i;
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.width = 64;
+  cfg.height = 10;
+  cfg.bits = 12;
+  cfg.lanes = 2;
+  cfg.restart_lines = 5;
+  cfg.near_ceiling = 1;
+  make_color_frame(frame, &cfg, 0);
+  fb_packet_list_init(&stream);
+  cfg.frame_number = 1;
+  fb_encode_frame(&cfg, frame, NULL, &stream, recon_gray, NULL);
+  cfg.mode = FB_MODE_XFORM;
+  cfg.frame_number = 2;
+  fb_encode_frame(&cfg, frame, NULL, &stream, recon_xform, NULL);
+  cfg.mode = FB_MODE_GRAY;
+  cfg.frame_number = 3;
+  fb_encode_frame(&cfg, frame, NULL, &stream, recon_gray, NULL);
+  fb_decode_stream(&stream, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 3 && frames[0].mode == 0 && frames[1].mode == 2 && frames[2].mode == 0 &&
+       counters.lines_decoded == 20 + 60 + 20 && counters.lost_lines == 0 &&
+       memcmp(frames[1].pixels, recon_xform, sizeof(recon_xform)) == 0 &&
+       memcmp(frames[2].pixels, recon_gray, sizeof(recon_gray)) == 0;
+  check(ok, "grayscale, color and grayscale frames back to back");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&stream);
+
+  /* frame 4 grayscale up to line 3, then frame 4 in MODE 1 from line 5 (a band start), then MODE 2 from line 5:
+     each MODE change starts a frame, whose lines before the band are concealed as zeros */
+  fb_packet_list_init(&stream);
+  fb_packet_list_init(&other);
+  cfg.frame_number = 4;
+  cfg.mode = FB_MODE_GRAY;
+  fb_encode_frame(&cfg, frame, NULL, &other, recon_gray, NULL);
+  copy_packets(&stream, &other, 0, 4 * 2);
+  fb_packet_list_free(&other);
+  cfg.mode = FB_MODE_COMP3;
+  fb_packet_list_init(&other);
+  fb_encode_frame(&cfg, frame, NULL, &other, recon_comp3, NULL);
+  copy_packets(&stream, &other, packet_index(&cfg, 5, 0, 0), other.count);
+  fb_packet_list_free(&other);
+  cfg.mode = FB_MODE_XFORM;
+  fb_packet_list_init(&other);
+  fb_encode_frame(&cfg, frame, NULL, &other, recon_xform, NULL);
+  copy_packets(&stream, &other, packet_index(&cfg, 5, 0, 0), other.count);
+  fb_packet_list_free(&other);
+  fb_decode_stream(&stream, 2, 16, &frames, &frame_count, &counters, NULL);
+  ok = frame_count == 3 && frames[0].mode == 0 && frames[1].mode == 1 && frames[2].mode == 2 &&
+       counters.lost_lines == 2 * 6 + 2 * 15 * 2 && counters.concealed_lines == 2 * 15 * 2 &&
+       counters.lines_decoded == 8 + 2 * 15 * 2;
+  for (i = 1; ok && i < 3; i++) {
+    const uint16_t *recon = i == 1 ? recon_comp3 : recon_xform;
+    int y, comp, s;
+    for (y = 0; y < 10; y++)
+      for (comp = 0; comp < 3; comp++)
+        for (s = 0; s < 2; s++) {
+          static const uint16_t zeros[64 * 10 * 3];
+          ok = ok && comp_line_state(&frames[i], y, comp, s) == (y < 5) &&
+               comp_line_equals(&frames[i], y, comp, s, y < 5 ? zeros : recon);
+        }
+  }
+  ok = ok && comp_line_state(&frames[0], 3, 0, 1) == 0 && comp_line_state(&frames[0], 4, 0, 1) == -1;
+  check(ok, "a MODE change alone starts a decoder frame");
+  free_frames(frames, frame_count);
+  fb_packet_list_free(&stream);
+}
+
+static void test_color_header(void) {
+  fb_header_t h, g;
+  uint8_t beats[32];
+  fb_frame_config_t cfg;
+  memset(&h, 0, sizeof(h));
+  h.band_start = 1;
+  h.ctx_reset = 1;
+  h.comp = 2;
+  h.mode = FB_MODE_XFORM;
+  h.width = 64;
+  fb_header_pack(&h, beats);
+  fb_header_unpack(beats, &g);
+  check(beats[2] == 0x02 && beats[7] == 0x2B && memcmp(&h, &g, sizeof(h)) == 0,
+        "color header: VERSION 2, COMP in [59:58], MODE in [61:60]");
+  h.comp = 0;
+  h.mode = 0;
+  fb_header_pack(&h, beats);
+  beats[7] |= 0x3C;
+  fb_header_unpack(beats, &g);
+  check(beats[2] == 0x01 && g.comp == 0 && g.mode == 0, "grayscale header: VERSION 1, bits [61:58] ignored");
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.width = 64;
+  cfg.height = 8;
+  cfg.bits = 8;
+  cfg.lanes = 1;
+  cfg.mode = 3;
+  check(!fb_frame_config_check(&cfg), "MODE 3 is an invalid configuration");
+}
+
 int fb_selftest(int verbose_flag) {
   verbose = verbose_flag;
   test_crc();
@@ -714,6 +1342,15 @@ int fb_selftest(int verbose_flag) {
   test_round_trips();
   test_losses();
   test_loss_rules();
+  test_xform_examples();
+  test_color_header();
+  test_color_exact();
+  test_color_round_trips();
+  test_color_clamp();
+  test_color_run_edge();
+  test_color_raw_last_code();
+  test_color_losses();
+  test_color_mix();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
