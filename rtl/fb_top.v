@@ -435,7 +435,8 @@ module fb_top #(
   fb_wdma #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_wdma (
       .clk_i(clk_i),
       .rst_ni(rst_n),

@@ -1,7 +1,8 @@
 module fb_wdma #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -183,7 +184,8 @@ module fb_wdma #(
   fb_wdma_setup #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_setup (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

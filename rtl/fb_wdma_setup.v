@@ -1,7 +1,8 @@
 module fb_wdma_setup #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -28,11 +29,12 @@ module fb_wdma_setup #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
+  `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
-  localparam integer DESC_LINE_LSB = FRAME_W;
-  localparam integer DESC_WIDTH_LSB = FRAME_W + LINE_W;
-  localparam integer DESC_CONCEALED_BIT = FRAME_W + LINE_W + WIDTH_W;
+  localparam integer DESC_LINE_LSB = DL_LINE_LSB;
+  localparam integer DESC_WIDTH_LSB = DL_WIDTH_LSB;
+  localparam integer DESC_CONCEALED_BIT = DL_CONCEALED_BIT;
   localparam integer BEAT_ADDR_W = ADDR_W - BEAT_OFFSET_W;
   localparam integer WORDS_W = WORD_ADDR_W + 1;
   localparam integer STRIPE_BYTES_W = 10;
@@ -78,7 +80,7 @@ module fb_wdma_setup #(
   reg [LANE_IDX_W-1:0] next_lane_q;
   reg [STEP_W-1:0] step_q;
   reg [LANE_IDX_W-1:0] lane_q;
-  reg [DLINE_W-1:0] desc_q;
+  reg [DESC_CONCEALED_BIT:0] desc_q;
   reg frame_end_q;
   reg [CONTAINER_W-1:0] container_q;
   reg [STRIDE_W-1:0] stride_q;
@@ -97,9 +99,15 @@ module fb_wdma_setup #(
   wire [LANES-1:0] waiting_decoded;
   wire [LANES-1:0] candidates;
   wire take_line;
+  // the component fields are read only in a color build
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [DLINE_W-1:0] pick_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [HEIGHT_W-1:0] pick_height;
   wire [LINE_W-1:0] pick_line;
+  wire [COMP_W-1:0] pick_comp;
+  wire pick_color;
+  reg [COMP_W-1:0] comp_q;
   wire [WIDTH_W-1:0] desc_words;
   wire [LINE_W-1:0] desc_line;
   wire [STRIPE_BYTES_W-1:0] words_x2;
@@ -108,6 +116,15 @@ module fb_wdma_setup #(
   wire [STRIPE_BYTES_W-1:0] words_x16;
   reg [STRIPE_BYTES_W-1:0] stripe_bytes;
   wire [ADDR_W-1:0] stripe_start;
+  reg [ADDR_W-BEAT_OFFSET_W-1:0] plane_base;
+
+  always @* begin
+    case (comp_q)
+      2'd1: plane_base = dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_BASE1_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
+      2'd2: plane_base = dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_BASE2_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
+      default: plane_base = dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_BASE_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
+    endcase
+  end
 
   // only the beat part of the stripe end, a 5-bit count and ADDR_W bits of the products are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,6 +170,17 @@ module fb_wdma_setup #(
     end
   endgenerate
   assign pick_line   = pick_desc[DESC_LINE_LSB+:LINE_W];
+
+  // component of a color frame's line; grayscale lines and builds without color use plane 0
+  generate
+    if ((COLOR != 0) && (DLINE_W > DL_COLOR_BIT)) begin : g_comp
+      assign pick_comp  = pick_desc[DL_COMP_LSB+:COMP_W];
+      assign pick_color = pick_desc[DL_COLOR_BIT];
+    end else begin : g_gray
+      assign pick_comp  = {COMP_W{1'b0}};
+      assign pick_color = 1'b0;
+    end
+  endgenerate
   assign take_line   = pick_valid && (step_q == STEP_IDLE) && !job_valid_o;
   assign lane_take_o = take_line ? ({{(LANES - 1) {1'b0}}, 1'b1} << pick) : {LANES{1'b0}};
 
@@ -227,8 +255,9 @@ module fb_wdma_setup #(
   always @(posedge clk_i) begin
     if (take_line) begin
       lane_q <= pick;
-      desc_q <= pick_desc;
-      frame_end_q <= (pick_line + 1'b1) == pick_height;
+      desc_q <= pick_desc[DESC_CONCEALED_BIT:0];
+      comp_q <= pick_color ? pick_comp : {COMP_W{1'b0}};
+      frame_end_q <= ((pick_line + 1'b1) == pick_height) && (!pick_color || (pick_comp == 2'd2));
     end
     if (step_q == STEP_FIELDS) begin
       container_q <= dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_CONTAINER_LSB+:CONTAINER_W];
@@ -236,10 +265,7 @@ module fb_wdma_setup #(
         dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_STRIDE_LSB+BEAT_OFFSET_W+:STRIDE_W-BEAT_OFFSET_W],
         {BEAT_OFFSET_W{1'b0}}
       };
-      base_q <= {
-        dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_BASE_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W],
-        {BEAT_OFFSET_W{1'b0}}
-      };
+      base_q <= {plane_base, {BEAT_OFFSET_W{1'b0}}};
       words_q <= (desc_words > {{(WIDTH_W - WORDS_W) {1'b0}}, WORDS_LIMIT}) ?
                  WORDS_LIMIT : desc_words[WORDS_W-1:0];
     end

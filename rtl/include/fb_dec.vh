@@ -11,4 +11,6 @@ localparam integer WB_WORD_ADDR_W = WORD_ADDR_W - 1;
 localparam integer DL_LINE_LSB = FRAME_W;
 localparam integer DL_WIDTH_LSB = FRAME_W + LINE_W;
 localparam integer DL_CONCEALED_BIT = FRAME_W + LINE_W + WIDTH_W;
+localparam integer DL_COMP_LSB = DL_CONCEALED_BIT + 1;
+localparam integer DL_COLOR_BIT = DL_COMP_LSB + COMP_W;
 // verilator lint_on UNUSEDPARAM

@@ -5,6 +5,7 @@ module tb_fb_wdma;
   parameter int LANES = 8;
   parameter int MAX_BITS = 16;
   parameter int ADDR_W = 32;
+  parameter int COLOR = 1;
 
   `include "fb_defs.vh"
   `include "fb_widths.vh"
@@ -148,7 +149,8 @@ module tb_fb_wdma;
   fb_wdma #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -197,6 +199,8 @@ module tb_fb_wdma;
   int unsigned container;
   int unsigned stride;
   longint unsigned base_addr[2];
+  longint unsigned plane_addr[2][1:2];
+  int unsigned mode = 0;
   int unsigned latency_min = 20;
   int unsigned latency_max = 100;
   int unsigned ready_percent = 70;
@@ -215,23 +219,50 @@ module tb_fb_wdma;
     endcase
   endfunction
 
+  // component-lines of a line, and whether the descriptor can carry a component
+  localparam bit DESC_HAS_COMP = (DLINE_W > DL_COLOR_BIT);
+
+  function automatic int unsigned components();
+    return (mode != 0) ? 3 : 1;
+  endfunction
+
+  function automatic longint unsigned plane_base(input int unsigned frame, input int unsigned comp);
+    return (comp == 0) ? base_addr[frame%2] : plane_addr[frame%2][comp];
+  endfunction
+
+  // line descriptor as the decoder lane builds it
+  function automatic logic [DLINE_W-1:0] line_desc(input bit concealed, input int unsigned y,
+                                                  input int unsigned f, input int unsigned comp);
+    logic [DLINE_W-1:0] d;
+    d = '0;
+    d[FRAME_W-1:0] = f[FRAME_W-1:0];
+    d[DL_LINE_LSB+:LINE_W] = y[LINE_W-1:0];
+    d[DL_WIDTH_LSB+:WIDTH_W] = width[WIDTH_W-1:0];
+    d[DL_CONCEALED_BIT] = concealed;
+    if (DESC_HAS_COMP) begin
+      d[DL_COMP_LSB+:COMP_W] = comp[COMP_W-1:0];
+      d[DL_COLOR_BIT] = (mode != 0);
+    end
+    return d;
+  endfunction
+
   // reconstructed pixel of the test frames
   function automatic int unsigned pixel(input int unsigned frame, input int unsigned line,
-                                        input int unsigned x);
+                                        input int unsigned x, input int unsigned comp = 0);
     longint unsigned h;
-    h = (longint'(frame) * 1000003 + longint'(line) * 7919 + x + 64'h9e3779b97f4a7c15) *
-        64'hbf58476d1ce4e5b9;
+    h = (longint'(frame) * 1000003 + longint'(line) * 7919 + x + longint'(comp) * 104729 +
+         64'h9e3779b97f4a7c15) * 64'hbf58476d1ce4e5b9;
     h = h ^ (h >> 31);
     return int'(h[31:0]) & ((1 << bits) - 1);
   endfunction
 
-  // expected byte of a destination line, packed independently of the design; each stripe-line
-  // carries its own line, the line it was concealed from, or -1 for zeros
-  int source_line[2][64][LANES];
+  // expected byte of a destination line, packed independently of the design; each component-line
+  // carries its own line and component, those it was concealed from (4 x line + component), or -1 for zeros
+  int source_line[2][3][64][LANES];
   int unsigned conceal_percent = 0;
 
   function automatic logic [7:0] stored_byte(input int unsigned frame, input int unsigned line,
-                                             input int unsigned index);
+                                             input int unsigned index, input int unsigned comp);
     int unsigned cb;
     int unsigned sw;
     logic [7:0] value;
@@ -244,8 +275,8 @@ module tb_fb_wdma;
       int source;
       p = index * 8 + b;
       x = p / cb;
-      source = source_line[frame%2][line][x/sw];
-      if (source >= 0) value[b] = (pixel(frame, source, x) >> (p % cb)) & 1;
+      source = source_line[frame%2][comp][line][x/sw];
+      if (source >= 0) value[b] = (pixel(frame, source / 4, x, source % 4) >> (p % cb)) & 1;
     end
     return value;
   endfunction
@@ -256,6 +287,8 @@ module tb_fb_wdma;
     c[DC_CONTAINER_LSB+:CONTAINER_W] = container;
     c[DC_STRIDE_LSB+:STRIDE_W] = stride;
     c[DC_BASE_LSB+:ADDR_W] = base_addr[parity];
+    c[DC_BASE1_LSB+:ADDR_W] = plane_addr[parity][1];
+    c[DC_BASE2_LSB+:ADDR_W] = plane_addr[parity][2];
     return c;
   endfunction
 
@@ -388,8 +421,29 @@ module tb_fb_wdma;
   int unsigned conceal_events = 0;
   int unsigned error_events = 0;
 
+  // a frame event only after every component-line of its frame has been written
+  function automatic int unsigned frame_bytes_missing(input int unsigned f);
+    int unsigned missing;
+    int unsigned line_bytes;
+    missing = 0;
+    line_bytes = width * container_bits(container) / 8;
+    for (int k = 0; k < components(); k++)
+      for (int y = 0; y < height; y++)
+        for (int i = 0; i < line_bytes; i++)
+          if (!written.exists(plane_base(f, k) + longint'(y) * stride + i)) missing++;
+    return missing;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && evt_dec_line) line_events++;
+    if (rst_n && evt_dec_frame) begin
+      int unsigned missing;
+      missing = frame_bytes_missing(frame_events);
+      if (missing != 0) begin
+        $error("frame %0d ended with %0d bytes not yet written", frame_events, missing);
+        errors++;
+      end
+    end
     if (rst_n && evt_dec_frame) frame_events++;
     if (rst_n && evt_conceal) conceal_events++;
     if (rst_n && evt_wr_err) error_events++;
@@ -410,6 +464,7 @@ module tb_fb_wdma;
       bit immediate;
       int last_line;
       int last_frame;
+      int last_comp;
       first = 1'b1;
       immediate = 1'b0;
       cw_valid[l] = 1'b0;
@@ -426,25 +481,29 @@ module tb_fb_wdma;
         last_line = -1;
         last_frame = -1;
         for (int f = 0; f < frames && rst_n; f++) begin
-          for (int y = 0; y < height && rst_n; y++) begin
+          for (int yk = 0; yk < height * components() && rst_n; yk++) begin
             int unsigned sw;
             int unsigned w;
             int unsigned concealed;
+            int unsigned y;
+            int unsigned k;
+            y = yk / components();
+            k = yk % components();
             sw = width / LANES;
-            source_line[f%2][y][l] = y;
+            source_line[f%2][k][y][l] = 4 * y + k;
             // a concealed line: a copy of the last line written in this frame, or zeros
             if ($urandom_range(99, 0) < conceal_percent) begin
               @(negedge clk);
               cw_valid[l] = 1'b1;
-              cw_desc[l*DLINE_W+:DLINE_W] = {1'b1, width[WIDTH_W-1:0], y[LINE_W-1:0], f[FRAME_W-1:0]};
+              cw_desc[l*DLINE_W+:DLINE_W] = line_desc(1'b1, y, f, k);
               cw_height[l*HEIGHT_W+:HEIGHT_W] = height;
               cw_zero[l] = (last_frame != f);
               cw_slot[l*DEC_SLOT_W+:DEC_SLOT_W] = above_slot[l*DEC_SLOT_W+:DEC_SLOT_W];
               if (last_frame == f) begin
                 pin_mask[l*DEC_SLOTS+:DEC_SLOTS] = 1 << above_slot[l*DEC_SLOT_W+:DEC_SLOT_W];
-                source_line[f%2][y][l] = source_line[f%2][last_line][l];
+                source_line[f%2][k][y][l] = source_line[f%2][last_comp][last_line][l];
               end else begin
-                source_line[f%2][y][l] = -1;
+                source_line[f%2][k][y][l] = -1;
               end
               do @(posedge clk); while (!cw_take[l] && rst_n);
               @(negedge clk);
@@ -474,13 +533,13 @@ module tb_fb_wdma;
               wr_mask[l*8+:8] = 8'h0f;
               for (int p = 0; p < 8; p++)
               wr_data[l*WORD_W+p*MAX_BITS+:MAX_BITS] = (p < 4) ?
-                  pixel(f, y, l * sw + w * 8 + p) : {MAX_BITS{1'b1}};
+                  pixel(f, y, l * sw + w * 8 + p, k) : {MAX_BITS{1'b1}};
               @(posedge clk);
               if (word_valid[l] && word_ready[l]) begin
                 if (!first) begin
                   for (int p = 0; p < 8; p++) begin
                     if (word_above[l*WORD_W+p*MAX_BITS+:MAX_BITS] != pixel(
-                            last_frame, last_line, l * sw + w * 8 + p
+                            last_frame, last_line, l * sw + w * 8 + p, last_comp
                         )) begin
                       if (errors < 20)
                         $error("lane %0d line %0d: row above wrong at word %0d", l, y, w);
@@ -494,13 +553,13 @@ module tb_fb_wdma;
             end
             word_ready[l] = 1'b0;
             if (!rst_n) break;
-            for (int k = 0; k < sw / 8 && rst_n; k++) begin
+            for (int i = 0; i < sw / 8 && rst_n; i++) begin
               wr_en[l] = 1'b1;
-              wr_word[l*WORD_ADDR_W+:WORD_ADDR_W] = k;
+              wr_word[l*WORD_ADDR_W+:WORD_ADDR_W] = i;
               wr_mask[l*8+:8] = 8'hf0;
               for (int p = 0; p < 8; p++)
               wr_data[l*WORD_W+p*MAX_BITS+:MAX_BITS] = (p >= 4) ?
-                  pixel(f, y, l * sw + k * 8 + p) : {MAX_BITS{1'b1}};
+                  pixel(f, y, l * sw + i * 8 + p, k) : {MAX_BITS{1'b1}};
               @(negedge clk);
             end
             if (!rst_n) break;
@@ -508,15 +567,14 @@ module tb_fb_wdma;
             if (concealed) concealed_lines++;
             wr_en[l] = 1'b0;
             line_done[l] = 1'b1;
-            done_desc[l*DLINE_W+:DLINE_W] = {
-              concealed[0], width[WIDTH_W-1:0], y[LINE_W-1:0], f[FRAME_W-1:0]
-            };
+            done_desc[l*DLINE_W+:DLINE_W] = line_desc(concealed[0], y, f, k);
             done_height[l*HEIGHT_W+:HEIGHT_W] = height;
             @(negedge clk);
             line_done[l] = 1'b0;
             first = 1'b0;
             last_line = y;
             last_frame = f;
+            last_comp = k;
             lines_done[l]++;
             immediate = $urandom_range(1, 0);
             if (!immediate) repeat ($urandom_range(30, 0)) @(negedge clk);
@@ -554,6 +612,10 @@ module tb_fb_wdma;
     stride = ((line_bytes + 31) / 32) * 32 + stride_extra * 32;
     base_addr[0] = 64'h4000_0000 + 32 * $urandom_range(200, 0);
     base_addr[1] = 64'h5000_0fe0 - 32 * $urandom_range(3, 0);
+    for (int parity = 0; parity < 2; parity++) begin
+      plane_addr[parity][1] = 64'h6000_0000 + 64'h0100_0000 * parity + 32 * $urandom_range(300, 0);
+      plane_addr[parity][2] = 64'h7000_0fe0 + 64'h0100_0000 * parity - 32 * $urandom_range(3, 0);
+    end
     dec_cfg[0+:DEC_CFG_W] = make_cfg(0);
     dec_cfg[DEC_CFG_W+:DEC_CFG_W] = make_cfg(1);
     mem.delete();
@@ -576,7 +638,7 @@ module tb_fb_wdma;
     check(t < 400000, $sformatf("%s: finished in time", name));
     repeat (20) @(posedge clk);
     check(!wdma_busy, $sformatf("%s: idle at the end", name));
-    check(line_events == nframes * height * LANES, $sformatf(
+    check(line_events == nframes * height * LANES * components(), $sformatf(
           "%s: %0d line events", name, line_events));
     check(frame_events == nframes, $sformatf("%s: %0d frame events", name, frame_events));
     check(conceal_events == concealed_lines, $sformatf(
@@ -585,9 +647,13 @@ module tb_fb_wdma;
           "%s: %0d error events for %0d", name, error_events, error_bursts));
     // every byte of every line once, nothing between lines
     for (int f = 0; f < nframes; f++) begin
-      for (int y = 0; y < height; y++) begin
+      for (int yk = 0; yk < height * components(); yk++) begin
         longint unsigned a;
-        a = base_addr[f%2] + longint'(y) * stride;
+        int unsigned y;
+        int unsigned k;
+        y = yk / components();
+        k = yk % components();
+        a = plane_base(f, k) + longint'(y) * stride;
         for (int i = 0; i < stride; i++) begin
           if (i < line_bytes) begin
             if (!written.exists(a + i) || written[a+i] != 1) begin
@@ -603,17 +669,18 @@ module tb_fb_wdma;
                     ) ? written[a+i] : 0
                 );
               errors++;
-            end else if (mem[a+i] != stored_byte(f, y, i)) begin
+            end else if (mem[a+i] != stored_byte(f, y, i, k)) begin
               if (errors < 20)
                 $error(
-                    "%s: frame %0d line %0d byte %0d is %h, expected %h",
+                    "%s: frame %0d line %0d comp %0d byte %0d is %h, expected %h",
                     name,
                     f,
                     y,
+                    k,
                     i,
                     mem[a+i],
                     stored_byte(
-                        f, y, i
+                        f, y, i, k
                     )
                 );
               errors++;
@@ -626,9 +693,9 @@ module tb_fb_wdma;
         end
       end
     end
-    check(written.size() == nframes * height * line_bytes, $sformatf(
-          "%s: %0d bytes written, expected %0d", name, written.size(), nframes * height * line_bytes
-          ));
+    check(written.size() == nframes * height * components() * line_bytes, $sformatf(
+          "%s: %0d bytes written, expected %0d", name, written.size(),
+          nframes * height * components() * line_bytes));
     if (errors == errors_before) $display("PASS %s", name);
     else $display("FAIL %s", name);
   endtask
@@ -704,6 +771,20 @@ module tb_fb_wdma;
     run_case("container 12 narrow with concealed lines", 2, 12, 5, 1, 2);
     check(refused_reads != 0, "concealed line reads refused for a lane's own reads");
     conceal_percent = 0;
+
+    // color frames: each component-line to its own plane, the frame ends with component 2
+    if (COLOR != 0 && DESC_HAS_COMP) begin
+      mode = 2;
+      run_case("color container 16 full width", 3, 16, 60, 0, 2);
+      run_case("color container 10 narrow", 1, 10, 3, 1, 2);
+      conceal_percent = 30;
+      run_case("color container 12 with concealed component-lines", 2, 12, 20, 0, 2);
+      conceal_percent = 0;
+      mode = 0;
+      run_case("grayscale after color", 0, 8, 30, 0, 1);
+    end else begin
+      $display("NOTE color cases not run: COLOR %0d, line descriptor of %0d bits", COLOR, DLINE_W);
+    end
     $display("outstanding bursts at most %0d", outstanding_max);
     check(outstanding_max <= 8, "at most 8 write bursts outstanding");
     if (errors == 0) $display("TEST PASSED");
