@@ -1,6 +1,7 @@
 module fb_csr_chk #(
     parameter int ENC_W = 2,
-    parameter int DEC_W = 2
+    parameter int DEC_W = 2,
+    parameter int COLOR = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +21,8 @@ module fb_csr_chk #(
     input logic enc_frame_start_i,
     input logic dec_frame_start_i,
     input logic evt_cfg_err_i,
+    input logic enc_cfg_ok_o,
+    input logic [1:0] frame_mode_d,
     input logic [7:0] irq_status_q,
     input logic [7:0] irq_enable_q,
     input logic irq_o
@@ -86,6 +89,13 @@ module fb_csr_chk #(
   a_irq_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(irq_status_q & irq_enable_q));
 
+  // a frame of MODE 3, or of any color mode without color, never passes the check
+  a_mode_three_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enc_cfg_ok_o |-> frame_mode_d != 2'd3);
+
+  a_color_refused_without_color :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) COLOR == 0 && enc_cfg_ok_o |-> frame_mode_d == 2'd0);
+
   c_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o);
 
@@ -96,7 +106,8 @@ endmodule
 
 bind fb_csr fb_csr_chk #(
     .ENC_W($bits(enc_cfg_o)),
-    .DEC_W($bits(dec_cfg_o))
+    .DEC_W($bits(dec_cfg_o)),
+    .COLOR(COLOR)
 ) u_csr_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -116,6 +127,8 @@ bind fb_csr fb_csr_chk #(
     .enc_frame_start_i(enc_frame_start_i),
     .dec_frame_start_i(dec_frame_start_i),
     .evt_cfg_err_i(evt_cfg_err_i),
+    .enc_cfg_ok_o(enc_cfg_ok_o),
+    .frame_mode_d(frame_mode_d),
     .irq_status_q(irq_status_q),
     .irq_enable_q(irq_enable_q),
     .irq_o(irq_o)
