@@ -232,9 +232,19 @@ module tb_fb_rdma;
     endcase
   endfunction
 
-  // component-lines of a line in the frame's mode
+  // component-lines of a line in the frame's mode; frame_modes, when given, sets the mode of each frame
+  int unsigned frame_modes[$];
+
   function automatic int unsigned components();
     return (mode != 0) ? 3 : 1;
+  endfunction
+
+  function automatic int unsigned mode_of(input int unsigned frame);
+    return (frame < frame_modes.size()) ? frame_modes[frame] : mode;
+  endfunction
+
+  function automatic int unsigned components_of(input int unsigned frame);
+    return (mode_of(frame) != 0) ? 3 : 1;
   endfunction
 
   // expected pixel, read from the byte image independently of the design
@@ -259,7 +269,8 @@ module tb_fb_rdma;
   // configuration copies, applied the cycle after a frame start
   logic [ENC_CFG_W-1:0] cfg_pending;
 
-  function automatic logic [ENC_CFG_W-1:0] make_cfg(input int unsigned parity);
+  function automatic logic [ENC_CFG_W-1:0] make_cfg(input int unsigned parity,
+                                                   input int unsigned frame_mode);
     logic [ENC_CFG_W-1:0] c;
     c = '0;
     c[EC_WIDTH_LSB+:WIDTH_W] = width;
@@ -268,7 +279,7 @@ module tb_fb_rdma;
     c[EC_CONTAINER_LSB+:CONTAINER_W] = container;
     c[EC_STRIDE_LSB+:STRIDE_W] = stride;
     c[EC_BASE_LSB+:ADDR_W] = base_addr[parity];
-    c[EC_MODE_LSB+:MODE_W] = mode;
+    c[EC_MODE_LSB+:MODE_W] = frame_mode;
     c[EC_BASE1_LSB+:ADDR_W] = plane_addr[parity][1];
     c[EC_BASE2_LSB+:ADDR_W] = plane_addr[parity][2];
     return c;
@@ -282,7 +293,7 @@ module tb_fb_rdma;
 
   always @(posedge clk) begin
     if (rst_n && rdma_frame_start) begin
-      enc_cfg[rdma_frame_parity*ENC_CFG_W+:ENC_CFG_W] <= make_cfg(rdma_frame_parity);
+      enc_cfg[rdma_frame_parity*ENC_CFG_W+:ENC_CFG_W] <= make_cfg(rdma_frame_parity, mode_of(frame_starts));
       frame_starts++;
     end
     if (rst_n && evt_sync_err) sync_errors++;
@@ -431,7 +442,7 @@ module tb_fb_rdma;
           f = lane_frame[l];
           y = lane_line[l];
           k = lane_comp[l];
-          last = (y == height - 1) && (k == components() - 1);
+          last = (y == height - 1) && (k == components_of(f) - 1);
           if (line_frame[l*FRAME_W+:FRAME_W] != f[FRAME_W-1:0] ||
               line_num[l*LINE_W+:LINE_W] != y[LINE_W-1:0] || line_last[l] != last) begin
             $error("lane %0d: line tag frame %0d line %0d last %0d, expected %0d %0d %0d", l,
@@ -518,10 +529,10 @@ module tb_fb_rdma;
           rec_en[l] = 1'b0;
           lines_seen[l]++;
           // the row above of a component-line belongs to the line buffer's color rows, not checked here
-          have_above[l]  = (components() == 1);
+          have_above[l]  = (components_of(f) == 1);
           above_frame[l] = f;
           above_line[l]  = y;
-          if (k + 1 < components()) begin
+          if (k + 1 < components_of(f)) begin
             lane_comp[l] = k + 1;
           end else if (y == height - 1) begin
             lane_comp[l]  = 0;
@@ -663,6 +674,41 @@ module tb_fb_rdma;
             "%s: lane %0d component-lines %0d", name, l, lines_seen[l]));
     if (errors == errors_before) $display("PASS %s", name);
     else $display("FAIL %s", name);
+  endtask
+
+  // grayscale and color frames back to back in one enable, each with its own mode
+  task automatic run_mixed_case();
+    int unsigned errors_before;
+    int unsigned total;
+    errors_before = errors;
+    frame_modes = '{0, 2, 1, 0, 2, 0};
+    run_case_setup(3, 16, 12, 0);
+    enc_cfg_ok <= 1'b1;
+    enc_en <= 1'b1;
+    enc_start <= 1'b1;
+    @(posedge clk);
+    enc_start <= 1'b0;
+    consumers_on = 1'b1;
+    total = 0;
+    // a source more than one frame ahead of the fetch is a sync error, so each frame waits until the
+    // frame before it has begun; a frame start within the few setup cycles of a frame whose lines were
+    // all credited ahead is also taken as a sync error, which this case leaves out
+    foreach (frame_modes[f]) begin
+      while (frame_starts < f) @(posedge clk);
+      repeat (10) @(posedge clk);
+      pace_frame(height, 10 * components_of(f));
+      total += height * components_of(f);
+    end
+    wait_lines(total, 400000);
+    stop_and_idle();
+    check(frame_starts == frame_modes.size(), $sformatf("mixed: %0d frame starts", frame_starts));
+    check(sync_errors == 0, $sformatf("mixed: %0d sync errors", sync_errors));
+    for (int l = 0; l < LANES; l++)
+      check(lines_seen[l] == total, $sformatf(
+            "mixed: lane %0d component-lines %0d of %0d", l, lines_seen[l], total));
+    frame_modes.delete();
+    if (errors == errors_before) $display("PASS grayscale and color frames in one enable");
+    else $display("FAIL grayscale and color frames in one enable");
   endtask
 
   // early frame start: the old frame finishes, the next frame start after it begins a frame
@@ -886,6 +932,7 @@ module tb_fb_rdma;
       run_case("mode 1 container 8 with read errors", 0, 8, 45, 0, 2, 100);
       error_percent = 0;
       run_sync_case();
+      run_mixed_case();
       // back to grayscale in the next enable, then color again, on the same lanes
       mode = 0;
       run_case("grayscale after color", 3, 16, 20, 0, 1, 30);
