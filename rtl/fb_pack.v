@@ -114,6 +114,8 @@ module fb_pack #(
   reg line_ctxrst_q;
   reg [H1_P0_W-1:0] line_p0_q;
   reg line_last_q;
+  reg [COMP_W-1:0] line_comp_q;
+  reg [MODE_W-1:0] line_mode_q;
   reg [BITS_W-1:0] line_bits_q;
   reg [SW_W-1:0] line_sw_q;
   // the top bit is read by the bound checker only
@@ -245,6 +247,8 @@ module fb_pack #(
       line_ctxrst_q <= 1'b0;
       line_p0_q <= {H1_P0_W{1'b0}};
       line_last_q <= 1'b0;
+      line_comp_q <= {COMP_W{1'b0}};
+      line_mode_q <= MODE_GRAY;
       line_bits_q <= BITS_MIN[BITS_W-1:0];
       line_sw_q <= {SW_W{1'b0}};
       line_raw_bits_q <= {COUNT_W{1'b0}};
@@ -257,6 +261,8 @@ module fb_pack #(
       line_p0_q <= genc_tok_line_i[SYM_BAND_BIT] ? genc_tok_line_i[SYM_P0_LSB+:H1_P0_W] :
           {H1_P0_W{1'b0}};
       line_last_q <= genc_tok_line_i[SYM_LAST_BIT];
+      line_comp_q <= genc_tok_line_i[SYM_COMP_LSB+:COMP_W];
+      line_mode_q <= genc_tok_line_i[SYM_MODE_LSB+:MODE_W];
       line_bits_q <= token_bits;
       line_sw_q <= token_sw;
       line_raw_bits_q <= token_raw_bits;
@@ -303,6 +309,8 @@ module fb_pack #(
       .line_band_i(line_band_q),
       .line_ctxrst_i(line_ctxrst_q),
       .line_p0_i(line_p0_q),
+      .line_comp_i(line_comp_q),
+      .line_mode_i(line_mode_q),
       .line_bits_i(line_bits_q),
       .line_raw_i(line_raw),
       .line_raw_bits_i(line_raw_bits_q[PKT_LEN_W-1:0]),

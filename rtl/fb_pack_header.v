@@ -11,6 +11,8 @@ module fb_pack_header #(
     line_band_i,
     line_ctxrst_i,
     line_p0_i,
+    line_comp_i,
+    line_mode_i,
     line_bits_i,
     line_raw_i,
     line_raw_bits_i,
@@ -36,6 +38,8 @@ module fb_pack_header #(
   input wire line_band_i;
   input wire line_ctxrst_i;
   input wire [H1_P0_W-1:0] line_p0_i;
+  input wire [COMP_W-1:0] line_comp_i;
+  input wire [MODE_W-1:0] line_mode_i;
   input wire [BITS_W-1:0] line_bits_i;
   input wire line_raw_i;
   input wire [PKT_LEN_W-1:0] line_raw_bits_i;
@@ -57,6 +61,10 @@ module fb_pack_header #(
   wire line_parity;
   wire [LANE_W-1:0] stripe;
   wire [H1_LANES_W-1:0] lane_count;
+  wire line_color;
+  wire [H0_VERSION_W-1:0] version;
+  wire [H0_COMP_W-1:0] comp_field;
+  wire [H0_MODE_W-1:0] mode_field;
 
   assign line_parity = line_frame_i[0];
   assign line_width = enc_cfg_i[line_parity*ENC_CFG_W+EC_WIDTH_LSB+:WIDTH_W];
@@ -88,10 +96,18 @@ module fb_pack_header #(
   assign stripe = LANE[LANE_W-1:0];
   assign lane_count = LANES[H1_LANES_W-1:0];
 
+  // color packets only, grayscale headers stay as they were
+  assign line_color = (line_mode_i != MODE_GRAY);
+  assign version = line_color ? PKT_VERSION_COLOR : PKT_VERSION;
+  assign comp_field = line_color ? line_comp_i : {H0_COMP_W{1'b0}};
+  assign mode_field = line_color ? line_mode_i : {H0_MODE_W{1'b0}};
+
   assign header_beat0_o = {
     {(BEAT_W - H0_LEN_LSB - PKT_LEN_W) {1'b0}},
     payload_bits_o,
-    {(H0_LEN_LSB - H0_CTXRST_BIT - 1) {1'b0}},
+    {(H0_LEN_LSB - H0_MODE_LSB - H0_MODE_W) {1'b0}},
+    mode_field,
+    comp_field,
     line_ctxrst_i,
     line_band_i,
     line_raw_i,
@@ -99,7 +115,7 @@ module fb_pack_header #(
     line_number_i,
     line_frame_i,
     line_near_i,
-    PKT_VERSION,
+    version,
     PKT_SYNC
   };
 

@@ -142,6 +142,57 @@ module fb_pack_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pack_tx_tvalid_o && beats_in_packet == 0 |-> pack_tx_tdata_o[15:0] == 16'hFB5A);
 
+  // header beat 0: a grayscale packet is version 1 with COMP and MODE zero, a color packet version 2
+  logic header_beat;
+  logic [3:0] header_version;
+  logic [1:0] header_comp;
+  logic [1:0] header_mode;
+
+  assign header_beat = pack_tx_tvalid_o && beats_in_packet == 0;
+  assign header_version = pack_tx_tdata_o[19:16];
+  assign header_comp = pack_tx_tdata_o[59:58];
+  assign header_mode = pack_tx_tdata_o[61:60];
+
+  a_header_version :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_beat |-> (header_version == 4'd1 && header_comp == 2'd0 && header_mode == 2'd0) ||
+      (header_version == 4'd2 && header_comp <= 2'd2 && (header_mode == 2'd1 || header_mode == 2'd2)));
+
+  a_header_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_beat |-> pack_tx_tdata_o[63:62] == 2'd0 && pack_tx_tdata_o[127:77] == '0);
+
+  // a color frame ends with component 2 of its last line
+  a_frame_end_comp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_beat && pack_tx_frame_end_o && header_version == 4'd2 |-> header_comp == 2'd2);
+
+  // CTXRST with BAND, or after a raw component-line of this lane, and for no other reason; the
+  // first packet after a reset has no known predecessor
+  logic previous_known;
+  logic previous_raw;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_known <= 1'b0;
+      previous_raw   <= 1'b0;
+    end else if (header_beat && txm_tx_tready_i) begin
+      previous_known <= 1'b1;
+      previous_raw   <= pack_tx_tdata_o[55];
+    end
+  end
+
+  a_ctxrst_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_beat && previous_known |-> pack_tx_tdata_o[57] == (pack_tx_tdata_o[56] || previous_raw));
+
+  a_ctxrst_band :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_beat && pack_tx_tdata_o[56] |-> pack_tx_tdata_o[57]);
+
+  c_color_packet :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) header_beat && header_version == 4'd2);
+
   c_raw_line :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pack_line_done_o && pack_line_raw_o);
 

@@ -38,4 +38,6 @@ localparam integer SYM_BAND_BIT = SYM_NEAR_LSB + NEAR_W;
 localparam integer SYM_CTXRST_BIT = SYM_BAND_BIT + 1;
 localparam integer SYM_P0_LSB = SYM_CTXRST_BIT + 1;
 localparam integer SYM_LAST_BIT = SYM_P0_LSB + 16;
+localparam integer SYM_COMP_LSB = SYM_LAST_BIT + 1;
+localparam integer SYM_MODE_LSB = SYM_COMP_LSB + COMP_W;
 // verilator lint_on UNUSEDPARAM

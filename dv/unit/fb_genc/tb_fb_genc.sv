@@ -177,6 +177,9 @@ module tb_fb_genc;
     p[SYM_CTXRST_BIT] = chance(20);
     p[SYM_P0_LSB+:16] = 16'($urandom);
     p[SYM_LAST_BIT] = chance(10);
+    // a color component-line is coded as a grayscale line, and its component and mode ride along
+    p[SYM_MODE_LSB+:MODE_W] = MODE_W'(rand_range(0, 2));
+    if (p[SYM_MODE_LSB+:MODE_W] != MODE_GRAY) p[SYM_COMP_LSB+:COMP_W] = COMP_W'(rand_range(0, 2));
     queue_sym.push_back(make_sym(SYM_LINE, p));
     t.kind = SYM_LINE;
     t.line = p;

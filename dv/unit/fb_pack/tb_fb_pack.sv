@@ -5,7 +5,7 @@ module tb_fb_pack;
   parameter int LANES = 4;
   parameter int MAX_BITS = 16;
   parameter int ADDR_W = 32;
-  parameter int LINES = 60;
+  parameter int LINES = 90;
   parameter int HEIGHT = 9;
 
   `include "fb_defs.vh"
@@ -150,11 +150,42 @@ module tb_fb_pack;
   int exact_fit_lines = 0;
   int empty_lines = 0;
   int frames_expected = 0;
+  int color_expected = 0;
+
+  // component-lines in coding order: frames cycle through modes 0, 1 and 2, and a color frame codes
+  // components 0, 1 and 2 of each line
+  int sched_frame[LINES];
+  int sched_line[LINES];
+  int sched_comp[LINES];
+  int sched_mode[LINES];
+
+  initial begin
+    automatic int frame = 0;
+    automatic int line = 0;
+    automatic int comp = 0;
+    for (int index = 0; index < LINES; index++) begin
+      sched_frame[index] = frame;
+      sched_line[index] = line;
+      sched_comp[index] = comp;
+      sched_mode[index] = frame % 3;
+      if (frame % 3 != 0 && comp < 2) begin
+        comp++;
+      end else begin
+        comp = 0;
+        line++;
+        if (line == HEIGHT) begin
+          line = 0;
+          frame++;
+        end
+      end
+    end
+  end
 
   task automatic build_packet(
       input int lane, input int frame, input int line, input int near, input bit band,
       input bit ctxrst, input int p0, input bit coded_bits[$], input int pixels[$], input int bits,
-      input int width, input int height, input int t1, input int t2, input int t3);
+      input int width, input int height, input int t1, input int t2, input int t3, input int comp,
+      input int mode);
     bit payload[$];
     beat_t beats[$];
     beat_t header0 = '0;
@@ -174,7 +205,8 @@ module tb_fb_pack;
     length = payload.size();
     payload_beats = (length + 127) / 128;
     field_put(header0, 0, 16, 16'hFB5A);
-    field_put(header0, 16, 4, 1);
+    // a color packet is version 2 with its component and mode, a grayscale one keeps version 1
+    field_put(header0, 16, 4, (mode != 0) ? 2 : 1);
     field_put(header0, 20, 4, near);
     field_put(header0, 24, 16, frame);
     field_put(header0, 40, 12, line);
@@ -182,6 +214,11 @@ module tb_fb_pack;
     field_put(header0, 55, 1, raw);
     field_put(header0, 56, 1, band);
     field_put(header0, 57, 1, ctxrst);
+    if (mode != 0) begin
+      field_put(header0, 58, 2, comp);
+      field_put(header0, 60, 2, mode);
+      color_expected++;
+    end
     field_put(header0, 64, 13, length);
     field_put(header1, 0, 16, width);
     field_put(header1, 16, 16, height);
@@ -291,15 +328,17 @@ module tb_fb_pack;
       wait (reset_released);
       for (int index = 0; index < LINES; index++) begin
         automatic int epoch;
-        automatic int frame = index / HEIGHT;
-        automatic int line = index % HEIGHT;
+        automatic int frame = sched_frame[index];
+        automatic int line = sched_line[index];
+        automatic int comp = sched_comp[index];
+        automatic int mode = sched_mode[index];
         automatic int parity = frame & 1;
         automatic int bits = cfg_bits[parity];
         automatic int sw = cfg_width[parity] / LANES;
         automatic int budget = sw * bits;
         automatic int near = $urandom % 16;
         automatic bit band = (line % 4) == 0;
-        automatic bit ctxrst = band || chance(20);
+        automatic bit ctxrst;
         automatic int pixels[$];
         automatic bit coded_bits[$];
         automatic logic [TOKEN_W-1:0] token_values[$];
@@ -316,6 +355,8 @@ module tb_fb_pack;
         end
         epoch = reset_epoch;
         lane_index[lane] = index;
+        // a reset with a band, or after a raw component-line of this lane in coding order
+        ctxrst = band || lane_previous_raw[lane];
 
         // coded length: short, empty, exactly the raw size, or over it
         case (shape)
@@ -347,10 +388,12 @@ module tb_fb_pack;
         descriptor[SYM_BAND_BIT] = band;
         descriptor[SYM_CTXRST_BIT] = ctxrst;
         descriptor[SYM_P0_LSB+:16] = 16'(pixels[0]);
-        descriptor[SYM_LAST_BIT] = (line == HEIGHT - 1);
+        descriptor[SYM_LAST_BIT] = (line == HEIGHT - 1) && (mode == 0 || comp == 2);
+        descriptor[SYM_COMP_LSB+:COMP_W] = COMP_W'(comp);
+        descriptor[SYM_MODE_LSB+:MODE_W] = MODE_W'(mode);
         build_packet(lane, frame, line, near, band, ctxrst, pixels[0], coded_bits, pixels, bits,
                      cfg_width[parity], HEIGHT, cfg_t[parity][0], cfg_t[parity][1],
-                     cfg_t[parity][2]);
+                     cfg_t[parity][2], comp, mode);
 
         // claim a half, then send the line
         @(posedge clk);
@@ -404,6 +447,7 @@ module tb_fb_pack;
         if (line_bits[lane] !== ((coded_bits.size() > budget) ? budget : coded_bits.size())) begin
           fail("pack", $sformatf("lane %0d line %0d length %0d", lane, index, line_bits[lane]));
         end
+        lane_previous_raw[lane] = (coded_bits.size() > budget);
         if (line_raw[lane] !== (coded_bits.size() > budget)) begin
           fail("pack", $sformatf("lane %0d line %0d raw flag %0d", lane, index, line_raw[lane]));
         end
@@ -458,7 +502,10 @@ module tb_fb_pack;
           if (received[received.size()-1] !== {96'd0, crc_bytes(covered)}) begin
             fail("sink", $sformatf("packet %0d crc does not match its bytes", packets_seen));
           end
-          if (sink_lane == LANES - 1 && received[0][51:40] == HEIGHT - 1) frames_expected++;
+          // the frame ends with its last line, in a color frame with component 2 of it
+          if (sink_lane == LANES - 1 && received[0][51:40] == HEIGHT - 1 &&
+              (received[0][19:16] == 4'd1 || received[0][59:58] == 2'd2))
+            frames_expected++;
           received.delete();
           packets_sent_count[sink_lane]++;
           packets_seen++;
@@ -483,6 +530,7 @@ module tb_fb_pack;
   int restart_index = 0;
   int lane_index[LANES];
   int lane_epoch[LANES];
+  bit lane_previous_raw[LANES];
   int packets_dropped = 0;
   bit last_handshake = 1'b0;
 
@@ -616,12 +664,15 @@ module tb_fb_pack;
         fail("tb", $sformatf("lane %0d: %0d beats never sent", lane, expected_beats[lane].size()));
     end
     if (|pack_busy || txm_busy) fail("tb", "busy after the last packet");
-    if (raw_expected == 0 || exact_fit_lines == 0 || empty_lines == 0)
+    if (raw_expected == 0 || exact_fit_lines == 0 || empty_lines == 0 || color_expected == 0)
       fail("tb", "a line shape was not exercised");
+    if (frames_total < 2) fail("tb", $sformatf("only %0d frames ended", frames_total));
     report_result($sformatf(
-                  "%0d dropped in reset, %0d packets, %0d beats, %0d raw, %0d exact fit, %0d empty, %0d crc, burst %0d beats %0d gaps",
+                  "%0d dropped in reset, %0d packets (%0d color), %0d frames, %0d beats, %0d raw, %0d exact fit, %0d empty, %0d crc, burst %0d beats %0d gaps",
                   packets_dropped,
                   packets_seen,
+                  color_expected,
+                  frames_total,
                   beats_seen,
                   raw_expected,
                   exact_fit_lines,
