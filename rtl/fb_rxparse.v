@@ -2,7 +2,8 @@
 
 module fb_rxparse #(
     parameter integer LANES = 8,
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer COLOR = 1
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -75,6 +76,8 @@ module fb_rxparse #(
   reg [THRESH_W-1:0] t2_q;
   reg [THRESH_W-1:0] t3_q;
   reg [H1_P0_W-1:0] p0_q;
+  reg [COMP_W-1:0] comp_q;
+  reg [MODE_W-1:0] mode_q;
 
   // lanes
   wire [7:0] lane_full;
@@ -99,9 +102,26 @@ module fb_rxparse #(
   // header beat 0 checks
   wire [2:0] beat0_stripe = rx_tdata_i[H0_STRIPE_LSB+:3];
   wire [PKT_LEN_W-1:0] beat0_length = rx_tdata_i[H0_LEN_LSB+:PKT_LEN_W];
+  wire [H0_VERSION_W-1:0] beat0_version = rx_tdata_i[H0_VERSION_LSB+:H0_VERSION_W];
+  wire [COMP_W-1:0] beat0_comp = rx_tdata_i[H0_COMP_LSB+:H0_COMP_W];
+  wire [MODE_W-1:0] beat0_mode = rx_tdata_i[H0_MODE_LSB+:H0_MODE_W];
   wire beat0_stripe_ok;
+  wire beat0_color;
+  wire beat0_color_ok;
   wire beat0_ok = (rx_tdata_i[H0_SYNC_LSB+:H0_SYNC_W] == PKT_SYNC) &&
-                  (rx_tdata_i[H0_VERSION_LSB+:H0_VERSION_W] == PKT_VERSION) && beat0_stripe_ok;
+                  ((beat0_version == PKT_VERSION) || beat0_color_ok) && beat0_stripe_ok;
+
+  // color packets in a color build only; the fields are reserved in a grayscale packet
+  generate
+    if (COLOR != 0) begin : g_color
+      assign beat0_color = (beat0_version == PKT_VERSION_COLOR);
+      assign beat0_color_ok = beat0_color && (beat0_comp <= 2'd2) &&
+          ((beat0_mode == MODE_COMP3) || (beat0_mode == MODE_XFORM));
+    end else begin : g_gray
+      assign beat0_color = 1'b0;
+      assign beat0_color_ok = 1'b0;
+    end
+  endgenerate
 
   generate
     if (LANES == 8) begin : g_all_stripes
@@ -195,6 +215,8 @@ module fb_rxparse #(
       raw_q <= rx_tdata_i[H0_RAW_BIT];
       band_q <= rx_tdata_i[H0_BAND_BIT];
       ctxrst_q <= rx_tdata_i[H0_CTXRST_BIT];
+      comp_q <= beat0_color ? beat0_comp : {COMP_W{1'b0}};
+      mode_q <= beat0_color ? beat0_mode : MODE_GRAY;
       length_q <= beat0_length;
       payload_beats_q <= {1'b0, beat0_length[PKT_LEN_W-1:7]} + {6'd0, |beat0_length[6:0]};
     end
@@ -223,6 +245,8 @@ module fb_rxparse #(
   assign desc[PD_T2_LSB+:THRESH_W] = t2_q;
   assign desc[PD_T3_LSB+:THRESH_W] = t3_q;
   assign desc[PD_P0_LSB+:H1_P0_W] = p0_q;
+  assign desc[PD_COMP_LSB+:COMP_W] = comp_q;
+  assign desc[PD_MODE_LSB+:MODE_W] = mode_q;
 
   // lane stores
   genvar lane;
@@ -253,15 +277,18 @@ module fb_rxparse #(
     end
   endgenerate
 
-  // decoder frame start: a new frame number or geometry, or a line at or below the last one of its lane
+  // decoder frame start: a new frame number, geometry or mode, or a component-line at or before the
+  // last one of its lane in coding order
   reg dec_en_q;
   reg frame_seen_q;
   reg [FRAME_W-1:0] last_frame_q;
   reg [WIDTH_W-1:0] last_width_q;
   reg [HEIGHT_W-1:0] last_height_q;
   reg [BITS_W-1:0] last_bits_q;
+  reg [MODE_W-1:0] last_mode_q;
   reg [LANES-1:0] line_seen_q;
   reg [LANES*LINE_W-1:0] last_line_q;
+  reg [LANES*COMP_W-1:0] last_comp_q;
   reg frame_start_q;
   reg frame_parity_q;
   reg crc_error_q;
@@ -272,25 +299,32 @@ module fb_rxparse #(
   wire lane_line_seen = |(line_seen_q & lane_commit);
   // the stripe index has exactly as many values as there are lanes, and one lane needs none
   wire [LINE_W-1:0] lane_last_line;
+  wire [COMP_W-1:0] lane_last_comp;
   wire [LANES*LINE_W-1:0] last_line_next;
+  wire [LANES*COMP_W-1:0] last_comp_next;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_last_line_next
       assign last_line_next[lane*LINE_W+:LINE_W] = lane_commit[lane] ? line_q :
           last_line_q[lane*LINE_W+:LINE_W];
+      assign last_comp_next[lane*COMP_W+:COMP_W] = lane_commit[lane] ? comp_q :
+          last_comp_q[lane*COMP_W+:COMP_W];
     end
   endgenerate
 
   generate
     if (LANES > 1) begin : g_last_line
       assign lane_last_line = last_line_q[stripe_q[LANE_BITS-1:0]*LINE_W+:LINE_W];
+      assign lane_last_comp = last_comp_q[stripe_q[LANE_BITS-1:0]*COMP_W+:COMP_W];
     end else begin : g_last_line_one
       assign lane_last_line = last_line_q;
+      assign lane_last_comp = last_comp_q;
     end
   endgenerate
-  wire new_geometry = (width_q != last_width_q) || (height_q != last_height_q) || (bits_q != last_bits_q);
+  wire new_geometry = (width_q != last_width_q) || (height_q != last_height_q) || (bits_q != last_bits_q) ||
+                      (mode_q != last_mode_q);
   wire new_frame = !frame_seen_q || (frame_q != last_frame_q) || new_geometry ||
-                   (lane_line_seen && (line_q <= lane_last_line));
+                   (lane_line_seen && ({line_q, comp_q} <= {lane_last_line, lane_last_comp}));
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,8 +334,10 @@ module fb_rxparse #(
       last_width_q <= {WIDTH_W{1'b0}};
       last_height_q <= {HEIGHT_W{1'b0}};
       last_bits_q <= {BITS_W{1'b0}};
+      last_mode_q <= MODE_GRAY;
       line_seen_q <= {LANES{1'b0}};
       last_line_q <= {(LANES * LINE_W) {1'b0}};
+      last_comp_q <= {(LANES * COMP_W) {1'b0}};
       frame_start_q <= 1'b0;
       frame_parity_q <= 1'b0;
       crc_error_q <= 1'b0;
@@ -324,8 +360,10 @@ module fb_rxparse #(
         last_width_q  <= width_q;
         last_height_q <= height_q;
         last_bits_q   <= bits_q;
+        last_mode_q   <= mode_q;
         line_seen_q   <= new_frame ? lane_commit : (line_seen_q | lane_commit);
         last_line_q   <= last_line_next;
+        last_comp_q   <= last_comp_next;
       end
     end
   end

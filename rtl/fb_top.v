@@ -1,7 +1,8 @@
 module fb_top #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -365,7 +366,8 @@ module fb_top #(
 
   fb_rxparse #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_rxparse (
       .clk_i(clk_i),
       .rst_ni(rst_n),

@@ -1,6 +1,7 @@
 module fb_rxparse_chk #(
     parameter int LANES  = 8,
-    parameter int DESC_W = 142
+    parameter int DESC_W = 146,
+    parameter int COLOR  = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,10 +14,14 @@ module fb_rxparse_chk #(
     input logic [LANES-1:0] dln_pkt_release_i,
     input logic [LANES-1:0] dln_rd_en_i,
     input logic [LANES-1:0] lane_commit,
+    input logic [DESC_W-1:0] desc,
     input logic [LANES-1:0] lane_full,
     input logic evt_crc_err_o,
     input logic evt_hdr_err_o
 );
+
+  `include "fb_defs.vh"
+  `include "fb_pkt.vh"
 
   logic accept;
   assign accept = rx_tvalid_i && rx_tready_o;
@@ -52,6 +57,9 @@ module fb_rxparse_chk #(
   int beat;
   int payload_beats;
   logic header_sync;
+  logic [3:0] header_version;
+  logic [1:0] header_comp;
+  logic [1:0] header_mode;
 
   function automatic logic [31:0] crc_beat(input logic [31:0] value, input logic [127:0] data);
     for (int i = 0; i < 128; i++) begin
@@ -66,15 +74,33 @@ module fb_rxparse_chk #(
       beat <= 0;
       payload_beats <= 0;
       header_sync <= 1'b0;
+      header_version <= 4'd0;
+      header_comp <= 2'd0;
+      header_mode <= 2'd0;
     end else if (accept) begin
       if (|lane_commit) begin
         if (rx_tdata_i[31:0] !== ~crc) $error("%m: committed a packet with a bad CRC");
         if (beat != payload_beats + 2) $error("%m: committed a packet of the wrong length");
         if (!header_sync) $error("%m: committed a packet without its sync word");
+        // version 1 in every build, version 2 with COMP 0 to 2 and MODE 1 or 2 in a color build
+        if (header_version == 4'd2) begin
+          if (COLOR == 0) $error("%m: committed a color packet in a grayscale build");
+          if (header_comp > 2'd2 || header_mode == 2'd0 || header_mode == 2'd3)
+            $error("%m: committed a color packet with COMP %0d MODE %0d", header_comp, header_mode);
+          if (desc[PD_COMP_LSB+:2] !== header_comp || desc[PD_MODE_LSB+:2] !== header_mode)
+            $error("%m: descriptor COMP and MODE differ from the color header");
+        end else begin
+          if (header_version != 4'd1) $error("%m: committed a packet of version %0d", header_version);
+          if (desc[PD_COMP_LSB+:2] !== 2'd0 || desc[PD_MODE_LSB+:2] !== 2'd0)
+            $error("%m: grayscale packet with a descriptor COMP or MODE");
+        end
       end
       if (beat == 0) begin
         payload_beats <= (rx_tdata_i[76:64] + 127) / 128;
         header_sync   <= (rx_tdata_i[15:0] == 16'hFB5A);
+        header_version <= rx_tdata_i[19:16];
+        header_comp <= rx_tdata_i[59:58];
+        header_mode <= rx_tdata_i[61:60];
       end
       crc  <= rx_tlast_i ? 32'hFFFFFFFF : crc_beat(crc, rx_tdata_i);
       beat <= rx_tlast_i ? 0 : beat + 1;
@@ -139,7 +165,8 @@ endmodule
 
 bind fb_rxparse fb_rxparse_chk #(
     .LANES (LANES),
-    .DESC_W($bits(rxp_pkt_desc_o) / LANES)
+    .DESC_W($bits(rxp_pkt_desc_o) / LANES),
+    .COLOR (COLOR)
 ) u_rxparse_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -152,6 +179,7 @@ bind fb_rxparse fb_rxparse_chk #(
     .dln_pkt_release_i(dln_pkt_release_i),
     .dln_rd_en_i(dln_rd_en_i),
     .lane_commit(lane_commit),
+    .desc(desc),
     .lane_full(lane_full[LANES-1:0]),
     .evt_crc_err_o(evt_crc_err_o),
     .evt_hdr_err_o(evt_hdr_err_o)

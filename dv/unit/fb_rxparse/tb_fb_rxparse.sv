@@ -1,6 +1,7 @@
 module tb_fb_rxparse #(
     parameter int LANES = 8,
     parameter int MAX_BITS = 16,
+    parameter int COLOR = 1,
     parameter int PACKETS = 600
 );
 
@@ -34,7 +35,8 @@ module tb_fb_rxparse #(
 
   fb_rxparse #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -76,6 +78,7 @@ module tb_fb_rxparse #(
     logic [PKT_DESC_W-1:0] desc;
     int stripe;
     int outcome;
+    bit refused;
     logic [3:0] near;
   } packet_t;
 
@@ -116,6 +119,8 @@ module tb_fb_rxparse #(
     F_HEADER_LAST,
     F_FIRST_LAST,
     F_BAD_AND_CRC,
+    F_COMP,
+    F_MODE,
     F_COUNT
   } fault_t;
 
@@ -124,6 +129,9 @@ module tb_fb_rxparse #(
   int geometry_stripe = 0;
   int geometry_bits = 0;
   int geometry_height = 0;
+  int geometry_mode = 0;
+  int color_refused = 0;
+  int color_commits = 0;
 
   function automatic packet_t make_packet(input fault_t fault, input bit enabled);
     packet_t p;
@@ -141,6 +149,8 @@ module tb_fb_rxparse #(
     beat_t beat;
     logic [31:0] crc;
     logic [3:0] near_value;
+    int comp;
+    int mode;
 
     // the geometry holds for a while, and now and then changes under the same frame number
     if (geometry_bits == 0 || $urandom_range(63, 0) == 0) begin
@@ -148,15 +158,28 @@ module tb_fb_rxparse #(
       if ($urandom_range(3, 0) == 0) geometry_stripe = 8 * $urandom_range(4, 1);
       geometry_bits   = $urandom_range(MAX_BITS, 8);
       geometry_height = $urandom_range(4095, 8);
+      // a grayscale build sees fewer color packets, so that its other checks keep their share
+      geometry_mode   = ($urandom_range(COLOR ? 1 : 3, 0) != 0) ? 0 : $urandom_range(2, 1);
     end
+    // the mode alone changes now and then
+    if ($urandom_range(63, 0) == 0) geometry_mode = (geometry_mode + $urandom_range(2, 1)) % 3;
+    if (COLOR == 0 && geometry_mode != 0 && $urandom_range(15, 0) == 0) geometry_mode = 0;
+    mode = geometry_mode;
     sw = geometry_stripe;
     w = sw * LANES;
     b = geometry_bits;
     h = geometry_height;
     stripe = $urandom_range(LANES - 1, 0);
-    // now and then a lane repeats its last line, as a restarted encoder can
+    // now and then a lane repeats its last line, or in color its last component-line, as a
+    // restarted encoder can; in color the count runs over component-lines in coding order
     if ($urandom_range(31, 0) == 0 && line_number[stripe] > 0) line_number[stripe] -= 1;
-    line = line_number[stripe] % h;
+    if (mode != 0) begin
+      line = (line_number[stripe] / 3) % h;
+      comp = line_number[stripe] % 3;
+    end else begin
+      line = line_number[stripe] % h;
+      comp = 0;
+    end
     line_number[stripe] += 1;
     raw = ($urandom_range(3, 0) == 0);
     length = raw ? sw * b : $urandom_range(sw * b, 0);
@@ -174,6 +197,14 @@ module tb_fb_rxparse #(
     h0[55] = raw;
     h0[56] = $urandom;
     h0[57] = $urandom;
+    if (mode != 0) begin
+      h0[19:16] = 4'd2;
+      h0[59:58] = 2'(comp);
+      h0[61:60] = 2'(mode);
+    end else if ($urandom_range(3, 0) == 0) begin
+      // reserved in a grayscale packet and ignored
+      h0[61:58] = 4'($urandom);
+    end
     h1 = '0;
     h1[12:0] = 13'(w);
     h1[27:16] = 12'(h);
@@ -192,7 +223,19 @@ module tb_fb_rxparse #(
         p.outcome = HEADER_ERROR;
       end
       F_VERSION: begin
-        h0[19:16] = 4'($urandom_range(15, 2));
+        h0[19:16] = 4'($urandom_range(15, 3));
+        p.outcome = HEADER_ERROR;
+      end
+      F_COMP: begin
+        h0[19:16] = 4'd2;
+        h0[59:58] = 2'd3;
+        h0[61:60] = 2'($urandom_range(2, 1));
+        p.outcome = HEADER_ERROR;
+      end
+      F_MODE: begin
+        h0[19:16] = 4'd2;
+        h0[59:58] = 2'($urandom_range(2, 0));
+        h0[61:60] = $urandom_range(1, 0) ? 2'd3 : 2'd0;
         p.outcome = HEADER_ERROR;
       end
       F_STRIPE: begin
@@ -316,6 +359,13 @@ module tb_fb_rxparse #(
     endcase
     while (p.beats.size() > p.last_at + 1) void'(p.beats.pop_back());
 
+    // a color packet is a bad header in a grayscale build
+    p.refused = 1'b0;
+    if (p.beats[0][19:16] == 4'd2 && COLOR == 0 && p.outcome != -1) begin
+      p.refused = (p.outcome != HEADER_ERROR);
+      p.outcome = HEADER_ERROR;
+    end
+
     p.stripe = p.beats[0][54:52];
     p.near = p.beats[0][23:20];
     p.desc = '0;
@@ -333,6 +383,10 @@ module tb_fb_rxparse #(
     p.desc[PD_T2_LSB+:16] = h1[79:64];
     p.desc[PD_T3_LSB+:16] = h1[95:80];
     p.desc[PD_P0_LSB+:16] = h1[111:96];
+    if (p.beats[0][19:16] == 4'd2) begin
+      p.desc[PD_COMP_LSB+:2] = p.beats[0][59:58];
+      p.desc[PD_MODE_LSB+:2] = p.beats[0][61:60];
+    end
     if (!enabled) p.outcome = DROPPED;
     return p;
   endfunction
@@ -349,23 +403,35 @@ module tb_fb_rxparse #(
   int near_pulses = 0;
   logic [3:0] expected_near[$];
 
-  // the decoder frame start rule: a new frame number or geometry, or a line at or below its lane's last line
+  // the decoder frame start rule: a new frame number, geometry or mode, or a component-line at or before
+  // its lane's last one in coding order (a grayscale packet is component 0 of mode 0)
   bit frame_seen = 0;
   int last_frame;
-  logic [36:0] last_geometry;
+  logic [38:0] last_geometry;
   bit line_seen[LANES];
   int last_line[LANES];
+  int last_comp[LANES];
 
   task automatic expect_commit(input packet_t p);
     bit new_frame;
     int frame;
     int line;
-    logic [36:0] geometry;
+    int comp;
+    logic [1:0] mode;
+    logic [38:0] geometry;
     frame = p.beats[0][39:24];
     line = p.beats[0][51:40];
-    geometry = {p.beats[1][36:32], p.beats[1][27:16], 7'd0, p.beats[1][12:0]};
+    comp = 0;
+    mode = 2'd0;
+    if (p.beats[0][19:16] == 4'd2) begin
+      comp = p.beats[0][59:58];
+      mode = p.beats[0][61:60];
+      color_commits++;
+    end
+    geometry = {mode, p.beats[1][36:32], p.beats[1][27:16], 7'd0, p.beats[1][12:0]};
     new_frame = !frame_seen || frame != last_frame || geometry != last_geometry ||
-        (line_seen[p.stripe] && line <= last_line[p.stripe]);
+        (line_seen[p.stripe] && (line < last_line[p.stripe] ||
+        (line == last_line[p.stripe] && comp <= last_comp[p.stripe])));
     if (new_frame) begin
       for (int l = 0; l < LANES; l++) line_seen[l] = 0;
       expected_starts.push_back(frame[0]);
@@ -375,6 +441,7 @@ module tb_fb_rxparse #(
     last_geometry = geometry;
     line_seen[p.stripe] = 1;
     last_line[p.stripe] = line;
+    last_comp[p.stripe] = comp;
     expected_lane[p.stripe].push_back(p);
     expected_near.push_back(p.near);
     commits++;
@@ -512,7 +579,10 @@ module tb_fb_rxparse #(
       case (p.outcome)
         COMMIT: expect_commit(p);
         CRC_ERROR: expected_crc_errors++;
-        HEADER_ERROR: expected_header_errors++;
+        HEADER_ERROR: begin
+          expected_header_errors++;
+          if (p.refused) color_refused++;
+        end
         DROPPED: ;
         default: begin
           // a flipped header bit: the outcome depends on which field it hit, so it is not counted
@@ -553,7 +623,7 @@ module tb_fb_rxparse #(
     @(negedge clk);
     if (tready !== 1'b0 || pkt_valid !== '0 || busy !== 1'b0) fail("receive side idle in reset");
     @(negedge clk);
-    p = make_packet(F_NONE, 1'b1);
+    do p = make_packet(F_NONE, 1'b1); while (p.outcome != COMMIT);
     expect_commit(p);
     rst_n = 1'b1;
     send(p, 0, 1'b1);
@@ -615,7 +685,7 @@ module tb_fb_rxparse #(
       if (expected_lane[l].size() != 0)
         fail($sformatf("lane %0d: %0d packets never committed", l, expected_lane[l].size()));
     end
-    if (commits < PACKETS / 3 || expected_crc_errors < 20 || expected_header_errors < 30 || stall_cycles == 0)
+    if (commits < PACKETS / 4 || expected_crc_errors < 20 || expected_header_errors < 30 || stall_cycles == 0)
       fail($sformatf(
            "too little coverage: %0d commits, %0d CRC, %0d header errors, %0d stall cycles",
            commits,
@@ -623,12 +693,18 @@ module tb_fb_rxparse #(
            expected_header_errors,
            stall_cycles
            ));
+    if ((COLOR != 0 && color_commits < 50) || (COLOR == 0 && (color_commits != 0 || color_refused < 50)))
+      fail($sformatf("too little color coverage: %0d color commits, %0d refused", color_commits,
+                     color_refused));
     if (errors == 0)
       $display(
-          "PASS tb_fb_rxparse: %0d commits, %0d CRC errors, %0d header errors, %0d frame starts, %0d stall cycles",
+          "PASS tb_fb_rxparse COLOR=%0d: %0d commits (%0d color), %0d CRC errors, %0d header errors (%0d color refused), %0d frame starts, %0d stall cycles",
+          COLOR,
           commits,
+          color_commits,
           expected_crc_errors,
           expected_header_errors,
+          color_refused,
           seen_starts,
           stall_cycles
       );
