@@ -95,6 +95,101 @@ module fb_txmux_fv_chk #(
       !after_reset && tx_tready_i && pack_tx_tvalid_i[in_lane] |-> txm_tx_tready_o[in_lane])
   else $error("txmux: lane %0d waits on a ready link", in_lane);
 
+  // packet order read from header beat 0: all lanes of a round carry one (frame, line, component),
+  // and a round follows the last in coding order, or starts line 0 after a frame end
+  logic round_known;
+  logic round_end;
+  logic [15:0] round_frame;
+  logic [11:0] round_line;
+  logic [1:0] round_comp;
+  logic [1:0] round_mode;
+  logic packet_head;
+  logic header_color;
+  logic [15:0] header_frame;
+  logic [11:0] header_line;
+  logic [2:0] header_stripe;
+  logic [1:0] header_comp;
+  logic [1:0] header_mode;
+  logic [11:0] next_line;
+  logic [1:0] next_comp;
+  logic header_in_order;
+
+  assign packet_head   = out_take && !packet_open && tx_tdata_o[15:0] == 16'hFB5A;
+  assign header_color  = tx_tdata_o[19:16] == 4'd2;
+  assign header_frame  = tx_tdata_o[39:24];
+  assign header_line   = tx_tdata_o[51:40];
+  assign header_stripe = tx_tdata_o[54:52];
+  assign header_comp   = header_color ? tx_tdata_o[59:58] : 2'd0;
+  assign header_mode   = header_color ? tx_tdata_o[61:60] : 2'd0;
+
+  always_comb begin
+    if (round_mode != 2'd0 && round_comp != 2'd2) begin
+      next_line = round_line;
+      next_comp = round_comp + 2'd1;
+    end else begin
+      next_line = round_line + 12'd1;
+      next_comp = 2'd0;
+    end
+    if (out_lane != '0) begin
+      header_in_order = header_frame == round_frame && header_line == round_line &&
+          header_comp == round_comp && header_mode == round_mode;
+    end else if (!round_known) begin
+      header_in_order = 1'b1;
+    end else if (round_end) begin
+      header_in_order = header_line == 12'd0 && header_comp == 2'd0;
+    end else begin
+      header_in_order = header_frame == round_frame && header_mode == round_mode &&
+          header_line == next_line && header_comp == next_comp;
+    end
+    header_in_order = header_in_order && int'(header_stripe) == int'(out_lane);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_known <= 1'b0;
+      round_end   <= 1'b0;
+      round_frame <= '0;
+      round_line  <= '0;
+      round_comp  <= '0;
+      round_mode  <= '0;
+    end else begin
+      if (packet_head && out_lane == '0) begin
+        round_known <= 1'b1;
+        round_end   <= 1'b0;
+        round_frame <= header_frame;
+        round_line  <= header_line;
+        round_comp  <= header_comp;
+        round_mode  <= header_mode;
+      end
+      if (out_frame) round_end <= 1'b1;
+    end
+  end
+
+  a_packet_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) packet_head |-> header_in_order)
+  else
+    $error(
+        "txmux: packet line %0d component %0d stripe %0d out of order",
+        $sampled(
+            header_line
+        ),
+        $sampled(
+            header_comp
+        ),
+        $sampled(
+            header_stripe
+        )
+    );
+
+  // a frame ends with the last component of a line
+  a_frame_end_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_frame |-> round_comp == ((round_mode != 2'd0) ? 2'd2 : 2'd0))
+  else $error("txmux: frame end after component %0d", $sampled(round_comp));
+
+  c_color_round :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) packet_head && header_color && header_comp == 2'd2 &&
+                  out_lane == LANE_W'(LANES - 1));
+
   a_line_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_last |=> evt_enc_line_o)
   else $error("txmux: no line event after a last beat");

@@ -46,7 +46,15 @@ module tb_fb_txmux_fv;
       .txm_busy_o(busy)
   );
 
-  // lane sources: packets of 1 to 8 beats, offered after a random pause and then without gaps
+  // lane sources: packets of 1 to 8 beats, offered after a random pause and then without gaps, each
+  // lane in coding order through frames of random mode and height; beat 0 is a packet header
+  localparam int FRAMES = 4096;
+  int frame_mode[FRAMES];
+  int frame_height[FRAMES];
+  int lane_frame[LANES];
+  int lane_line[LANES];
+  int lane_comp[LANES];
+  int color_packets;
   int beats_left[LANES];
   int pause[LANES];
   int beats_in;
@@ -57,6 +65,39 @@ module tb_fb_txmux_fv;
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
+  function automatic logic [127:0] header_beat(input int lane);
+    logic [127:0] beat = random_beat();
+    int mode = frame_mode[lane_frame[lane]];
+    beat[15:0] = 16'hFB5A;
+    beat[19:16] = (mode != 0) ? 4'd2 : 4'd1;
+    beat[39:24] = 16'(lane_frame[lane]);
+    beat[51:40] = 12'(lane_line[lane]);
+    beat[54:52] = 3'(lane);
+    beat[59:58] = 2'(lane_comp[lane]);
+    beat[61:60] = 2'(mode);
+    return beat;
+  endfunction
+
+  // the next component-line of a lane, and whether the current one ends its frame
+  function automatic bit frame_ends(input int lane);
+    return lane_line[lane] == frame_height[lane_frame[lane]] - 1 &&
+        lane_comp[lane] == ((frame_mode[lane_frame[lane]] != 0) ? 2 : 0);
+  endfunction
+
+  task automatic advance(input int lane);
+    if (frame_mode[lane_frame[lane]] != 0) color_packets++;
+    if (frame_mode[lane_frame[lane]] != 0 && lane_comp[lane] < 2) begin
+      lane_comp[lane]++;
+    end else begin
+      lane_comp[lane] = 0;
+      lane_line[lane]++;
+      if (lane_line[lane] == frame_height[lane_frame[lane]]) begin
+        lane_line[lane]  = 0;
+        lane_frame[lane] = (lane_frame[lane] + 1) % FRAMES;
+      end
+    end
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid <= '0;
@@ -66,6 +107,9 @@ module tb_fb_txmux_fv;
       for (int lane = 0; lane < LANES; lane++) begin
         beats_left[lane] = 0;
         pause[lane] = 0;
+        lane_frame[lane] = 0;
+        lane_line[lane] = 0;
+        lane_comp[lane] = 0;
       end
     end else begin
       if (tx_valid && tx_ready) beats_out++;
@@ -75,6 +119,7 @@ module tb_fb_txmux_fv;
           beats_left[lane]--;
           if (beats_left[lane] == 0) begin
             lane_valid[lane] <= 1'b0;
+            advance(lane);
             pause[lane] = ($urandom_range(3) == 0) ? $urandom_range(20) : 0;
           end else begin
             lane_data[lane*128+:128] <= random_beat();
@@ -84,8 +129,8 @@ module tb_fb_txmux_fv;
           if (pause[lane] == 0) begin
             beats_left[lane] = 1 + $urandom_range(7);
             lane_valid[lane] <= 1'b1;
-            lane_frame_end[lane] <= $urandom_range(3) == 0;
-            lane_data[lane*128+:128] <= random_beat();
+            lane_frame_end[lane] <= frame_ends(lane);
+            lane_data[lane*128+:128] <= header_beat(lane);
             lane_last[lane] <= beats_left[lane] == 1;
           end else begin
             pause[lane]--;
@@ -108,7 +153,12 @@ module tb_fb_txmux_fv;
     int errors_before;
     beats_in = 0;
     beats_out = 0;
+    color_packets = 0;
     ready_percent = 70;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      frame_mode[frame]   = $urandom_range(2);
+      frame_height[frame] = 1 + $urandom_range(3);
+    end
     restart();
     repeat (CYCLES / 2) @(posedge clk);
 
@@ -126,6 +176,10 @@ module tb_fb_txmux_fv;
     errors_before = 0;
     if (beats_in < 1000) begin
       $error("txmux: only %0d beats went through", beats_in);
+      errors_before++;
+    end
+    if (color_packets < 100) begin
+      $error("txmux: only %0d color packets", color_packets);
       errors_before++;
     end
     if (beats_out + 1 < beats_in) begin
