@@ -90,14 +90,15 @@ module fb_rxparse_chk #(
           if (desc[PD_COMP_LSB+:2] !== header_comp || desc[PD_MODE_LSB+:2] !== header_mode)
             $error("%m: descriptor COMP and MODE differ from the color header");
         end else begin
-          if (header_version != 4'd1) $error("%m: committed a packet of version %0d", header_version);
+          if (header_version != 4'd1)
+            $error("%m: committed a packet of version %0d", header_version);
           if (desc[PD_COMP_LSB+:2] !== 2'd0 || desc[PD_MODE_LSB+:2] !== 2'd0)
             $error("%m: grayscale packet with a descriptor COMP or MODE");
         end
       end
       if (beat == 0) begin
         payload_beats <= (rx_tdata_i[76:64] + 127) / 128;
-        header_sync   <= (rx_tdata_i[15:0] == 16'hFB5A);
+        header_sync <= (rx_tdata_i[15:0] == 16'hFB5A);
         header_version <= rx_tdata_i[19:16];
         header_comp <= rx_tdata_i[59:58];
         header_mode <= rx_tdata_i[61:60];

@@ -165,9 +165,9 @@ module tb_fb_pack;
     automatic int comp = 0;
     for (int index = 0; index < LINES; index++) begin
       sched_frame[index] = frame;
-      sched_line[index] = line;
-      sched_comp[index] = comp;
-      sched_mode[index] = frame % 3;
+      sched_line[index]  = line;
+      sched_comp[index]  = comp;
+      sched_mode[index]  = frame % 3;
       if (frame % 3 != 0 && comp < 2) begin
         comp++;
       end else begin
@@ -181,11 +181,11 @@ module tb_fb_pack;
     end
   end
 
-  task automatic build_packet(
-      input int lane, input int frame, input int line, input int near, input bit band,
-      input bit ctxrst, input int p0, input bit coded_bits[$], input int pixels[$], input int bits,
-      input int width, input int height, input int t1, input int t2, input int t3, input int comp,
-      input int mode);
+  task automatic build_packet(input int lane, input int frame, input int line, input int near,
+                              input bit band, input bit ctxrst, input int p0,
+                              input bit coded_bits[$], input int pixels[$], input int bits,
+                              input int width, input int height, input int t1, input int t2,
+                              input int t3, input int comp, input int mode);
     bit payload[$];
     beat_t beats[$];
     beat_t header0 = '0;

@@ -420,9 +420,9 @@ module tb_fb_rxparse #(
     logic [1:0] mode;
     logic [38:0] geometry;
     frame = p.beats[0][39:24];
-    line = p.beats[0][51:40];
-    comp = 0;
-    mode = 2'd0;
+    line  = p.beats[0][51:40];
+    comp  = 0;
+    mode  = 2'd0;
     if (p.beats[0][19:16] == 4'd2) begin
       comp = p.beats[0][59:58];
       mode = p.beats[0][61:60];
@@ -694,8 +694,9 @@ module tb_fb_rxparse #(
            stall_cycles
            ));
     if ((COLOR != 0 && color_commits < 50) || (COLOR == 0 && (color_commits != 0 || color_refused < 50)))
-      fail($sformatf("too little color coverage: %0d color commits, %0d refused", color_commits,
-                     color_refused));
+      fail($sformatf(
+           "too little color coverage: %0d color commits, %0d refused", color_commits, color_refused
+           ));
     if (errors == 0)
       $display(
           "PASS tb_fb_rxparse COLOR=%0d: %0d commits (%0d color), %0d CRC errors, %0d header errors (%0d color refused), %0d frame starts, %0d stall cycles",
