@@ -73,6 +73,18 @@ module fb_genc_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       genc_tok_valid_o |-> genc_tok_type_o <= SYM_END_INTERRUPT);
 
+  // a line token names a grayscale line, or component 0 to 2 of a color line
+  logic [1:0] line_comp;
+  logic [1:0] line_mode;
+
+  assign line_comp = genc_tok_line_o[SYM_COMP_LSB+:2];
+  assign line_mode = genc_tok_line_o[SYM_MODE_LSB+:2];
+
+  a_line_comp_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      genc_tok_valid_o && genc_tok_type_o == SYM_LINE |->
+      (line_mode == 2'd0 && line_comp == 2'd0) || ((line_mode == 2'd1 || line_mode == 2'd2) && line_comp <= 2'd2));
+
   a_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) genc_tok_valid_o |-> genc_busy_o);
 
