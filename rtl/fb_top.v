@@ -373,7 +373,8 @@ module fb_top #(
 
   fb_rxparse #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_rxparse (
       .clk_i(clk_i),
       .rst_ni(rst_n),
