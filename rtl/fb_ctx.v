@@ -1,7 +1,8 @@
 module fb_ctx #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -10,12 +11,17 @@ module fb_ctx #(
     lb_line_frame_i,
     lb_line_num_i,
     lb_line_last_i,
+    lb_line_comp_i,
     lb_line_start_o,
+    lb_line_xform_o,
+    lb_line_start_comp_o,
     lb_line_words_o,
     lb_word_valid_i,
     lb_word_ready_o,
     lb_word_src_i,
     lb_word_above_i,
+    lb_word_cur0_i,
+    lb_word_above0_i,
     lb_word_last_i,
     lb_wr_en_o,
     lb_wr_word_o,
@@ -59,12 +65,17 @@ module fb_ctx #(
   input wire [FRAME_W-1:0] lb_line_frame_i;
   input wire [LINE_W-1:0] lb_line_num_i;
   input wire lb_line_last_i;
+  input wire [COMP_W-1:0] lb_line_comp_i;
   output reg lb_line_start_o;
+  output reg lb_line_xform_o;
+  output reg [COMP_W-1:0] lb_line_start_comp_o;
   output reg [WORDS_W-1:0] lb_line_words_o;
   input wire lb_word_valid_i;
   output wire lb_word_ready_o;
   input wire [WORD_W-1:0] lb_word_src_i;
   input wire [WORD_W-1:0] lb_word_above_i;
+  input wire [WORD_W-1:0] lb_word_cur0_i;
+  input wire [WORD_W-1:0] lb_word_above0_i;
   input wire lb_word_last_i;
   output reg lb_wr_en_o;
   output reg [WORD_ADDR_W-1:0] lb_wr_word_o;
@@ -109,6 +120,8 @@ module fb_ctx #(
   wire [WORDS_W-1:0] line_words;
   wire [NEAR_W-1:0] line_near;
   wire line_band;
+  wire [COMP_W-1:0] line_comp;
+  wire line_xform;
   wire [PX_W-1:0] line_p0;
   wire [THRESH_W-1:0] line_t1;
   wire [THRESH_W-1:0] line_t2;
@@ -132,7 +145,8 @@ module fb_ctx #(
   fb_ctx_seq #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -141,7 +155,10 @@ module fb_ctx #(
       .lb_line_frame_i(lb_line_frame_i),
       .lb_line_num_i(lb_line_num_i),
       .lb_line_last_i(lb_line_last_i),
+      .lb_line_comp_i(lb_line_comp_i),
       .lb_line_start_o(lb_line_start_o),
+      .lb_line_xform_o(lb_line_xform_o),
+      .lb_line_start_comp_o(lb_line_start_comp_o),
       .lb_line_words_o(lb_line_words_o),
       .lb_line_done_o(lb_line_done_o),
       .pack_half_free_i(pack_half_free_i),
@@ -166,6 +183,8 @@ module fb_ctx #(
       .words_o(line_words),
       .near_o(line_near),
       .band_o(line_band),
+      .comp_o(line_comp),
+      .xform_o(line_xform),
       .p0_o(line_p0),
       .t1_o(line_t1),
       .t2_o(line_t2),
@@ -201,6 +220,8 @@ module fb_ctx #(
   wire [RUN_INDEX_W-1:0] run_index;
   wire run_index_wr_en;
   wire [RUN_INDEX_W-1:0] run_index_wr;
+  wire run_swap;
+  wire [RUN_INDEX_W-1:0] run_swap_index;
 
   fb_ctxmem #(
       .MAX_BITS(MAX_BITS)
@@ -226,9 +247,62 @@ module fb_ctx #(
       .ri_wr_n_i(ri_wr_n),
       .ri_wr_nn_i(ri_wr_nn),
       .run_index_o(run_index),
-      .run_index_wr_en_i(run_index_wr_en),
-      .run_index_i(run_index_wr)
+      .run_index_wr_en_i(run_index_wr_en || run_swap),
+      .run_index_i(run_swap ? run_swap_index : run_index_wr)
   );
+
+  // RUNindex of each component: the store holds the current component's, the other two wait
+  // here and are swapped in after a line of another component starts, before its first run
+
+  generate
+    if (COLOR != 0) begin : g_run_saved
+      reg [RUN_INDEX_W-1:0] saved_q[0:COMPONENTS-1];
+      reg [COMP_W-1:0] owner_q;
+      reg started_q;
+      reg swap_q;
+      integer comp_index;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          for (comp_index = 0; comp_index < COMPONENTS; comp_index = comp_index + 1) begin
+            saved_q[comp_index] <= {RUN_INDEX_W{1'b0}};
+          end
+          owner_q <= {COMP_W{1'b0}};
+          started_q <= 1'b0;
+          swap_q <= 1'b0;
+        end else begin
+          started_q <= line_start;
+          swap_q <= 1'b0;
+          if (started_q && (line_comp != owner_q)) begin
+            for (comp_index = 0; comp_index < COMPONENTS; comp_index = comp_index + 1) begin
+              if (owner_q == comp_index[COMP_W-1:0]) begin
+                saved_q[comp_index] <= run_index;
+              end
+            end
+            owner_q <= line_comp;
+            swap_q <= 1'b1;
+          end
+          // a clear resets every component's RUNindex
+          if (ctx_clear) begin
+            for (comp_index = 0; comp_index < COMPONENTS; comp_index = comp_index + 1) begin
+              saved_q[comp_index] <= {RUN_INDEX_W{1'b0}};
+            end
+          end
+        end
+      end
+
+      assign run_swap = swap_q;
+      assign run_swap_index = (owner_q == 2'd1) ? saved_q[1] :
+          ((owner_q == 2'd2) ? saved_q[2] : saved_q[0]);
+    end else begin : g_run_single
+      assign run_swap = 1'b0;
+      assign run_swap_index = {RUN_INDEX_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire comp_unused;
+      assign comp_unused = ^line_comp;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // pixel window and walker
   wire issue;
@@ -550,5 +624,11 @@ module fb_ctx #(
   assign ctx_px_count_o = px_count_q;
   assign ctx_px_data_o = px_data_q;
   assign ctx_busy_o = seq_busy || sym_valid_q || px_valid_q;
+
+  // component 0's rows serve the transform
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire xform_unused;
+  assign xform_unused = ^{line_xform, lb_word_cur0_i, lb_word_above0_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,7 +1,8 @@
 module fb_ctx_seq #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -10,7 +11,10 @@ module fb_ctx_seq #(
     lb_line_frame_i,
     lb_line_num_i,
     lb_line_last_i,
+    lb_line_comp_i,
     lb_line_start_o,
+    lb_line_xform_o,
+    lb_line_start_comp_o,
     lb_line_words_o,
     lb_line_done_o,
     pack_half_free_i,
@@ -35,6 +39,8 @@ module fb_ctx_seq #(
     words_o,
     near_o,
     band_o,
+    comp_o,
+    xform_o,
     p0_o,
     t1_o,
     t2_o,
@@ -75,7 +81,10 @@ module fb_ctx_seq #(
   input wire [FRAME_W-1:0] lb_line_frame_i;
   input wire [LINE_W-1:0] lb_line_num_i;
   input wire lb_line_last_i;
+  input wire [COMP_W-1:0] lb_line_comp_i;
   output reg lb_line_start_o;
+  output reg lb_line_xform_o;
+  output reg [COMP_W-1:0] lb_line_start_comp_o;
   output reg [WORDS_W-1:0] lb_line_words_o;
   output reg lb_line_done_o;
   input wire pack_half_free_i;
@@ -100,6 +109,8 @@ module fb_ctx_seq #(
   output wire [WORDS_W-1:0] words_o;
   output wire [NEAR_W-1:0] near_o;
   output wire band_o;
+  output wire [COMP_W-1:0] comp_o;
+  output wire xform_o;
   output wire [PX_W-1:0] p0_o;
   output wire [THRESH_W-1:0] t1_o;
   output wire [THRESH_W-1:0] t2_o;
@@ -114,6 +125,10 @@ module fb_ctx_seq #(
   output wire [BITS_W-1:0] clear_bits_o;
   output wire [NEAR_W-1:0] clear_near_o;
   output wire busy_o;
+
+  // component and mode of a color line in the line symbol's spare bits
+  localparam integer LINE_COMP_LSB = SYM_LAST_BIT + 1;
+  localparam integer LINE_MODE_LSB = LINE_COMP_LSB + COMP_W;
 
   localparam [2:0] SEQ_IDLE = 3'd0;
   localparam [2:0] SEQ_HEAD = 3'd1;
@@ -137,6 +152,24 @@ module fb_ctx_seq #(
   assign cfg_t2 = cfg_now[EC_T2_LSB+:THRESH_W];
   assign cfg_t3 = cfg_now[EC_T3_LSB+:THRESH_W];
   assign cfg_restart = cfg_now[EC_RESTART_LSB+:RESTART_W];
+
+  // the mode field exists once the configuration copy carries it
+  wire [MODE_W-1:0] cfg_mode;
+  wire [COMP_W-1:0] line_comp;
+
+  generate
+    if ((COLOR != 0) && (ENC_CFG_W >= EC_MODE_LSB + MODE_W)) begin : g_mode
+      assign cfg_mode  = cfg_now[EC_MODE_LSB+:MODE_W];
+      assign line_comp = (cfg_mode == MODE_GRAY) ? {COMP_W{1'b0}} : lb_line_comp_i;
+    end else begin : g_gray
+      assign cfg_mode  = MODE_GRAY;
+      assign line_comp = {COMP_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire comp_unused;
+      assign comp_unused = ^lb_line_comp_i;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // default thresholds: FACTOR = (min(MAXVAL, 4095) + 128) >> 8, then FACTOR + 2, 4 FACTOR + 3
   // and 17 FACTOR + 4
@@ -168,6 +201,8 @@ module fb_ctx_seq #(
   reg [LINE_W-1:0] line_q;
   reg last_line_q;
   reg band_q;
+  reg [COMP_W-1:0] comp_q;
+  reg [MODE_W-1:0] mode_q;
   reg ctx_reset_q;
   reg [NEAR_W-1:0] near_q;
   reg [BITS_W-1:0] bits_q;
@@ -185,15 +220,20 @@ module fb_ctx_seq #(
   wire raw_now;
   wire head_symbol;
   wire eol_symbol;
+  wire first_comp;
+  wire line_band;
 
   // the next line starts while the packer still decides on the last one; only its line symbol
   // and its first context read wait for the result
-  assign near_ready = near_valid_q || (rate_near_req_o && rate_near_ack_i);
-  assign near_now = near_valid_q ? near_next_q : rate_near_i;
+  // components 1 and 2 of a stripe-line keep the NEAR and band of its component 0
+  assign first_comp = (line_comp == {COMP_W{1'b0}});
+  assign near_ready = !first_comp || near_valid_q || (rate_near_req_o && rate_near_ack_i);
+  assign near_now = !first_comp ? near_q : (near_valid_q ? near_next_q : rate_near_i);
   assign raw_now = pack_line_done_i && pack_line_raw_i;
   assign line_start = (seq_q == SEQ_IDLE) && lb_line_valid_i && near_ready && pack_half_free_i;
-  assign band_now = (lb_line_num_i == {LINE_W{1'b0}}) ||
+  assign line_band = (lb_line_num_i == {LINE_W{1'b0}}) ||
       ((cfg_restart != {RESTART_W{1'b0}}) && (band_lines_q >= cfg_restart));
+  assign band_now = first_comp ? line_band : band_q;
   assign stripe_width = cfg_width >> LANE_SHIFT;
   assign head_symbol = (seq_q == SEQ_HEAD) && window_ready_i && !result_pending_q;
   assign eol_symbol = (seq_q == SEQ_EOL) && !px_valid_i;
@@ -210,7 +250,7 @@ module fb_ctx_seq #(
         rate_near_req_o <= 1'b0;
         near_valid_q <= 1'b1;
         near_next_q <= rate_near_i;
-      end else if (!rate_near_req_o && !near_valid_q && lb_line_valid_i &&
+      end else if (!rate_near_req_o && !near_valid_q && lb_line_valid_i && first_comp &&
                    (seq_q == SEQ_IDLE)) begin
         rate_near_req_o <= 1'b1;
         rate_near_parity_o <= lb_line_frame_i[0];
@@ -229,6 +269,8 @@ module fb_ctx_seq #(
       previous_raw_q <= 1'b0;
       band_lines_q <= {RESTART_W{1'b0}};
       lb_line_start_o <= 1'b0;
+      lb_line_xform_o <= 1'b0;
+      lb_line_start_comp_o <= {COMP_W{1'b0}};
       ctx_half_claim_o <= 1'b0;
       lb_line_done_o <= 1'b0;
     end else begin
@@ -246,10 +288,14 @@ module fb_ctx_seq #(
           if (line_start) begin
             seq_q <= SEQ_HEAD;
             lb_line_start_o <= 1'b1;
+            lb_line_xform_o <= (cfg_mode == MODE_XFORM) && !first_comp;
+            lb_line_start_comp_o <= line_comp;
             ctx_half_claim_o <= 1'b1;
             previous_raw_q <= 1'b0;
-            band_lines_q <= band_now ? {{(RESTART_W - 1) {1'b0}}, 1'b1} :
-                ((band_lines_q == {RESTART_W{1'b1}}) ? band_lines_q : (band_lines_q + 1'b1));
+            if (first_comp) begin
+              band_lines_q <= line_band ? {{(RESTART_W - 1) {1'b0}}, 1'b1} :
+                  ((band_lines_q == {RESTART_W{1'b1}}) ? band_lines_q : (band_lines_q + 1'b1));
+            end
           end
         end
         SEQ_HEAD: begin
@@ -280,8 +326,11 @@ module fb_ctx_seq #(
     if (line_start) begin
       frame_q <= lb_line_frame_i;
       line_q <= lb_line_num_i;
-      last_line_q <= lb_line_last_i;
+      // a color frame ends with component 2 of its last line
+      last_line_q <= lb_line_last_i && ((cfg_mode == MODE_GRAY) || (line_comp == 2'd2));
       band_q <= band_now;
+      comp_q <= line_comp;
+      mode_q <= cfg_mode;
       ctx_reset_q <= band_now || previous_raw_q || raw_now;
       near_q <= near_now;
       bits_q <= cfg_bits;
@@ -422,6 +471,8 @@ module fb_ctx_seq #(
     line_sym_o[SYM_CTXRST_BIT] = ctx_reset_q;
     line_sym_o[SYM_P0_LSB+:PX_W] = p0_i;
     line_sym_o[SYM_LAST_BIT] = last_line_q;
+    line_sym_o[LINE_COMP_LSB+:COMP_W] = comp_q;
+    line_sym_o[LINE_MODE_LSB+:MODE_W] = mode_q;
   end
 
   assign line_start_o = line_start;
@@ -432,6 +483,8 @@ module fb_ctx_seq #(
   assign words_o = words_q;
   assign near_o = near_q;
   assign band_o = band_q;
+  assign comp_o = comp_q;
+  assign xform_o = (mode_q == MODE_XFORM) && (comp_q != {COMP_W{1'b0}});
   assign p0_o = p0_q;
   assign t1_o = t1_q;
   assign t2_o = t2_q;

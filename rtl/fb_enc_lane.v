@@ -2,7 +2,8 @@ module fb_enc_lane #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
     parameter integer ADDR_W = 32,
-    parameter integer LANE = 0
+    parameter integer LANE = 0,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -14,6 +15,7 @@ module fb_enc_lane #(
     rdma_alloc_frame_i,
     rdma_alloc_line_i,
     rdma_alloc_last_i,
+    rdma_alloc_comp_i,
     rdma_alloc_offset_i,
     rdma_alloc_container_i,
     rdma_alloc_bits_i,
@@ -53,6 +55,7 @@ module fb_enc_lane #(
   input wire [FRAME_W-1:0] rdma_alloc_frame_i;
   input wire [LINE_W-1:0] rdma_alloc_line_i;
   input wire rdma_alloc_last_i;
+  input wire [COMP_W-1:0] rdma_alloc_comp_i;
   input wire [BEAT_OFFSET_W-1:0] rdma_alloc_offset_i;
   input wire [CONTAINER_W-1:0] rdma_alloc_container_i;
   input wire [BITS_W-1:0] rdma_alloc_bits_i;
@@ -81,12 +84,17 @@ module fb_enc_lane #(
   wire [FRAME_W-1:0] lb_line_frame;
   wire [LINE_W-1:0] lb_line_num;
   wire lb_line_last;
+  wire [COMP_W-1:0] lb_line_comp;
   wire lb_line_start;
+  wire lb_line_xform;
+  wire [COMP_W-1:0] lb_line_start_comp;
   wire [WORD_ADDR_W:0] lb_line_words;
   wire lb_word_valid;
   wire lb_word_ready;
   wire [WORD_W-1:0] lb_word_src;
   wire [WORD_W-1:0] lb_word_above;
+  wire [WORD_W-1:0] lb_word_cur0;
+  wire [WORD_W-1:0] lb_word_above0;
   wire lb_word_last;
   wire lb_wr_en;
   wire [WORD_ADDR_W-1:0] lb_wr_word;
@@ -121,7 +129,8 @@ module fb_enc_lane #(
   fb_linebuf #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .DECODER(0)
+      .DECODER(0),
+      .COLOR(COLOR)
   ) u_linebuf (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -129,12 +138,17 @@ module fb_enc_lane #(
       .lb_line_frame_o(lb_line_frame),
       .lb_line_num_o(lb_line_num),
       .lb_line_last_o(lb_line_last),
+      .lb_line_comp_o(lb_line_comp),
       .lb_line_start_i(lb_line_start),
       .lb_line_words_i(lb_line_words),
+      .lb_line_comp_i(lb_line_start_comp),
+      .lb_line_xform_i(lb_line_xform),
       .lb_word_valid_o(lb_word_valid),
       .lb_word_ready_i(lb_word_ready),
       .lb_word_src_o(lb_word_src),
       .lb_word_above_o(lb_word_above),
+      .lb_word_cur0_o(lb_word_cur0),
+      .lb_word_above0_o(lb_word_above0),
       .lb_word_last_o(lb_word_last),
       .lb_wr_en_i(lb_wr_en),
       .lb_wr_word_i(lb_wr_word),
@@ -159,6 +173,7 @@ module fb_enc_lane #(
       .rdma_alloc_frame_i(rdma_alloc_frame_i),
       .rdma_alloc_line_i(rdma_alloc_line_i),
       .rdma_alloc_last_i(rdma_alloc_last_i),
+      .rdma_alloc_comp_i(rdma_alloc_comp_i),
       .rdma_alloc_offset_i(rdma_alloc_offset_i),
       .rdma_alloc_container_i(rdma_alloc_container_i),
       .rdma_alloc_bits_i(rdma_alloc_bits_i),
@@ -181,7 +196,8 @@ module fb_enc_lane #(
   fb_ctx #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_ctx (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -190,12 +206,17 @@ module fb_enc_lane #(
       .lb_line_frame_i(lb_line_frame),
       .lb_line_num_i(lb_line_num),
       .lb_line_last_i(lb_line_last),
+      .lb_line_comp_i(lb_line_comp),
       .lb_line_start_o(lb_line_start),
+      .lb_line_xform_o(lb_line_xform),
+      .lb_line_start_comp_o(lb_line_start_comp),
       .lb_line_words_o(lb_line_words),
       .lb_word_valid_i(lb_word_valid),
       .lb_word_ready_o(lb_word_ready),
       .lb_word_src_i(lb_word_src),
       .lb_word_above_i(lb_word_above),
+      .lb_word_cur0_i(lb_word_cur0),
+      .lb_word_above0_i(lb_word_above0),
       .lb_word_last_i(lb_word_last),
       .lb_wr_en_o(lb_wr_en),
       .lb_wr_word_o(lb_wr_word),

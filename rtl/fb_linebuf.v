@@ -1,7 +1,8 @@
 module fb_linebuf #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer DECODER = 0
+    parameter integer DECODER = 0,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -9,12 +10,17 @@ module fb_linebuf #(
     lb_line_frame_o,
     lb_line_num_o,
     lb_line_last_o,
+    lb_line_comp_o,
     lb_line_start_i,
     lb_line_words_i,
+    lb_line_comp_i,
+    lb_line_xform_i,
     lb_word_valid_o,
     lb_word_ready_i,
     lb_word_src_o,
     lb_word_above_o,
+    lb_word_cur0_o,
+    lb_word_above0_o,
     lb_word_last_o,
     lb_wr_en_i,
     lb_wr_word_i,
@@ -39,6 +45,7 @@ module fb_linebuf #(
     rdma_alloc_frame_i,
     rdma_alloc_line_i,
     rdma_alloc_last_i,
+    rdma_alloc_comp_i,
     rdma_alloc_offset_i,
     rdma_alloc_container_i,
     rdma_alloc_bits_i,
@@ -81,12 +88,17 @@ module fb_linebuf #(
   output wire [FRAME_W-1:0] lb_line_frame_o;
   output wire [LINE_W-1:0] lb_line_num_o;
   output wire lb_line_last_o;
+  output wire [COMP_W-1:0] lb_line_comp_o;
   input wire lb_line_start_i;
   input wire [WORD_ADDR_W:0] lb_line_words_i;
+  input wire [COMP_W-1:0] lb_line_comp_i;
+  input wire lb_line_xform_i;
   output wire lb_word_valid_o;
   input wire lb_word_ready_i;
   output wire [WORD_W-1:0] lb_word_src_o;
   output wire [WORD_W-1:0] lb_word_above_o;
+  output wire [WORD_W-1:0] lb_word_cur0_o;
+  output wire [WORD_W-1:0] lb_word_above0_o;
   output wire lb_word_last_o;
   input wire lb_wr_en_i;
   input wire [WORD_ADDR_W-1:0] lb_wr_word_i;
@@ -115,6 +127,7 @@ module fb_linebuf #(
   input wire [FRAME_W-1:0] rdma_alloc_frame_i;
   input wire [LINE_W-1:0] rdma_alloc_line_i;
   input wire rdma_alloc_last_i;
+  input wire [COMP_W-1:0] rdma_alloc_comp_i;
   input wire [BEAT_OFFSET_W-1:0] rdma_alloc_offset_i;
   input wire [CONTAINER_W-1:0] rdma_alloc_container_i;
   input wire [BITS_W-1:0] rdma_alloc_bits_i;
@@ -139,7 +152,9 @@ module fb_linebuf #(
   localparam integer OUT_URGENT = 2;
   localparam integer OUT_PTR_W = 2;
   localparam integer OUT_COUNT_W = 3;
-  localparam integer OUT_W = 2 * WORD_W + 1;
+  // component 0's words travel beside the others only in a build with color
+  localparam integer XFORM_EN = ((COLOR != 0) && (DECODER == 0)) ? 1 : 0;
+  localparam integer OUT_W = (XFORM_EN != 0) ? (4 * WORD_W + 1) : (2 * WORD_W + 1);
   localparam integer REC_SLOT_W = (DECODER != 0) ? DEC_SLOT_W : 1;
   localparam integer PX_FIELD_W = 16;
 
@@ -154,6 +169,7 @@ module fb_linebuf #(
   reg [FRAME_W-1:0] tag_frame_q[0:1];
   reg [LINE_W-1:0] tag_line_q[0:1];
   reg [1:0] tag_last_q;
+  reg [COMP_W-1:0] tag_comp_q[0:1];
   reg [BEAT_OFFSET_W-1:0] tag_offset_q[0:1];
   reg [CONTAINER_W-1:0] tag_container_q[0:1];
   reg [BITS_W-1:0] tag_bits_q[0:1];
@@ -182,6 +198,7 @@ module fb_linebuf #(
   wire [REC_SLOT_W-1:0] above_sel;
   wire [REC_SLOT_W-1:0] write_sel;
   wire [REC_SLOT_W-1:0] svc_sel;
+  wire line_above;
   reg wdma_s1_zero_q;
 
   // word stream
@@ -227,6 +244,10 @@ module fb_linebuf #(
   wire [HALF_W-1:0] even_data;
   wire [HALF_W-1:0] odd_data;
   wire [WORD_W-1:0] rec_data;
+  wire [WORD_W-1:0] rec_cur0;
+  wire [WORD_W-1:0] rec_above0;
+  reg [WORD_W-1:0] s2_cur0_q;
+  reg [WORD_W-1:0] s2_above0_q;
   wire [WB_WORD_W-1:0] wb_data;
   reg s1_odd_q;
   wire wdma_gnt;
@@ -251,6 +272,7 @@ module fb_linebuf #(
       assign lb_line_frame_o = {FRAME_W{1'b0}};
       assign lb_line_num_o   = {LINE_W{1'b0}};
       assign lb_line_last_o  = 1'b0;
+      assign lb_line_comp_o  = {COMP_W{1'b0}};
       assign lb_src_free_o   = 1'b0;
       assign lb_src_busy_o   = 1'b0;
     end else begin : g_enc_valid
@@ -258,6 +280,7 @@ module fb_linebuf #(
       assign lb_line_frame_o = tag_frame_q[head_q];
       assign lb_line_num_o   = tag_line_q[head_q];
       assign lb_line_last_o  = tag_last_q[head_q];
+      assign lb_line_comp_o  = (COLOR != 0) ? tag_comp_q[head_q] : {COMP_W{1'b0}};
       assign lb_src_free_o   = live_q && !src_valid_q[alloc_slot_q];
       assign lb_src_busy_o   = |src_valid_q;
       // an encoder lane takes every line in its own slot order
@@ -300,12 +323,46 @@ module fb_linebuf #(
       assign above_sel = above_slot_q;
       assign write_sel = wr_slot_q;
       assign svc_sel   = svc_slot_q;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire rows_unused;
+      assign rows_unused = line_above;
+      /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_enc_slots
-      assign above_sel = above_q;
-      assign write_sel = !above_q;
+      assign above_sel = line_above;
+      assign write_sel = !line_above;
       assign svc_sel   = 1'b0;
     end
   endgenerate
+
+  // rows of each component in the encoder: above_q is component 0's row above, above_rows_q
+  // those of components 1 and 2
+  reg [COMPONENTS-1:1] above_rows_q;
+  reg [COMP_W-1:0] line_comp_q;
+  reg line_xform_q;
+  wire [COMP_W-1:0] line_comp;
+
+  assign line_comp = (XFORM_EN != 0) ? line_comp_q : {COMP_W{1'b0}};
+  assign line_above = (line_comp == 2'd1) ? above_rows_q[1] :
+      ((line_comp == 2'd2) ? above_rows_q[2] : above_q);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_rows_q <= {(COMPONENTS - 1) {1'b1}};
+      line_comp_q <= {COMP_W{1'b0}};
+      line_xform_q <= 1'b0;
+    end else begin
+      if (start) begin
+        line_comp_q  <= lb_line_comp_i;
+        line_xform_q <= lb_line_xform_i && (XFORM_EN != 0);
+      end
+      if (done && (line_comp == 2'd1)) begin
+        above_rows_q[1] <= !above_rows_q[1];
+      end
+      if (done && (line_comp == 2'd2)) begin
+        above_rows_q[2] <= !above_rows_q[2];
+      end
+    end
+  end
 
   // slot bookkeeping
   always @(posedge clk_i or negedge rst_ni) begin
@@ -335,8 +392,10 @@ module fb_linebuf #(
       if (finish) begin
         active_q <= 1'b0;
       end
-      if (done) begin
+      if (done && (line_comp == {COMP_W{1'b0}})) begin
         above_q <= !above_q;
+      end
+      if (done) begin
         if (DECODER == 0) begin
           src_valid_q[head_q] <= 1'b0;
           head_q <= !head_q;
@@ -386,6 +445,7 @@ module fb_linebuf #(
       tag_frame_q[alloc_slot_q] <= rdma_alloc_frame_i;
       tag_line_q[alloc_slot_q] <= rdma_alloc_line_i;
       tag_last_q[alloc_slot_q] <= rdma_alloc_last_i;
+      tag_comp_q[alloc_slot_q] <= rdma_alloc_comp_i;
       tag_offset_q[alloc_slot_q] <= rdma_alloc_offset_i;
       tag_container_q[alloc_slot_q] <= rdma_alloc_container_i;
       tag_bits_q[alloc_slot_q] <= rdma_alloc_bits_i;
@@ -467,7 +527,8 @@ module fb_linebuf #(
 
   fb_linebuf_banks #(
       .MAX_BITS(MAX_BITS),
-      .DECODER (DECODER)
+      .DECODER (DECODER),
+      .COLOR   (XFORM_EN)
   ) u_banks (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -486,12 +547,16 @@ module fb_linebuf #(
       .rec_wr_mask_i(lb_wr_mask_i),
       .rec_wr_data_i(lb_wr_data_i),
       .rec_write_slot_i(write_sel),
+      .rec_comp_i(line_comp),
       .rec_above_slot_i(above_sel),
+      .rec_g_slot_i(above_q),
       .rec_svc_slot_i(svc_sel),
       .rec_issue_i(issue),
       .rec_issued_i(issued_q[WORD_ADDR_W-1:0]),
       .rec_odd_i(s1_odd_q),
       .rec_data_o(rec_data),
+      .rec_cur0_o(rec_cur0),
+      .rec_above0_o(rec_above0),
       .wb_rd_en_i(wdma_read),
       .wb_rd_word_i(wdma_rd_word_i),
       .wb_data_o(wb_data)
@@ -526,6 +591,8 @@ module fb_linebuf #(
       s2_even_q <= even_data;
       s2_odd_q <= odd_data;
       s2_above_q <= rec_data;
+      s2_cur0_q <= line_xform_q ? rec_cur0 : {WORD_W{1'b0}};
+      s2_above0_q <= line_xform_q ? rec_above0 : {WORD_W{1'b0}};
     end
     wdma_s1_zero_q <= svc_zero_q;
     if (wdma_s1_q) begin
@@ -562,6 +629,21 @@ module fb_linebuf #(
   assign lb_word_above_o = out_head[2*WORD_W-1:WORD_W];
   assign lb_word_last_o = out_head[2*WORD_W];
 
+  generate
+    if (XFORM_EN != 0) begin : g_out_color
+      assign lb_word_cur0_o   = out_head[2*WORD_W+1+:WORD_W];
+      assign lb_word_above0_o = out_head[3*WORD_W+1+:WORD_W];
+    end else begin : g_out_gray
+      assign lb_word_cur0_o   = {WORD_W{1'b0}};
+      assign lb_word_above0_o = {WORD_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire color_unused;
+      assign color_unused = ^{s2_cur0_q, s2_above0_q, lb_line_comp_i, tag_comp_q[0], tag_comp_q[1],
+                              line_comp_q, line_xform_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_wr_ptr_q <= {OUT_PTR_W{1'b0}};
@@ -586,9 +668,19 @@ module fb_linebuf #(
     end
   end
 
+  wire [OUT_W-1:0] out_entry;
+
+  generate
+    if (XFORM_EN != 0) begin : g_entry_color
+      assign out_entry = {s2_above0_q, s2_cur0_q, s2_last_q, s2_above_q, src_word};
+    end else begin : g_entry_gray
+      assign out_entry = {s2_last_q, s2_above_q, src_word};
+    end
+  endgenerate
+
   always @(posedge clk_i) begin
     if (out_push) begin
-      out_mem_q[out_wr_ptr_q] <= {s2_last_q, s2_above_q, src_word};
+      out_mem_q[out_wr_ptr_q] <= out_entry;
     end
   end
 

@@ -1,6 +1,7 @@
 module fb_linebuf_banks #(
     parameter integer MAX_BITS = 16,
-    parameter integer DECODER  = 0
+    parameter integer DECODER  = 0,
+    parameter integer COLOR    = 0
 ) (
     clk_i,
     rst_ni,
@@ -19,12 +20,16 @@ module fb_linebuf_banks #(
     rec_wr_mask_i,
     rec_wr_data_i,
     rec_write_slot_i,
+    rec_comp_i,
     rec_above_slot_i,
+    rec_g_slot_i,
     rec_svc_slot_i,
     rec_issue_i,
     rec_issued_i,
     rec_odd_i,
     rec_data_o,
+    rec_cur0_o,
+    rec_above0_o,
     wb_rd_en_i,
     wb_rd_word_i,
     wb_data_o
@@ -63,12 +68,16 @@ module fb_linebuf_banks #(
   input wire [PX_PER_WORD-1:0] rec_wr_mask_i;
   input wire [WORD_W-1:0] rec_wr_data_i;
   input wire [REC_SLOT_W-1:0] rec_write_slot_i;
+  input wire [COMP_W-1:0] rec_comp_i;
   input wire [REC_SLOT_W-1:0] rec_above_slot_i;
+  input wire rec_g_slot_i;
   input wire [REC_SLOT_W-1:0] rec_svc_slot_i;
   input wire rec_issue_i;
   input wire [WORD_ADDR_W-1:0] rec_issued_i;
   input wire rec_odd_i;
   output wire [WORD_W-1:0] rec_data_o;
+  output wire [WORD_W-1:0] rec_cur0_o;
+  output wire [WORD_W-1:0] rec_above0_o;
 
   // write-back reads, decoder
   input wire wb_rd_en_i;
@@ -181,6 +190,109 @@ module fb_linebuf_banks #(
 
       assign rec_data_o = rec_odd_i ? odd_word : even_word;
       assign wb_data_o  = {odd_word, even_word};
+      assign rec_cur0_o = {WORD_W{1'b0}};
+      assign rec_above0_o = {WORD_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire color_unused;
+      assign color_unused = ^{rec_comp_i, rec_g_slot_i};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else if (COLOR != 0) begin : g_rec_color
+      // component 0 keeps each of its two rows in a memory of its own, so that a line of
+      // component 1 or 2 reads both of them beside its own row above
+      localparam integer ROW_DEPTH = 1 << WORD_ADDR_W;
+      wire [WORD_W-1:0] comp0_row0;
+      wire [WORD_W-1:0] comp0_row1;
+      wire [WORD_W-1:0] comp1_word;
+      wire [WORD_W-1:0] comp2_word;
+      reg [COMP_W-1:0] read_comp_q;
+      reg g_slot_q;
+
+      fb_ram_1r1w #(
+          .WIDTH  (WORD_W),
+          .DEPTH  (ROW_DEPTH),
+          .MASK_EN(1)
+      ) u_comp0_row0 (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(rec_wr_en_i && (rec_comp_i == 2'd0) && !rec_write_slot_i),
+          .wr_addr_i(rec_wr_word_i),
+          .wr_data_i(rec_wr_data_i),
+          .wr_mask_i(rec_wr_mask),
+          .rd_en_i(rec_issue_i),
+          .rd_addr_i(rec_issued_i),
+          .rd_data_o(comp0_row0)
+      );
+
+      fb_ram_1r1w #(
+          .WIDTH  (WORD_W),
+          .DEPTH  (ROW_DEPTH),
+          .MASK_EN(1)
+      ) u_comp0_row1 (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(rec_wr_en_i && (rec_comp_i == 2'd0) && rec_write_slot_i),
+          .wr_addr_i(rec_wr_word_i),
+          .wr_data_i(rec_wr_data_i),
+          .wr_mask_i(rec_wr_mask),
+          .rd_en_i(rec_issue_i),
+          .rd_addr_i(rec_issued_i),
+          .rd_data_o(comp0_row1)
+      );
+
+      fb_ram_1r1w #(
+          .WIDTH  (WORD_W),
+          .DEPTH  (REC_DEPTH),
+          .MASK_EN(1)
+      ) u_comp1 (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(rec_wr_en_i && (rec_comp_i == 2'd1)),
+          .wr_addr_i({rec_write_slot_i, rec_wr_word_i}),
+          .wr_data_i(rec_wr_data_i),
+          .wr_mask_i(rec_wr_mask),
+          .rd_en_i(rec_issue_i && (rec_comp_i == 2'd1)),
+          .rd_addr_i({rec_above_slot_i, rec_issued_i}),
+          .rd_data_o(comp1_word)
+      );
+
+      fb_ram_1r1w #(
+          .WIDTH  (WORD_W),
+          .DEPTH  (REC_DEPTH),
+          .MASK_EN(1)
+      ) u_comp2 (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_en_i(rec_wr_en_i && (rec_comp_i == 2'd2)),
+          .wr_addr_i({rec_write_slot_i, rec_wr_word_i}),
+          .wr_data_i(rec_wr_data_i),
+          .wr_mask_i(rec_wr_mask),
+          .rd_en_i(rec_issue_i && (rec_comp_i == 2'd2)),
+          .rd_addr_i({rec_above_slot_i, rec_issued_i}),
+          .rd_data_o(comp2_word)
+      );
+
+      // selects of the read data, taken with the read
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_comp_q <= {COMP_W{1'b0}};
+          g_slot_q <= 1'b0;
+        end else if (rec_issue_i) begin
+          read_comp_q <= rec_comp_i;
+          g_slot_q <= rec_g_slot_i;
+        end
+      end
+
+      assign rec_cur0_o = g_slot_q ? comp0_row1 : comp0_row0;
+      assign rec_above0_o = g_slot_q ? comp0_row0 : comp0_row1;
+      assign rec_data_o = (read_comp_q == 2'd1) ? comp1_word :
+          ((read_comp_q == 2'd2) ? comp2_word : rec_cur0_o);
+
+      // an encoder lane has no write-back
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire write_back_unused;
+      assign write_back_unused = ^{rec_svc_slot_i, wb_rd_en_i, wb_rd_word_i, rec_odd_i};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign wb_data_o = {WB_WORD_W{1'b0}};
     end else begin : g_rec_single
       fb_ram_1r1w #(
           .WIDTH  (WORD_W),
@@ -201,9 +313,12 @@ module fb_linebuf_banks #(
       // an encoder lane has no write-back
       /* verilator lint_off UNUSEDSIGNAL */
       wire write_back_unused;
-      assign write_back_unused = ^{rec_svc_slot_i, wb_rd_en_i, wb_rd_word_i, rec_odd_i};
+      assign write_back_unused = ^{rec_svc_slot_i, wb_rd_en_i, wb_rd_word_i, rec_odd_i, rec_comp_i,
+                                   rec_g_slot_i};
       /* verilator lint_on UNUSEDSIGNAL */
       assign wb_data_o = {WB_WORD_W{1'b0}};
+      assign rec_cur0_o = {WORD_W{1'b0}};
+      assign rec_above0_o = {WORD_W{1'b0}};
     end
   endgenerate
 

@@ -22,9 +22,19 @@ module fb_ram_flops #(
   // every address has a row; rows from DEPTH on are never written, so synthesis drops them
   reg [WIDTH-1:0] mem_q[0:ROWS-1];
 
+  wire row_exists;
+
+  generate
+    if (DEPTH < ROWS) begin : g_rows_cut
+      assign row_exists = (wr_addr_i <= LAST_ROW);
+    end else begin : g_rows_all
+      assign row_exists = 1'b1;
+    end
+  endgenerate
+
   // data array, no reset
   always @(posedge clk_i) begin
-    if (wr_en_i && (wr_addr_i <= LAST_ROW)) begin
+    if (wr_en_i && row_exists) begin
       mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
     end
   end

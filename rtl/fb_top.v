@@ -296,6 +296,7 @@ module fb_top #(
           .rdma_alloc_frame_i(rdma_alloc_frame),
           .rdma_alloc_line_i(rdma_alloc_line),
           .rdma_alloc_last_i(rdma_alloc_last),
+          .rdma_alloc_comp_i(2'b00),
           .rdma_alloc_offset_i(rdma_alloc_offset[lane*BEAT_OFFSET_W+:BEAT_OFFSET_W]),
           .rdma_alloc_container_i(rdma_alloc_container),
           .rdma_alloc_bits_i(rdma_alloc_bits),
