@@ -57,6 +57,8 @@ module fb_ctx #(
   localparam integer STEP_W = 4;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer RANGE_W = MAX_BITS + 1;
+  localparam integer XFORM = (COLOR != 0) ? 1 : 0;
+  localparam integer NB_W = MAX_BITS + 2 * XFORM;
 
   input wire clk_i;
   input wire rst_ni;
@@ -307,11 +309,16 @@ module fb_ctx #(
   // pixel window and walker
   wire issue;
   wire [PX_W-1:0] ix;
-  wire [PX_W-1:0] rb;
-  wire [PX_W-1:0] rc;
+  wire [NB_W-1:0] rb;
+  wire [NB_W-1:0] rc;
+  wire [NB_W-1:0] delta;
+  wire [NB_W-1:0] rbx;
+  wire [PX_W-1:0] gm;
   wire [MOD_W-1:0] ix_res;
   wire [MOD_W-1:0] rb_res;
   wire [MOD_W-1:0] rc_res;
+  wire [MOD_W-1:0] delta_res;
+  wire [MOD_W-1:0] rbx_res;
   wire [PX_X_W-1:0] x_now;
   wire zero12;
   wire negative12;
@@ -342,7 +349,8 @@ module fb_ctx #(
   wire [STEP_W-1:0] run_step;
 
   fb_ctx_walk #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_walk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -363,6 +371,8 @@ module fb_ctx #(
       .lb_word_ready_o(lb_word_ready_o),
       .lb_word_src_i(lb_word_src_i),
       .lb_word_above_i(lb_word_above_i),
+      .lb_word_cur0_i(lb_word_cur0_i),
+      .lb_word_above0_i(lb_word_above0_i),
       .window_ready_o(window_ready),
       .first_pixel_o(first_pixel),
       .line_walked_o(line_walked),
@@ -370,9 +380,14 @@ module fb_ctx #(
       .ix_o(ix),
       .rb_o(rb),
       .rc_o(rc),
+      .delta_o(delta),
+      .rbx_o(rbx),
+      .gm_o(gm),
       .ix_res_o(ix_res),
       .rb_res_o(rb_res),
       .rc_res_o(rc_res),
+      .delta_res_o(delta_res),
+      .rbx_res_o(rbx_res),
       .x_o(x_now),
       .zero_o(zero12),
       .negative_o(negative12),
@@ -412,6 +427,7 @@ module fb_ctx #(
   wire [PX_W-1:0] ra_value;
   wire [MOD_W-1:0] ra_res;
   wire [PX_W-1:0] run_value;
+  wire [PX_W-1:0] run_gm;
   wire [MOD_W-1:0] run_res;
   wire recon_valid;
   wire [PX_W-1:0] recon_value;
@@ -419,7 +435,8 @@ module fb_ctx #(
   wire [SYM_W-1:0] loop_sym;
 
   fb_ctx_loop #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_loop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -438,9 +455,14 @@ module fb_ctx #(
       .issue_ix_i(ix),
       .issue_rb_i(rb),
       .issue_rc_i(rc),
+      .issue_delta_i(delta),
+      .issue_rbx_i(rbx),
+      .issue_gm_i(gm),
       .issue_ix_res_i(ix_res),
       .issue_rb_res_i(rb_res),
       .issue_rc_res_i(rc_res),
+      .issue_delta_res_i(delta_res),
+      .issue_rbx_res_i(rbx_res),
       .issue_x_i(x_now),
       .issue_first_i(x_now == {PX_X_W{1'b0}}),
       .issue_zero_i(zero12),
@@ -461,6 +483,7 @@ module fb_ctx #(
       .verdict_run_o(verdict_run),
       .verdict_differs_o(verdict_differs),
       .run_value_o(run_value),
+      .run_gm_o(run_gm),
       .run_res_o(run_res),
       .recon_valid_o(recon_valid),
       .recon_x_o(recon_x),
@@ -628,7 +651,7 @@ module fb_ctx #(
   // component 0's rows serve the transform
   /* verilator lint_off UNUSEDSIGNAL */
   wire xform_unused;
-  assign xform_unused = ^{line_xform, lb_word_cur0_i, lb_word_above0_i};
+  assign xform_unused = ^{line_xform, run_gm};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

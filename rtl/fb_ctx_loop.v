@@ -1,5 +1,6 @@
 module fb_ctx_loop #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer XFORM = 0
 ) (
     clk_i,
     rst_ni,
@@ -18,9 +19,14 @@ module fb_ctx_loop #(
     issue_ix_i,
     issue_rb_i,
     issue_rc_i,
+    issue_delta_i,
+    issue_rbx_i,
+    issue_gm_i,
     issue_ix_res_i,
     issue_rb_res_i,
     issue_rc_res_i,
+    issue_delta_res_i,
+    issue_rbx_res_i,
     issue_x_i,
     issue_first_i,
     issue_zero_i,
@@ -41,6 +47,7 @@ module fb_ctx_loop #(
     verdict_run_o,
     verdict_differs_o,
     run_value_o,
+    run_gm_o,
     run_res_o,
     recon_valid_o,
     recon_x_o,
@@ -77,6 +84,7 @@ module fb_ctx_loop #(
   localparam integer C_STEPS = $clog2(CTX_C_W);
   localparam integer C_WEIGHTS_W = CTX_C_W * (NEAR_W + 1);
   localparam integer C_MULTIPLES_W = ((1 << C_STEPS) - 1) * (NEAR_W + 1 + C_STEPS + 1);
+  localparam integer NB_W = PX_W + 2 * XFORM;
 
   input wire clk_i;
   input wire rst_ni;
@@ -93,11 +101,16 @@ module fb_ctx_loop #(
   input wire [THRESH_W-1:0] t3_i;
   input wire issue_i;
   input wire [PX_W-1:0] issue_ix_i;
-  input wire [PX_W-1:0] issue_rb_i;
-  input wire [PX_W-1:0] issue_rc_i;
+  input wire [NB_W-1:0] issue_rb_i;
+  input wire [NB_W-1:0] issue_rc_i;
+  input wire [NB_W-1:0] issue_delta_i;
+  input wire [NB_W-1:0] issue_rbx_i;
+  input wire [PX_W-1:0] issue_gm_i;
   input wire [MOD_W-1:0] issue_ix_res_i;
   input wire [MOD_W-1:0] issue_rb_res_i;
   input wire [MOD_W-1:0] issue_rc_res_i;
+  input wire [MOD_W-1:0] issue_delta_res_i;
+  input wire [MOD_W-1:0] issue_rbx_res_i;
   input wire [PX_X_W-1:0] issue_x_i;
   input wire issue_first_i;
   input wire issue_zero_i;
@@ -118,6 +131,7 @@ module fb_ctx_loop #(
   output wire verdict_run_o;
   output wire verdict_differs_o;
   output wire [PX_W-1:0] run_value_o;
+  output wire [PX_W-1:0] run_gm_o;
   output wire [MOD_W-1:0] run_res_o;
   output wire recon_valid_o;
   output wire [PX_X_W-1:0] recon_x_o;
@@ -212,11 +226,16 @@ module fb_ctx_loop #(
   // stage P1: the context row arrives, residues of C and the bounds are formed
   reg p1_valid_q;
   reg [PX_W-1:0] p1_ix_q;
-  reg [PX_W-1:0] p1_rb_q;
-  reg [PX_W-1:0] p1_rc_q;
+  reg [NB_W-1:0] p1_rb_q;
+  reg [NB_W-1:0] p1_rc_q;
+  reg [NB_W-1:0] p1_delta_q;
+  reg [NB_W-1:0] p1_rbx_q;
+  reg [PX_W-1:0] p1_gm_q;
   reg [MOD_W-1:0] p1_ix_res_q;
   reg [MOD_W-1:0] p1_rb_res_q;
   reg [MOD_W-1:0] p1_rc_res_q;
+  reg [MOD_W-1:0] p1_delta_res_q;
+  reg [MOD_W-1:0] p1_rbx_res_q;
   reg [PX_X_W-1:0] p1_x_q;
   reg p1_first_q;
   reg p1_zero_q;
@@ -236,9 +255,14 @@ module fb_ctx_loop #(
       p1_ix_q <= issue_ix_i;
       p1_rb_q <= issue_rb_i;
       p1_rc_q <= issue_rc_i;
+      p1_delta_q <= issue_delta_i;
+      p1_rbx_q <= issue_rbx_i;
+      p1_gm_q <= issue_gm_i;
       p1_ix_res_q <= issue_ix_res_i;
       p1_rb_res_q <= issue_rb_res_i;
       p1_rc_res_q <= issue_rc_res_i;
+      p1_delta_res_q <= issue_delta_res_i;
+      p1_rbx_res_q <= issue_rbx_res_i;
       p1_x_q <= issue_x_i;
       p1_first_q <= issue_first_i;
       p1_zero_q <= issue_zero_i;
@@ -251,7 +275,8 @@ module fb_ctx_loop #(
   wire [CTX_BANKS*MOD_W-1:0] p1_c_res;
 
   fb_gradq_bound #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_bound (
       .ref_i(p1_rc_q),
       .near_i(bound_near_q),
@@ -278,15 +303,19 @@ module fb_ctx_loop #(
   // stage L: the loop, closed through Ra in one cycle
   reg l_valid_q;
   reg [PX_W-1:0] l_ix_q;
-  reg [PX_W-1:0] l_rb_q;
-  reg [PX_W-1:0] l_rc_q;
-  reg [PX_W-1:0] l_bc_diff_q;
+  reg [NB_W-1:0] l_rb_q;
+  reg [NB_W-1:0] l_rc_q;
+  reg [NB_W-1:0] l_bc_diff_q;
+  reg [NB_W-1:0] l_delta_q;
+  reg [NB_W-1:0] l_rbx_q;
+  reg [PX_W-1:0] l_gm_q;
+  reg [MOD_W-1:0] l_delta_res_q;
+  reg [MOD_W-1:0] l_rbx_res_q;
   reg [PX_X_W-1:0] l_x_q;
   reg l_zero_q;
   reg l_negative_q;
   reg [CTX_ROW_W-1:0] l_row_q;
   reg [MOD_W-1:0] l_ix_res_q;
-  reg [MOD_W-1:0] l_rb_res_q;
   reg [MOD_W-1:0] l_bc_res_q;
   reg [BOUNDS_W-1:0] l_bounds_q;
   reg [ROW_CTX_W-1:0] l_ctx_q;
@@ -305,14 +334,19 @@ module fb_ctx_loop #(
       l_ix_q <= p1_ix_q;
       l_rb_q <= p1_rb_q;
       l_rc_q <= p1_rc_q;
-      l_bc_diff_q <= p1_rb_q - p1_rc_q;
+      l_bc_diff_q <= p1_rb_q - p1_rc_q + p1_delta_q;
+      l_delta_q <= p1_delta_q;
+      l_rbx_q <= p1_rbx_q;
+      l_gm_q <= p1_gm_q;
+      l_delta_res_q <= p1_delta_res_q;
+      l_rbx_res_q <= p1_rbx_res_q;
       l_x_q <= p1_x_q;
       l_zero_q <= p1_zero_q;
       l_negative_q <= p1_negative_q;
       l_row_q <= p1_row_q;
       l_ix_res_q <= p1_ix_res_q;
-      l_rb_res_q <= p1_rb_res_q;
-      l_bc_res_q <= mod_add(p1_rb_res_q, mod_neg(p1_rc_res_q, bound_modulus), bound_modulus);
+      l_bc_res_q <= mod_add(mod_add(p1_rb_res_q, mod_neg(p1_rc_res_q, bound_modulus), bound_modulus),
+                            p1_delta_res_q, bound_modulus);
       l_bounds_q <= p1_bounds;
       l_ctx_q <= row_ctx_i;
       l_c_res_q <= p1_c_res;
@@ -488,7 +522,8 @@ module fb_ctx_loop #(
   wire [MOD_W-1:0] c_res_now;
 
   fb_ctx_recon #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_recon (
       .ra_i(ra_now),
       .ra_res_i(ra_res_now),
@@ -496,9 +531,12 @@ module fb_ctx_loop #(
       .rb_i(l_rb_q),
       .rc_i(l_rc_q),
       .bc_diff_i(l_bc_diff_q),
+      .delta_i(l_delta_q),
+      .rbx_i(l_rbx_q),
       .ix_res_i(l_ix_res_q),
-      .rb_res_i(l_rb_res_q),
       .bc_res_i(l_bc_res_q),
+      .delta_res_i(l_delta_res_q),
+      .rbx_res_i(l_rbx_res_q),
       .near_i(loop_near_q),
       .maxval_i(loop_maxval),
       .maxval_res_i(loop_maxval_res_q),
@@ -530,9 +568,9 @@ module fb_ctx_loop #(
       ra_run_q <= {PX_W{1'b0}};
       ra_res_q <= {MOD_W{1'b0}};
     end else if (advance_i && p1_valid_q && p1_first_q) begin
-      ra_q <= p1_rb_q;
-      ra_bound_q <= p1_rb_q;
-      ra_run_q <= p1_rb_q;
+      ra_q <= p1_rb_q[PX_W-1:0];
+      ra_bound_q <= p1_rb_q[PX_W-1:0];
+      ra_run_q <= p1_rb_q[PX_W-1:0];
       ra_res_q <= p1_rb_res_q;
     end else if (ra_load_i) begin
       ra_q <= ra_value_i;
@@ -558,6 +596,7 @@ module fb_ctx_loop #(
   // found beside q3, so that a run stopping at its first pixel is known as early as the run
   assign verdict_differs_o = (l_ix_q != ra_run_now);
   assign run_value_o = ra_run_now;
+  assign run_gm_o = l_gm_q;
   assign run_res_o = ra_res_now;
   // a run that stops at its first pixel at NEAR 0 reconstructs it as its source value here
   assign recon_valid_o = l_regular || fast_i;

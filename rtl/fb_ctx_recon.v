@@ -1,5 +1,6 @@
 module fb_ctx_recon #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer XFORM = 0
 ) (
     ra_i,
     ra_res_i,
@@ -7,9 +8,12 @@ module fb_ctx_recon #(
     rb_i,
     rc_i,
     bc_diff_i,
+    delta_i,
+    rbx_i,
     ix_res_i,
-    rb_res_i,
     bc_res_i,
+    delta_res_i,
+    rbx_res_i,
     near_i,
     maxval_i,
     maxval_res_i,
@@ -37,16 +41,23 @@ module fb_ctx_recon #(
   localparam integer FINE_W = MOD_W;
   localparam integer COARSE_W = PX_W - FINE_W;
   localparam integer FINE_SUM_W = FINE_W + 2;
+  // with the transform Rb, Rc and the prediction before the bias are shifted differences, two
+  // bits wider and signed
+  localparam integer NB_W = PX_W + 2 * XFORM;
+  localparam integer HIGH_W = NB_W - LOW_W;
 
   input wire [PX_W-1:0] ra_i;
   input wire [MOD_W-1:0] ra_res_i;
   input wire [PX_W-1:0] ix_i;
-  input wire [PX_W-1:0] rb_i;
-  input wire [PX_W-1:0] rc_i;
-  input wire [PX_W-1:0] bc_diff_i;
+  input wire [NB_W-1:0] rb_i;
+  input wire [NB_W-1:0] rc_i;
+  input wire [NB_W-1:0] bc_diff_i;
+  input wire [NB_W-1:0] delta_i;
+  input wire [NB_W-1:0] rbx_i;
   input wire [MOD_W-1:0] ix_res_i;
-  input wire [MOD_W-1:0] rb_res_i;
   input wire [MOD_W-1:0] bc_res_i;
+  input wire [MOD_W-1:0] delta_res_i;
+  input wire [MOD_W-1:0] rbx_res_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [MOD_W-1:0] maxval_res_i;
@@ -95,6 +106,17 @@ module fb_ctx_recon #(
     end
   endfunction
 
+  // residue of Ra shifted by g(x) - g(x - 1)
+  wire [MOD_W-1:0] ra_a_res;
+
+  generate
+    if (XFORM != 0) begin : g_ra_res_xform
+      assign ra_a_res = mod_add(ra_res_i, delta_res_i, modulus);
+    end else begin : g_ra_res_plain
+      assign ra_a_res = ra_res_i;
+    end
+  endgenerate
+
   // cases of the predictor, each one compare against Ra
   wire b_at_least_c;
   wire a_at_most_c;
@@ -102,19 +124,51 @@ module fb_ctx_recon #(
   wire a_at_least_b;
   wire case_plane;
   wire case_a;
-  wire [PX_W-1:0] plane;
-  wire [PX_W-1:0] med;
+  wire [NB_W-1:0] plane;
+  wire [NB_W-1:0] ra_wide;
+  wire [NB_W-1:0] ra_shift;
+  wire [NB_W-1:0] med;
   wire [MOD_W-1:0] med_res;
 
-  assign b_at_least_c = rb_i >= rc_i;
-  assign a_at_most_c = ra_i <= rc_i;
-  assign a_at_least_c = ra_i >= rc_i;
-  assign a_at_least_b = ra_i >= rb_i;
+  // Ra is a sample; a shifted Rb or Rc below zero or above the sample range decides its compare
+  // from its top bits, known ahead
+  generate
+    if (XFORM != 0) begin : g_cases_xform
+      wire rb_below;
+      wire rb_beyond;
+      wire rc_below;
+      wire rc_beyond;
+
+      assign rb_below = rb_i[NB_W-1];
+      assign rb_beyond = !rb_i[NB_W-1] && rb_i[PX_W];
+      assign rc_below = rc_i[NB_W-1];
+      assign rc_beyond = !rc_i[NB_W-1] && rc_i[PX_W];
+      assign b_at_least_c = $signed(rb_i) >= $signed(rc_i);
+      assign a_at_most_c = !rc_below && (rc_beyond || (ra_i <= rc_i[PX_W-1:0]));
+      assign a_at_least_c = rc_below || (!rc_beyond && (ra_i >= rc_i[PX_W-1:0]));
+      assign a_at_least_b = rb_below || (!rb_beyond && (ra_i >= rb_i[PX_W-1:0]));
+      assign ra_wide = {2'b00, ra_i};
+      assign ra_shift = ra_wide + delta_i;
+    end else begin : g_cases_plain
+      assign b_at_least_c = rb_i >= rc_i;
+      assign a_at_most_c = ra_i <= rc_i;
+      assign a_at_least_c = ra_i >= rc_i;
+      assign a_at_least_b = ra_i >= rb_i;
+      assign ra_wide = ra_i;
+      assign ra_shift = ra_i;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire delta_unused;
+      assign delta_unused = ^{delta_i, delta_res_i};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   assign case_plane = b_at_least_c ? a_at_most_c : a_at_least_c;
   assign case_a = !case_plane && (b_at_least_c == a_at_least_b);
-  assign plane = ra_i + bc_diff_i;
-  assign med = case_plane ? plane : (case_a ? ra_i : rb_i);
-  assign med_res = case_plane ? mod_add(ra_res_i, bc_res_i, modulus) : (case_a ? ra_res_i : rb_res_i);
+  assign plane = ra_wide + bc_diff_i;
+  assign med = case_plane ? plane : (case_a ? ra_shift : rbx_i);
+  assign med_res = case_plane ? mod_add(ra_res_i, bc_res_i, modulus) :
+      (case_a ? ra_a_res : rbx_res_i);
 
   // per candidate and for the sign: the bias, its residue, and the offset of the reconstruction
   // from Ix when the prediction is not clamped, all ahead of the late select
@@ -179,26 +233,59 @@ module fb_ctx_recon #(
   wire px_below;
   wire px_above;
 
+  assign low_sum = $signed({2'b00, med[LOW_W-1:0]}) + $signed({e[E_W-1], e});
+
   generate
-    if (PX_W > LOW_W) begin : g_zone
-      assign med_low_zone  = (med[PX_W-1:LOW_W] == {(PX_W - LOW_W) {1'b0}});
-      assign med_high_zone = (med[PX_W-1:LOW_W] == maxval_i[PX_W-1:LOW_W]);
-    end else begin : g_zone_all
-      assign med_low_zone  = 1'b1;
-      assign med_high_zone = 1'b1;
+    if (XFORM != 0) begin : g_zone_xform
+      // with the transform the prediction before the bias lies between -MAXVAL and 2 MAXVAL:
+      // below -256 or past MAXVAL + 256 the clamp is certain, and in the 256 values just below
+      // zero or just past MAXVAL the low sum decides as it does inside the range
+      wire [HIGH_W-1:0] high;
+      wire [HIGH_W-1:0] top;
+      wire [HIGH_W-1:0] over;
+      wire med_negative;
+      wire sum_negative;
+      wire sum_carry;
+      wire zone_minus;
+      wire zone_over;
+      wire beyond;
+
+      assign high = med[NB_W-1:LOW_W];
+      if (PX_W > LOW_W) begin : g_top
+        assign top = {{(HIGH_W - PX_W + LOW_W) {1'b0}}, maxval_i[PX_W-1:LOW_W]};
+      end else begin : g_top_zero
+        assign top = {HIGH_W{1'b0}};
+      end
+      assign over = top + 1'b1;
+      assign med_negative = med[NB_W-1];
+      assign sum_negative = low_sum[LOW_SUM_W-1];
+      assign sum_carry = !low_sum[LOW_SUM_W-1] && low_sum[LOW_W];
+      assign med_low_zone = (high == {HIGH_W{1'b0}});
+      assign med_high_zone = (high == top);
+      assign zone_minus = (high == {HIGH_W{1'b1}});
+      assign zone_over = (high == over);
+      assign beyond = !med_negative && (high > over);
+      assign px_below = (med_low_zone && sum_negative) || (med_negative && !(zone_minus && sum_carry));
+      assign px_above = (med_high_zone && sum_carry) || (zone_over && !sum_negative) || beyond;
+    end else begin : g_zone_plain
+      if (PX_W > LOW_W) begin : g_zone
+        assign med_low_zone  = (med[PX_W-1:LOW_W] == {(PX_W - LOW_W) {1'b0}});
+        assign med_high_zone = (med[PX_W-1:LOW_W] == maxval_i[PX_W-1:LOW_W]);
+      end else begin : g_zone_all
+        assign med_low_zone  = 1'b1;
+        assign med_high_zone = 1'b1;
+      end
+      assign px_below = med_low_zone && low_sum[LOW_SUM_W-1];
+      assign px_above = med_high_zone && !low_sum[LOW_SUM_W-1] && low_sum[LOW_W];
     end
   endgenerate
-
-  assign low_sum = $signed({2'b00, med[LOW_W-1:0]}) + $signed({e[E_W-1], e});
-  assign px_below = med_low_zone && low_sum[LOW_SUM_W-1];
-  assign px_above = med_high_zone && !low_sum[LOW_SUM_W-1] && low_sum[LOW_W];
 
   wire signed [SCALED_W-1:0] corrected;
   wire [SCALED_W-PX_W-1:0] unused_corrected_top;
   wire [PX_W-1:0] px;
   wire [MOD_W-1:0] px_res;
 
-  assign corrected = $signed({2'b00, med}) + $signed({{(SCALED_W - E_W) {e[E_W-1]}}, e});
+  assign corrected = $signed({2'b00, med[PX_W-1:0]}) + $signed({{(SCALED_W - E_W) {e[E_W-1]}}, e});
   assign unused_corrected_top = corrected[SCALED_W-1:PX_W];
   assign px = px_below ? {PX_W{1'b0}} : (px_above ? maxval_i : corrected[PX_W-1:0]);
   assign px_res = px_below ? {MOD_W{1'b0}} : (px_above ? maxval_res_i : mod_add(

@@ -1,5 +1,6 @@
 module fb_ctx_walk #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer XFORM = 0
 ) (
     clk_i,
     rst_ni,
@@ -20,6 +21,8 @@ module fb_ctx_walk #(
     lb_word_ready_o,
     lb_word_src_i,
     lb_word_above_i,
+    lb_word_cur0_i,
+    lb_word_above0_i,
     window_ready_o,
     first_pixel_o,
     line_walked_o,
@@ -27,9 +30,14 @@ module fb_ctx_walk #(
     ix_o,
     rb_o,
     rc_o,
+    delta_o,
+    rbx_o,
+    gm_o,
     ix_res_o,
     rb_res_o,
     rc_res_o,
+    delta_res_o,
+    rbx_res_o,
     x_o,
     zero_o,
     negative_o,
@@ -75,6 +83,11 @@ module fb_ctx_walk #(
   localparam integer RES_SUM_W = MOD_W + RES_STEPS + 1;
   localparam integer WEIGHTS_W = PX_W * MOD_W;
   localparam integer MULTIPLES_W = ((1 << RES_STEPS) - 1) * RES_SUM_W;
+  // with the transform the row above holds differences with component 0, one bit wider, and the
+  // neighbours reach the loop shifted by component 0's values, two bits wider
+  localparam integer BP_W = PX_W + XFORM;
+  localparam integer BP_WORD_W = PX_PER_WORD * BP_W;
+  localparam integer NB_W = PX_W + 2 * XFORM;
 
   input wire clk_i;
   input wire rst_ni;
@@ -95,16 +108,23 @@ module fb_ctx_walk #(
   output wire lb_word_ready_o;
   input wire [WORD_W-1:0] lb_word_src_i;
   input wire [WORD_W-1:0] lb_word_above_i;
+  input wire [WORD_W-1:0] lb_word_cur0_i;
+  input wire [WORD_W-1:0] lb_word_above0_i;
   output wire window_ready_o;
   output wire [PX_W-1:0] first_pixel_o;
   output wire line_walked_o;
   output wire issue_o;
   output wire [PX_W-1:0] ix_o;
-  output wire [PX_W-1:0] rb_o;
-  output wire [PX_W-1:0] rc_o;
+  output wire [NB_W-1:0] rb_o;
+  output wire [NB_W-1:0] rc_o;
+  output wire [NB_W-1:0] delta_o;
+  output wire [NB_W-1:0] rbx_o;
+  output wire [PX_W-1:0] gm_o;
   output wire [MOD_W-1:0] ix_res_o;
   output wire [MOD_W-1:0] rb_res_o;
   output wire [MOD_W-1:0] rc_res_o;
+  output wire [MOD_W-1:0] delta_res_o;
+  output wire [MOD_W-1:0] rbx_res_o;
   output wire [PX_X_W-1:0] x_o;
   output wire zero_o;
   output wire negative_o;
@@ -162,6 +182,7 @@ module fb_ctx_walk #(
   (* keep *) reg [THRESH_W-1:0] grad_t2_q;
   (* keep *) reg [THRESH_W-1:0] grad_t3_q;
   (* keep *) reg lossless_q;
+  (* keep *) reg [NEAR_W-1:0] shift_near_q;
 
   always @(posedge clk_i) begin
     src_weights_q <= line_weights;
@@ -173,7 +194,37 @@ module fb_ctx_walk #(
     grad_t2_q   <= t2_i;
     grad_t3_q   <= t3_i;
     lossless_q  <= (near_i == {NEAR_W{1'b0}});
+    shift_near_q <= near_i;
   end
+
+  // residue arithmetic modulo 2 * NEAR + 1
+  wire [MOD_W-1:0] modulus;
+
+  assign modulus = {shift_near_q, 1'b1};
+
+  function [MOD_W-1:0] mod_add;
+    input [MOD_W-1:0] left;
+    input [MOD_W-1:0] right;
+    input [MOD_W-1:0] base;
+    reg [  MOD_W:0] sum;
+    reg [MOD_W-1:0] wrapped;
+    begin
+      sum = {1'b0, left} + {1'b0, right};
+      wrapped = sum[MOD_W-1:0] - base;
+      mod_add = (sum >= {1'b0, base}) ? wrapped : sum[MOD_W-1:0];
+    end
+  endfunction
+
+  function [MOD_W-1:0] mod_sub;
+    input [MOD_W-1:0] left;
+    input [MOD_W-1:0] right;
+    input [MOD_W-1:0] base;
+    reg [MOD_W-1:0] negated;
+    begin
+      negated = (right == {MOD_W{1'b0}}) ? {MOD_W{1'b0}} : (base - right);
+      mod_sub = mod_add(left, negated, base);
+    end
+  endfunction
 
   // walker state; the pointer and the ahead flag have kept copies that drive the pixel and
   // residue selects of the source and the row above, to split their fan-out
@@ -190,14 +241,22 @@ module fb_ctx_walk #(
   reg stage_valid_q;
   reg [WORD_W-1:0] stage_src_q;
   reg [WORD_W-1:0] stage_above_q;
+  reg [WORD_W-1:0] stage_above0_q;
+  reg [WORD_W-1:0] stage_g_q;
   reg [PX_PER_WORD*RES_SUM_W-1:0] stage_src_sum_q;
   reg [PX_PER_WORD*RES_SUM_W-1:0] stage_above_sum_q;
+  reg [PX_PER_WORD*RES_SUM_W-1:0] stage_above0_sum_q;
+  reg [PX_PER_WORD*RES_SUM_W-1:0] stage_g_sum_q;
   reg [WORD_W-1:0] window_src_q[0:1];
-  reg [WORD_W-1:0] window_above_q[0:1];
-  reg [PX_W-1:0] left_above_q;
+  reg [BP_WORD_W-1:0] window_above_q[0:1];
+  reg [WORD_W-1:0] window_g_q[0:1];
+  reg [BP_W-1:0] left_above_q;
+  reg [PX_W-1:0] left_g_q;
   reg [RES_WORD_W-1:0] window_src_res_q[0:1];
   reg [RES_WORD_W-1:0] window_above_res_q[0:1];
+  reg [RES_WORD_W-1:0] window_g_res_q[0:1];
   reg [MOD_W-1:0] left_res_q;
+  reg [MOD_W-1:0] left_g_res_q;
   wire line_walked;
 
   assign line_walked = (word_q == words_i);
@@ -217,7 +276,8 @@ module fb_ctx_walk #(
   wire take;
   wire push;
   wire [WORD_W-1:0] current_src;
-  wire [WORD_W-1:0] current_above;
+  wire [BP_WORD_W-1:0] current_above;
+  wire [WORD_W-1:0] current_g;
 
   assign x_now = {word_q[WORD_ADDR_W-1:0], pos_q};
   assign word_is_last = (word_q == words_i - 1'b1);
@@ -234,6 +294,7 @@ module fb_ctx_walk #(
   assign word_cross = pos_sum[POS_W];
   assign current_src = ahead_src_q ? window_src_q[1] : window_src_q[0];
   assign current_above = ahead_above_q ? window_above_q[1] : window_above_q[0];
+  assign current_g = ahead_above_q ? window_g_q[1] : window_g_q[0];
 
   function [PX_W-1:0] pixel_of;
     input [WORD_W-1:0] word;
@@ -243,18 +304,35 @@ module fb_ctx_walk #(
     end
   endfunction
 
+  function [BP_W-1:0] above_of;
+    input [BP_WORD_W-1:0] word;
+    input [POS_W-1:0] index;
+    begin
+      above_of = word[index*BP_W+:BP_W];
+    end
+  endfunction
+
   // residues of each word, in two steps: the weights of its set bits are summed as it enters
   // the stage, and the sums are reduced as it leaves for the window, so that the pixel selects
   // and the run's interruption pixel only pick registered residues
   wire [PX_PER_WORD*RES_SUM_W-1:0] take_src_sum;
   wire [PX_PER_WORD*RES_SUM_W-1:0] take_above_sum;
+  wire [PX_PER_WORD*RES_SUM_W-1:0] take_above0_sum;
+  wire [PX_PER_WORD*RES_SUM_W-1:0] take_g_sum;
   wire [RES_WORD_W-1:0] push_src_res;
   wire [RES_WORD_W-1:0] push_above_res;
+  wire [RES_WORD_W-1:0] push_above0_res;
+  wire [RES_WORD_W-1:0] push_g_res;
+  wire [RES_WORD_W-1:0] push_bp_res;
+  wire [BP_WORD_W-1:0] push_bp;
   wire [RES_WORD_W-1:0] src_res;
   wire [RES_WORD_W-1:0] above_line_res;
   wire [RES_WORD_W-1:0] above_res;
-  wire [PX_W-1:0] left_above;
+  wire [RES_WORD_W-1:0] base_res;
+  wire [BP_W-1:0] left_above;
   wire [MOD_W-1:0] left_res;
+  wire [PX_W-1:0] left_g;
+  wire [MOD_W-1:0] left_g_res;
   reg [MOD_W-1:0] p0_res_q;
 
   genvar pixel_index;
@@ -291,47 +369,135 @@ module fb_ctx_walk #(
           .multiples_i(above_multiples_q),
           .res_o(push_above_res[pixel_index*MOD_W+:MOD_W])
       );
+
+      // differences with component 0's row above, and component 0's own row, for the transform
+      if (XFORM != 0) begin : g_xform
+        fb_resid_weigh #(
+            .VALUE_W(PX_W)
+        ) u_above0_sum (
+            .value_i(lb_word_above0_i[pixel_index*PX_W+:PX_W]),
+            .weights_i(above_weights_q),
+            .sum_o(take_above0_sum[pixel_index*RES_SUM_W+:RES_SUM_W])
+        );
+
+        fb_resid_weigh #(
+            .VALUE_W(PX_W)
+        ) u_g_sum (
+            .value_i(lb_word_cur0_i[pixel_index*PX_W+:PX_W]),
+            .weights_i(src_weights_q),
+            .sum_o(take_g_sum[pixel_index*RES_SUM_W+:RES_SUM_W])
+        );
+
+        fb_resid_reduce #(
+            .VALUE_W(PX_W)
+        ) u_above0_res (
+            .sum_i(stage_above0_sum_q[pixel_index*RES_SUM_W+:RES_SUM_W]),
+            .multiples_i(above_multiples_q),
+            .res_o(push_above0_res[pixel_index*MOD_W+:MOD_W])
+        );
+
+        fb_resid_reduce #(
+            .VALUE_W(PX_W)
+        ) u_g_res (
+            .sum_i(stage_g_sum_q[pixel_index*RES_SUM_W+:RES_SUM_W]),
+            .multiples_i(src_multiples_q),
+            .res_o(push_g_res[pixel_index*MOD_W+:MOD_W])
+        );
+
+        assign push_bp[pixel_index*BP_W+:BP_W] = {1'b0, stage_above_q[pixel_index*PX_W+:PX_W]} -
+            {1'b0, stage_above0_q[pixel_index*PX_W+:PX_W]};
+        assign push_bp_res[pixel_index*MOD_W+:MOD_W] = mod_sub(
+            push_above_res[pixel_index*MOD_W+:MOD_W], push_above0_res[pixel_index*MOD_W+:MOD_W], modulus
+        );
+      end else begin : g_plain
+        assign take_above0_sum[pixel_index*RES_SUM_W+:RES_SUM_W] = {RES_SUM_W{1'b0}};
+        assign take_g_sum[pixel_index*RES_SUM_W+:RES_SUM_W] = {RES_SUM_W{1'b0}};
+        assign push_above0_res[pixel_index*MOD_W+:MOD_W] = {MOD_W{1'b0}};
+        assign push_g_res[pixel_index*MOD_W+:MOD_W] = {MOD_W{1'b0}};
+        assign push_bp[pixel_index*BP_W+:BP_W] = stage_above_q[pixel_index*PX_W+:PX_W];
+        assign push_bp_res[pixel_index*MOD_W+:MOD_W] = push_above_res[pixel_index*MOD_W+:MOD_W];
+      end
     end
   endgenerate
 
   assign src_res = ahead_src_q ? window_src_res_q[1] : window_src_res_q[0];
   assign above_line_res = ahead_above_q ? window_above_res_q[1] : window_above_res_q[0];
-  assign left_above = ahead_above_q ? pixel_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
+  assign base_res = ahead_above_q ? window_g_res_q[1] : window_g_res_q[0];
+  assign left_above = ahead_above_q ? above_of(window_above_q[0], {POS_W{1'b1}}) : left_above_q;
   assign left_res = ahead_above_q ? window_above_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W] : left_res_q;
+  assign left_g = ahead_above_q ? pixel_of(window_g_q[0], {POS_W{1'b1}}) : left_g_q;
+  assign left_g_res = ahead_above_q ? window_g_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W] : left_g_res_q;
 
   // the constant row above a band's first line is its first source pixel, whose residue the
-  // window already holds when the sequencer takes the pixel
+  // window already holds when the sequencer takes the pixel; with the transform it is that
+  // pixel less component 0's first pixel, which equals component 0's constant
+  reg [BP_W-1:0] band_above_q;
+  reg [MOD_W-1:0] band_res_q;
+  wire [PX_W:0] band_difference;
+
+  assign band_difference = {1'b0, window_src_q[0][0+:PX_W]} - {1'b0, window_g_q[0][0+:PX_W]};
+
   always @(posedge clk_i) begin
     if (p0_load_i) begin
       p0_res_q <= window_src_res_q[0][0+:MOD_W];
+      band_above_q <= band_difference[BP_W-1:0];
+      band_res_q <= mod_sub(window_src_res_q[0][0+:MOD_W], window_g_res_q[0][0+:MOD_W], modulus);
     end
   end
 
-  assign above_res = band_i ? {PX_PER_WORD{p0_res_q}} : above_line_res;
+  wire [BP_W-1:0] band_above;
+  wire [MOD_W-1:0] band_res;
 
-  // rows above a band's first line are the constant P0
+  generate
+    if (XFORM == 0) begin : g_no_base
+      // without the transform component 0's rows are not read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire base_unused;
+      assign base_unused = ^{stage_above0_q, stage_above0_sum_q, stage_g_sum_q, push_above0_res,
+                             band_difference};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  generate
+    if (XFORM != 0) begin : g_band_xform
+      assign band_above = band_above_q;
+      assign band_res   = band_res_q;
+    end else begin : g_band_plain
+      assign band_above = p0_i;
+      assign band_res   = p0_res_q;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire band_unused;
+      assign band_unused = ^{band_above_q, band_res_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  assign above_res = band_i ? {PX_PER_WORD{band_res}} : above_line_res;
+
+  // rows above a band's first line are the constant
   wire [PX_W-1:0] ix;
-  wire [PX_W-1:0] rb;
-  wire [PX_W-1:0] rc;
-  wire [PX_W-1:0] rd;
-  wire [PX_W-1:0] rb_line;
-  wire [PX_W-1:0] rc_line;
-  wire [PX_W-1:0] rd_line;
+  wire [BP_W-1:0] rb;
+  wire [BP_W-1:0] rc;
+  wire [BP_W-1:0] rd;
+  wire [BP_W-1:0] rb_line;
+  wire [BP_W-1:0] rc_line;
+  wire [BP_W-1:0] rd_line;
 
   assign ix = pixel_of(current_src, pos_src_q);
-  assign rb_line = pixel_of(current_above, pos_above_q);
-  assign rc_line = (x_now == {PX_X_W{1'b0}}) ? rb_line : ((pos_above_q != {POS_W{1'b0}}) ? pixel_of(
+  assign rb_line = above_of(current_above, pos_above_q);
+  assign rc_line = (x_now == {PX_X_W{1'b0}}) ? rb_line : ((pos_above_q != {POS_W{1'b0}}) ? above_of(
       current_above, pos_above_q - 1'b1
   ) : left_above);
   assign rd_line = (word_is_last && (pos_above_q == {POS_W{1'b1}})) ? rb_line :
-      ((pos_above_q == {POS_W{1'b1}}) ? pixel_of(
+      ((pos_above_q == {POS_W{1'b1}}) ? above_of(
       window_above_q[1], {POS_W{1'b0}}
-  ) : pixel_of(
+  ) : above_of(
       current_above, pos_above_q + 1'b1
   ));
-  assign rb = band_i ? p0_i : rb_line;
-  assign rc = band_i ? p0_i : rc_line;
-  assign rd = band_i ? p0_i : rd_line;
+  assign rb = band_i ? band_above : rb_line;
+  assign rc = band_i ? band_above : rc_line;
+  assign rd = band_i ? band_above : rd_line;
 
   wire [MOD_W-1:0] ix_res;
   wire [MOD_W-1:0] rb_res;
@@ -342,12 +508,87 @@ module fb_ctx_walk #(
 
   assign ix_res = src_res[pos_src_q*MOD_W+:MOD_W];
   assign rb_res = above_res[pos_above_q*MOD_W+:MOD_W];
-  assign rc_res = band_i ? p0_res_q : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
+  assign rc_res = band_i ? band_res : ((x_now == {PX_X_W{1'b0}}) ? rb_res :
       ((pos_above_q != {POS_W{1'b0}}) ? above_res[pos_left*MOD_W+:MOD_W] : left_res));
 
+  // neighbours shifted by component 0 ahead of the loop: Rb' + g(x - 1), Rc' + g(x - 1),
+  // g(x) - g(x - 1) and Rb' + g(x), where g(x - 1) at the left edge is component 0's value above
+  // (its constant on a band's first line), so that Ra at x = 0 is this component's own Rb
+  reg [PX_W-1:0] first_above0_q;
+  reg [MOD_W-1:0] first_above0_res_q;
+  reg first_push_q;
+  wire [PX_W-1:0] g_now;
+  wire [MOD_W-1:0] g_now_res;
+  wire [PX_W-1:0] g_left;
+  wire [MOD_W-1:0] g_left_res;
+  wire [PX_W-1:0] gm;
+  wire [MOD_W-1:0] gm_res;
+  wire [NB_W-1:0] rb_shift;
+  wire [NB_W-1:0] rc_shift;
+  wire [NB_W-1:0] delta;
+  wire [NB_W-1:0] rbx;
+  wire [MOD_W-1:0] rb_shift_res;
+  wire [MOD_W-1:0] rc_shift_res;
+  wire [MOD_W-1:0] delta_res;
+  wire [MOD_W-1:0] rbx_res;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_push_q <= 1'b0;
+    end else if (line_start_i) begin
+      first_push_q <= 1'b1;
+    end else if (push) begin
+      first_push_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (push && first_push_q) begin
+      first_above0_q <= stage_above0_q[0+:PX_W];
+      first_above0_res_q <= push_above0_res[0+:MOD_W];
+    end
+  end
+
+  assign g_now = pixel_of(current_g, pos_above_q);
+  assign g_now_res = base_res[pos_above_q*MOD_W+:MOD_W];
+  assign g_left = (pos_above_q != {POS_W{1'b0}}) ? pixel_of(current_g, pos_left) : left_g;
+  assign g_left_res = (pos_above_q != {POS_W{1'b0}}) ? base_res[pos_left*MOD_W+:MOD_W] : left_g_res;
+
+  generate
+    if (XFORM != 0) begin : g_shift
+      assign gm = (x_now != {PX_X_W{1'b0}}) ? g_left : (band_i ? g_now : first_above0_q);
+      assign gm_res = (x_now != {PX_X_W{1'b0}}) ? g_left_res :
+          (band_i ? g_now_res : first_above0_res_q);
+      assign rb_shift = {rb[BP_W-1], rb} + {2'b00, gm};
+      assign rc_shift = {rc[BP_W-1], rc} + {2'b00, gm};
+      assign delta = {2'b00, g_now} - {2'b00, gm};
+      assign rbx = {rb[BP_W-1], rb} + {2'b00, g_now};
+      assign rb_shift_res = mod_add(rb_res, gm_res, modulus);
+      assign rc_shift_res = mod_add(rc_res, gm_res, modulus);
+      assign delta_res = mod_sub(g_now_res, gm_res, modulus);
+      assign rbx_res = mod_add(rb_res, g_now_res, modulus);
+    end else begin : g_no_shift
+      assign gm = {PX_W{1'b0}};
+      assign gm_res = {MOD_W{1'b0}};
+      assign rb_shift = rb;
+      assign rc_shift = rc;
+      assign delta = {NB_W{1'b0}};
+      assign rbx = rb;
+      assign rb_shift_res = rb_res;
+      assign rc_shift_res = rc_res;
+      assign delta_res = {MOD_W{1'b0}};
+      assign rbx_res = rb_res;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire shift_unused;
+      assign shift_unused = ^{g_now, g_now_res, g_left, g_left_res, gm_res, first_above0_q,
+                              first_above0_res_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // gradients known ahead: q1, q2, sign and the context row
-  wire [PX_W:0] d1;
-  wire [PX_W:0] d2;
+  wire [BP_W:0] d1;
+  wire [BP_W:0] d2;
   wire [Q_W-1:0] q1;
   wire [Q_W-1:0] q2;
   wire zero12;
@@ -356,11 +597,19 @@ module fb_ctx_walk #(
   wire [Q_W-1:0] q2_merged;
   wire [CTX_ROW_W-1:0] row;
 
-  assign d1 = {1'b0, rd} - {1'b0, rb};
-  assign d2 = {1'b0, rb} - {1'b0, rc};
+  generate
+    if (XFORM != 0) begin : g_diff_signed
+      assign d1 = {rd[BP_W-1], rd} - {rb[BP_W-1], rb};
+      assign d2 = {rb[BP_W-1], rb} - {rc[BP_W-1], rc};
+    end else begin : g_diff_plain
+      assign d1 = {1'b0, rd} - {1'b0, rb};
+      assign d2 = {1'b0, rb} - {1'b0, rc};
+    end
+  endgenerate
 
   fb_gradq #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .DIFF_W  (BP_W + 1)
   ) u_q1 (
       .diff_i(d1),
       .near_i(grad_near_q),
@@ -371,7 +620,8 @@ module fb_ctx_walk #(
   );
 
   fb_gradq #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .DIFF_W  (BP_W + 1)
   ) u_q2 (
       .diff_i(d2),
       .near_i(grad_near_q),
@@ -528,40 +778,56 @@ module fb_ctx_walk #(
     if (take) begin
       stage_src_q <= lb_word_src_i;
       stage_above_q <= lb_word_above_i;
+      stage_above0_q <= lb_word_above0_i;
+      stage_g_q <= lb_word_cur0_i;
       stage_src_sum_q <= take_src_sum;
       stage_above_sum_q <= take_above_sum;
+      stage_above0_sum_q <= take_above0_sum;
+      stage_g_sum_q <= take_g_sum;
     end
   end
 
   // two words leave at once only when the run's word was the second and the run left it
   always @(posedge clk_i) begin
     if (pop_count == 2'd2) begin
-      left_above_q <= pixel_of(window_above_q[1], {POS_W{1'b1}});
+      left_above_q <= above_of(window_above_q[1], {POS_W{1'b1}});
       left_res_q <= window_above_res_q[1][(PX_PER_WORD-1)*MOD_W+:MOD_W];
+      left_g_q <= pixel_of(window_g_q[1], {POS_W{1'b1}});
+      left_g_res_q <= window_g_res_q[1][(PX_PER_WORD-1)*MOD_W+:MOD_W];
     end else if (pop_count == 2'd1) begin
-      left_above_q <= pixel_of(window_above_q[0], {POS_W{1'b1}});
+      left_above_q <= above_of(window_above_q[0], {POS_W{1'b1}});
       left_res_q <= window_above_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W];
+      left_g_q <= pixel_of(window_g_q[0], {POS_W{1'b1}});
+      left_g_res_q <= window_g_res_q[0][(PX_PER_WORD-1)*MOD_W+:MOD_W];
       window_src_q[0] <= window_src_q[1];
       window_above_q[0] <= window_above_q[1];
+      window_g_q[0] <= window_g_q[1];
       window_src_res_q[0] <= window_src_res_q[1];
       window_above_res_q[0] <= window_above_res_q[1];
+      window_g_res_q[0] <= window_g_res_q[1];
       if (push && (window_count_q == 2'd1)) begin
         window_src_q[0] <= stage_src_q;
-        window_above_q[0] <= stage_above_q;
+        window_above_q[0] <= push_bp;
+        window_g_q[0] <= stage_g_q;
         window_src_res_q[0] <= push_src_res;
-        window_above_res_q[0] <= push_above_res;
+        window_above_res_q[0] <= push_bp_res;
+        window_g_res_q[0] <= push_g_res;
       end
     end else if (push) begin
       if (window_count_q == 2'd0) begin
         window_src_q[0] <= stage_src_q;
-        window_above_q[0] <= stage_above_q;
+        window_above_q[0] <= push_bp;
+        window_g_q[0] <= stage_g_q;
         window_src_res_q[0] <= push_src_res;
-        window_above_res_q[0] <= push_above_res;
+        window_above_res_q[0] <= push_bp_res;
+        window_g_res_q[0] <= push_g_res;
       end else begin
         window_src_q[1] <= stage_src_q;
-        window_above_q[1] <= stage_above_q;
+        window_above_q[1] <= push_bp;
+        window_g_q[1] <= stage_g_q;
         window_src_res_q[1] <= push_src_res;
-        window_above_res_q[1] <= push_above_res;
+        window_above_res_q[1] <= push_bp_res;
+        window_g_res_q[1] <= push_g_res;
       end
     end
   end
@@ -571,11 +837,16 @@ module fb_ctx_walk #(
   assign line_walked_o = line_walked;
   assign issue_o = issue;
   assign ix_o = ix;
-  assign rb_o = rb;
-  assign rc_o = rc;
+  assign rb_o = rb_shift;
+  assign rc_o = rc_shift;
+  assign delta_o = delta;
+  assign rbx_o = rbx;
+  assign gm_o = gm;
   assign ix_res_o = ix_res;
-  assign rb_res_o = rb_res;
-  assign rc_res_o = rc_res;
+  assign rb_res_o = rb_shift_res;
+  assign rc_res_o = rc_shift_res;
+  assign delta_res_o = delta_res;
+  assign rbx_res_o = rbx_res;
   assign x_o = x_now;
   assign zero_o = zero12;
   assign negative_o = negative12;
@@ -588,8 +859,21 @@ module fb_ctx_walk #(
   assign run_last_o = (run_word == words_i - 1'b1);
   assign run_word_valid_o = (window_count_q != 2'd0) && !line_walked;
   assign run_src_o = run_second ? window_src_q[1] : window_src_q[0];
-  assign run_above_o = band_i ? {PX_PER_WORD{p0_i}} :
-      (run_second ? window_above_q[1] : window_above_q[0]);
+  // the run unit takes the row above as samples, so its sign bits are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BP_WORD_W-1:0] run_above_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_W-1:0] run_above_low;
+
+  assign run_above_word = run_second ? window_above_q[1] : window_above_q[0];
+
+  generate
+    for (pixel_index = 0; pixel_index < PX_PER_WORD; pixel_index = pixel_index + 1) begin : g_run_above
+      assign run_above_low[pixel_index*PX_W+:PX_W] = run_above_word[pixel_index*BP_W+:PX_W];
+    end
+  endgenerate
+
+  assign run_above_o = band_i ? {PX_PER_WORD{p0_i}} : run_above_low;
   assign run_src_res_o = run_second ? window_src_res_q[1] : window_src_res_q[0];
   assign run_above_res_o = band_i ? {PX_PER_WORD{p0_res_q}} :
       (run_second ? window_above_res_q[1] : window_above_res_q[0]);

@@ -1,5 +1,6 @@
 module fb_gradq #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer DIFF_W = MAX_BITS + 1
 ) (
     diff_i,
     near_i,
@@ -11,7 +12,6 @@ module fb_gradq #(
 
   `include "fb_defs.vh"
 
-  localparam integer DIFF_W = MAX_BITS + 1;
   localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
   localparam integer Q_W = 4;
 
@@ -32,7 +32,13 @@ module fb_gradq #(
   wire signed [CMP_W-1:0] t2_raw;
   wire signed [CMP_W-1:0] t3_raw;
 
-  assign diff = {{(CMP_W - DIFF_W) {diff_i[DIFF_W-1]}}, diff_i};
+  generate
+    if (CMP_W > DIFF_W) begin : g_extend
+      assign diff = {{(CMP_W - DIFF_W) {diff_i[DIFF_W-1]}}, diff_i};
+    end else begin : g_fit
+      assign diff = diff_i;
+    end
+  endgenerate
   assign near = {{(CMP_W - NEAR_W) {1'b0}}, near_i};
   // thresholds below NEAR + 1 lie inside the zero bin and are raised to its edge
   assign near_edge = near + 1'b1;

@@ -19,4 +19,5 @@
 ../../../rtl/fb_ctxthr.v
 ../../../rtl/fb_ctxbias.v
 ../../../rtl/fb_riupd.v
+../../../rtl/fb_ctx_recon.v
 tb_fb_leaves.sv

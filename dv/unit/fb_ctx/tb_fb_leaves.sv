@@ -326,6 +326,86 @@ module tb_fb_leaves;
       .nn_o(ri_nn_new)
   );
 
+  // the loop's prediction and reconstruction with the transform: neighbours shifted by
+  // component 0 ahead of the loop, against the rules written on the differences
+  localparam int NB_W = MAX_BITS + 2;
+  localparam int CANDIDATES = 13;
+  logic [15:0] x_ra, x_ix;
+  logic [4:0] x_ra_res, x_ix_res, x_bc_res, x_delta_res, x_rbx_res;
+  logic [NB_W-1:0] x_rb, x_rc, x_bc, x_delta, x_rbx;
+  logic [CANDIDATES*8-1:0] x_cand_c;
+  logic [CANDIDATES*5-1:0] x_cand_c_res;
+  logic [CANDIDATES-1:0] x_select;
+  logic x_negative;
+  logic [15:0] x_rx;
+  logic [4:0] x_rx_res;
+  logic [SCALED_W-1:0] x_err_scaled;
+  logic [7:0] x_c;
+  logic [4:0] x_c_res;
+  logic [8*CMP_W-1:0] x_bounds;
+  logic [3:0] x_q3;
+
+  fb_ctx_recon #(
+      .MAX_BITS(MAX_BITS),
+      .XFORM(1)
+  ) u_recon_xform (
+      .ra_i(x_ra),
+      .ra_res_i(x_ra_res),
+      .ix_i(x_ix),
+      .rb_i(x_rb),
+      .rc_i(x_rc),
+      .bc_diff_i(x_bc),
+      .delta_i(x_delta),
+      .rbx_i(x_rbx),
+      .ix_res_i(x_ix_res),
+      .bc_res_i(x_bc_res),
+      .delta_res_i(x_delta_res),
+      .rbx_res_i(x_rbx_res),
+      .near_i(near),
+      .maxval_i(maxval),
+      .maxval_res_i(maxval_res),
+      .cand_c_i(x_cand_c),
+      .cand_c_res_i(x_cand_c_res),
+      .select_i(x_select),
+      .negative_i(x_negative),
+      .rx_o(x_rx),
+      .rx_res_o(x_rx_res),
+      .err_scaled_o(x_err_scaled),
+      .c_o(x_c),
+      .c_res_o(x_c_res)
+  );
+
+  fb_gradq_bound #(
+      .MAX_BITS(MAX_BITS),
+      .XFORM(1)
+  ) u_bound_xform (
+      .ref_i(x_rc),
+      .near_i(near),
+      .t1_i(t1),
+      .t2_i(t2),
+      .t3_i(t3),
+      .bounds_o(x_bounds)
+  );
+
+  fb_gradq_sel #(
+      .MAX_BITS(MAX_BITS)
+  ) u_sel_xform (
+      .value_i(x_ra),
+      .bounds_i(x_bounds),
+      .reached_o(),
+      .q_o(x_q3)
+  );
+
+  function automatic int modulo(input int value, input int base);
+    return ((value % base) + base) % base;
+  endfunction
+
+  function automatic int med3(input int a, input int b, input int c);
+    if (c >= ((a > b) ? a : b)) return (a < b) ? a : b;
+    if (c <= ((a < b) ? a : b)) return (a > b) ? a : b;
+    return a + b - c;
+  endfunction
+
   task automatic check(input string what, input longint got, input longint want);
     if (got != want) fail(what, $sformatf("got %0d expected %0d", got, want));
   endtask
@@ -495,6 +575,63 @@ module tb_fb_leaves;
         check("riupd nn", ri_nn_new, nn1);
       end
       checks += 22;
+
+      // transform: a sample Ra, differences with component 0 on both lines, and the clamp
+      begin
+        int ga, g, rap, rbp, rcp, pp, cc, sg, pc, pxv, er, qq, want;
+        int pick;
+        ga = chance(20) ? (chance(50) ? 0 : mv) : rand_range(0, mv);
+        g = chance(20) ? (chance(50) ? 0 : mv) : rand_range(0, mv);
+        x_ra = chance(20) ? (chance(50) ? 0 : mv) : rand_range(0, mv);
+        rap = int'(x_ra) - ga;
+        rbp = chance(30) ? rap + int'(rand_range(0, 6)) - 3 : int'(rand_range(0, 2 * mv)) - mv;
+        rcp = chance(30) ? rbp + int'(rand_range(0, 6)) - 3 : int'(rand_range(0, 2 * mv)) - mv;
+        if (rbp > mv) rbp = mv;
+        if (rbp < -mv) rbp = -mv;
+        if (rcp > mv) rcp = mv;
+        if (rcp < -mv) rcp = -mv;
+        x_ix = chance(20) ? (chance(50) ? 0 : mv) : rand_range(0, mv);
+        x_negative = chance(50);
+        pick = rand_range(0, CANDIDATES - 1);
+        x_select = '0;
+        x_select[pick] = 1'b1;
+        for (int c = 0; c < CANDIDATES; c++) begin
+          int cv;
+          cv = chance(10) ? (chance(50) ? -128 : 127) : int'(rand_range(0, 255)) - 128;
+          if (c == pick) cc = cv;
+          x_cand_c[c*8+:8] = 8'(cv);
+          x_cand_c_res[c*5+:5] = 5'(modulo(cv, m));
+        end
+        x_rb = NB_W'(rbp + ga);
+        x_rc = NB_W'(rcp + ga);
+        x_delta = NB_W'(g - ga);
+        x_bc = NB_W'(rbp - rcp + g - ga);
+        x_rbx = NB_W'(rbp + g);
+        x_ra_res = 5'(modulo(int'(x_ra), m));
+        x_ix_res = 5'(modulo(int'(x_ix), m));
+        x_bc_res = 5'(modulo(rbp - rcp + g - ga, m));
+        x_delta_res = 5'(modulo(g - ga, m));
+        x_rbx_res = 5'(modulo(rbp + g, m));
+        #1;
+        sg = x_negative ? -1 : 1;
+        pp = med3(rap, rbp, rcp);
+        pc = pp + sg * cc;
+        pxv = pc + g;
+        if (pxv < 0) pxv = 0;
+        if (pxv > mv) pxv = mv;
+        er = sg * (int'(x_ix) - pxv);
+        if (er > 0) qq = (er + n) / m;
+        else qq = -((n - er) / m);
+        want = pxv + sg * qq * m;
+        if (want < 0) want = 0;
+        if (want > mv) want = mv;
+        check("xform rx", x_rx, want);
+        check("xform rx res", x_rx_res, want % m);
+        check("xform scaled", sext(x_err_scaled, SCALED_W), qq * m);
+        check("xform c", sext(x_c, 8), cc);
+        check("xform q3", sext(x_q3, 4), ref_quant(rcp - rap, n, t1, t2, t3));
+        checks += 5;
+      end
     end
     report_result($sformatf("(%0d checks)", checks));
     $finish;
