@@ -288,7 +288,7 @@ module fb_ctx_seq #(
           if (line_start) begin
             seq_q <= SEQ_HEAD;
             lb_line_start_o <= 1'b1;
-            lb_line_xform_o <= (cfg_mode == MODE_XFORM) && !first_comp;
+            lb_line_xform_o <= (cfg_mode == MODE_XFORM);
             lb_line_start_comp_o <= line_comp;
             ctx_half_claim_o <= 1'b1;
             previous_raw_q <= 1'b0;

@@ -96,6 +96,13 @@ module fb_dec_lane #(
   wire [DLINE_W-1:0] cw_desc;
   wire [HEIGHT_W-1:0] cw_height;
   wire [DEC_SLOT_W-1:0] cw_slot;
+  // the line buffer names slots by component; grayscale uses component 0's group
+  localparam integer LB_SLOT_W = DEC_SLOT_W + COMP_W;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [COMPONENTS*LB_SLOT_W-1:0] lb_above_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign above_slot = lb_above_slots[DEC_SLOT_W-1:0];
   wire cw_zero;
   wire cw_take;
 
@@ -200,12 +207,12 @@ module fb_dec_lane #(
       .lb_line_abort_i(lb_line_abort),
       .lb_done_desc_i(lb_done_desc),
       .lb_done_height_i(rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W]),
-      .lb_above_slot_o(above_slot),
-      .pin_mask_i(pin_mask),
+      .lb_above_slot_o(lb_above_slots),
+      .pin_mask_i({{((1 << LB_SLOT_W) - DEC_SLOTS) {1'b0}}, pin_mask}),
       .cw_valid_i(cw_valid),
       .cw_desc_i(cw_desc),
       .cw_height_i(cw_height),
-      .cw_slot_i(cw_slot),
+      .cw_slot_i({{COMP_W{1'b0}}, cw_slot}),
       .cw_zero_i(cw_zero),
       .cw_take_o(cw_take),
       .lb_src_free_o(),

@@ -79,6 +79,13 @@ module fb_linebuf #(
   localparam integer WORD_BYTES_MAX = 16;
   localparam integer DLINE_W = `FB_DLINE_W;
   localparam integer WB_WORD_W = 2 * WORD_W;
+  // a decoder with color keeps a group of slots for each component, slot = {component, index}
+  localparam integer DEC_COLOR = ((COLOR != 0) && (DECODER != 0)) ? 1 : 0;
+  localparam integer LB_SLOT_W = DEC_SLOT_W + DEC_COLOR * COMP_W;
+  localparam integer LB_SLOTS = 1 << LB_SLOT_W;
+  // each component starts with the first slot of its group as its row above
+  localparam [COMPONENTS*LB_SLOT_W-1:0] ABOVE_RESET = (DEC_COLOR != 0) ?
+      ((2 << (2 * LB_SLOT_W + DEC_SLOT_W)) | (1 << (LB_SLOT_W + DEC_SLOT_W))) : 0;
 
   input wire clk_i;
   input wire rst_ni;
@@ -110,12 +117,12 @@ module fb_linebuf #(
   input wire [HEIGHT_W-1:0] lb_done_height_i;
 
   // concealment copies, decoder
-  output wire [DEC_SLOT_W-1:0] lb_above_slot_o;
-  input wire [DEC_SLOTS-1:0] pin_mask_i;
+  output wire [COMPONENTS*LB_SLOT_W-1:0] lb_above_slot_o;
+  input wire [LB_SLOTS-1:0] pin_mask_i;
   input wire cw_valid_i;
   input wire [DLINE_W-1:0] cw_desc_i;
   input wire [HEIGHT_W-1:0] cw_height_i;
-  input wire [DEC_SLOT_W-1:0] cw_slot_i;
+  input wire [LB_SLOT_W-1:0] cw_slot_i;
   input wire cw_zero_i;
   output wire cw_take_o;
 
@@ -153,12 +160,16 @@ module fb_linebuf #(
   localparam integer OUT_PTR_W = 2;
   localparam integer OUT_COUNT_W = 3;
   // component 0's words travel beside the others only in a build with color
-  localparam integer XFORM_EN = ((COLOR != 0) && (DECODER == 0)) ? 1 : 0;
+  localparam integer XFORM_EN = (COLOR != 0) ? 1 : 0;
   localparam integer OUT_W = (XFORM_EN != 0) ? (4 * WORD_W + 1) : (2 * WORD_W + 1);
-  localparam integer REC_SLOT_W = (DECODER != 0) ? DEC_SLOT_W : 1;
+  localparam integer REC_SLOT_W = (DECODER != 0) ? LB_SLOT_W : 1;
   localparam integer PX_FIELD_W = 16;
 
   integer i;
+  // only the component bits of the slot's group are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer group_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // slot state
   reg [1:0] src_valid_q;
@@ -177,27 +188,35 @@ module fb_linebuf #(
 
   // decoder slots: the line being written, the row above, lines queued for write-back, and the
   // line the write dma is reading
-  reg [DEC_SLOT_W-1:0] wr_slot_q;
-  reg [DEC_SLOT_W-1:0] above_slot_q;
-  reg [DEC_SLOTS-1:0] queued_q;
-  reg [DEC_SLOT_W-1:0] wbq_q[0:DEC_SLOTS-1];
-  reg [DEC_SLOT_W-1:0] wbq_head_q;
-  reg [DEC_SLOT_W-1:0] wbq_tail_q;
-  reg [DEC_SLOT_W:0] wbq_count_q;
-  reg [DLINE_W-1:0] wb_desc_q[0:DEC_SLOTS-1];
-  reg [HEIGHT_W-1:0] wb_height_q[0:DEC_SLOTS-1];
+  reg [LB_SLOT_W-1:0] wr_slot_q;
+  reg [COMPONENTS*LB_SLOT_W-1:0] above_slots_q;
+  reg [LB_SLOT_W-1:0] prev0_slot_q;
+  reg prev0_valid_q;
+  reg [LB_SLOTS-1:0] queued_q;
+  reg [LB_SLOT_W-1:0] wbq_q[0:LB_SLOTS-1];
+  reg [LB_SLOT_W-1:0] wbq_head_q;
+  reg [LB_SLOT_W-1:0] wbq_tail_q;
+  reg [LB_SLOT_W:0] wbq_count_q;
+  reg [DLINE_W-1:0] wb_desc_q[0:LB_SLOTS-1];
+  reg [HEIGHT_W-1:0] wb_height_q[0:LB_SLOTS-1];
   reg svc_valid_q;
   reg svc_conceal_q;
   reg svc_zero_q;
-  reg [DEC_SLOT_W-1:0] svc_slot_q;
-  reg [DEC_SLOTS-1:0] slot_busy;
+  reg [LB_SLOT_W-1:0] svc_slot_q;
+  reg [LB_SLOTS-1:0] slot_busy;
   reg free_valid;
-  reg [DEC_SLOT_W-1:0] free_slot;
+  reg [LB_SLOT_W-1:0] free_slot;
   wire wb_decoded;
-  wire [DEC_SLOT_W-1:0] wb_slot;
+  wire [LB_SLOT_W-1:0] wb_slot;
+  wire [LB_SLOT_W-1:0] above_slot;
+  wire [LB_SLOT_W-1:0] above0_slot;
+  wire [COMP_W-1:0] dec_comp;
+  wire dec_parity;
   wire [REC_SLOT_W-1:0] above_sel;
   wire [REC_SLOT_W-1:0] write_sel;
   wire [REC_SLOT_W-1:0] svc_sel;
+  wire [REC_SLOT_W-1:0] g_sel;
+  wire [REC_SLOT_W-1:0] ga_sel;
   wire line_above;
   reg wdma_s1_zero_q;
 
@@ -295,34 +314,51 @@ module fb_linebuf #(
 
   // a slot is free when it is none of: row above, line being written, queued or read for
   // write-back, or held as a concealment copy
+  // with color the slot is taken from the group of the next line's component; under the transform
+  // a row of component 0 goes to the memory that does not hold its row above, so that components 1
+  // and 2 read both beside each other
+  assign above0_slot = above_slots_q[0+:LB_SLOT_W];
+  assign dec_comp = (DEC_COLOR != 0) ? lb_line_comp_i : {COMP_W{1'b0}};
+  assign dec_parity = (DEC_COLOR != 0) && lb_line_xform_i && (dec_comp == {COMP_W{1'b0}});
+
+
   always @* begin
     free_valid = 1'b0;
-    free_slot  = {DEC_SLOT_W{1'b0}};
-    for (i = DEC_SLOTS - 1; i >= 0; i = i - 1) begin
-      slot_busy[i] = (above_slot_q == i[DEC_SLOT_W-1:0]) || queued_q[i] || pin_mask_i[i] ||
-          (active_q && (wr_slot_q == i[DEC_SLOT_W-1:0])) ||
-          (svc_valid_q && (svc_slot_q == i[DEC_SLOT_W-1:0]));
+    free_slot  = {LB_SLOT_W{1'b0}};
+    for (i = LB_SLOTS - 1; i >= 0; i = i - 1) begin
+      slot_busy[i] = (above0_slot == i[LB_SLOT_W-1:0]) || queued_q[i] || pin_mask_i[i] ||
+          (active_q && (wr_slot_q == i[LB_SLOT_W-1:0])) ||
+          (svc_valid_q && (svc_slot_q == i[LB_SLOT_W-1:0]));
+      group_index = i / DEC_SLOTS;
+      if (DEC_COLOR != 0) begin
+        slot_busy[i] = slot_busy[i] || (above_slots_q[LB_SLOT_W+:LB_SLOT_W] == i[LB_SLOT_W-1:0]) ||
+            (above_slots_q[2*LB_SLOT_W+:LB_SLOT_W] == i[LB_SLOT_W-1:0]) ||
+            (prev0_valid_q && (prev0_slot_q == i[LB_SLOT_W-1:0])) ||
+            (group_index[COMP_W-1:0] != dec_comp) || (dec_parity && (i[0] == above0_slot[0]));
+      end
       if (!slot_busy[i]) begin
         free_valid = 1'b1;
-        free_slot  = i[DEC_SLOT_W-1:0];
+        free_slot  = i[LB_SLOT_W-1:0];
       end
     end
   end
 
   // write-back: decoded lines first, then the next concealed line
-  assign wb_decoded = wbq_count_q != {(DEC_SLOT_W + 1) {1'b0}};
+  assign wb_decoded = wbq_count_q != {(LB_SLOT_W + 1) {1'b0}};
   assign wb_slot = wbq_q[wbq_head_q];
   assign lb_wb_valid_o = (DECODER != 0) && (wb_decoded || cw_valid_i);
   assign lb_wb_desc_o = wb_decoded ? wb_desc_q[wb_slot] : cw_desc_i;
   assign lb_wb_height_o = wb_decoded ? wb_height_q[wb_slot] : cw_height_i;
   assign cw_take_o = wdma_wb_take_i && !wb_decoded;
-  assign lb_above_slot_o = above_slot_q;
+  assign lb_above_slot_o = above_slots_q;
 
   generate
     if (DECODER != 0) begin : g_dec_slots
-      assign above_sel = above_slot_q;
+      assign above_sel = above_slot;
       assign write_sel = wr_slot_q;
       assign svc_sel   = svc_slot_q;
+      assign g_sel     = above0_slot;
+      assign ga_sel    = prev0_slot_q;
       /* verilator lint_off UNUSEDSIGNAL */
       wire rows_unused;
       assign rows_unused = line_above;
@@ -331,6 +367,12 @@ module fb_linebuf #(
       assign above_sel = line_above;
       assign write_sel = !line_above;
       assign svc_sel   = 1'b0;
+      assign g_sel     = above_q;
+      assign ga_sel    = !above_q;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire slots_unused;
+      assign slots_unused = ^{above_slot, prev0_valid_q};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
@@ -340,8 +382,12 @@ module fb_linebuf #(
   reg [COMP_W-1:0] line_comp_q;
   reg line_xform_q;
   wire [COMP_W-1:0] line_comp;
+  wire line_shift;
 
   assign line_comp = (XFORM_EN != 0) ? line_comp_q : {COMP_W{1'b0}};
+  assign line_shift = line_xform_q && (line_comp != {COMP_W{1'b0}});
+  assign above_slot = (line_comp == 2'd1) ? above_slots_q[LB_SLOT_W+:LB_SLOT_W] :
+      ((line_comp == 2'd2) ? above_slots_q[2*LB_SLOT_W+:LB_SLOT_W] : above0_slot);
   assign line_above = (line_comp == 2'd1) ? above_rows_q[1] :
       ((line_comp == 2'd2) ? above_rows_q[2] : above_q);
 
@@ -373,16 +419,18 @@ module fb_linebuf #(
       head_q <= 1'b0;
       active_q <= 1'b0;
       above_q <= 1'b1;
-      wr_slot_q <= {DEC_SLOT_W{1'b0}};
-      above_slot_q <= {DEC_SLOT_W{1'b0}};
-      queued_q <= {DEC_SLOTS{1'b0}};
-      wbq_head_q <= {DEC_SLOT_W{1'b0}};
-      wbq_tail_q <= {DEC_SLOT_W{1'b0}};
-      wbq_count_q <= {(DEC_SLOT_W + 1) {1'b0}};
+      wr_slot_q <= {LB_SLOT_W{1'b0}};
+      above_slots_q <= ABOVE_RESET;
+      prev0_slot_q <= {LB_SLOT_W{1'b0}};
+      prev0_valid_q <= 1'b0;
+      queued_q <= {LB_SLOTS{1'b0}};
+      wbq_head_q <= {LB_SLOT_W{1'b0}};
+      wbq_tail_q <= {LB_SLOT_W{1'b0}};
+      wbq_count_q <= {(LB_SLOT_W + 1) {1'b0}};
       svc_valid_q <= 1'b0;
       svc_conceal_q <= 1'b0;
       svc_zero_q <= 1'b0;
-      svc_slot_q <= {DEC_SLOT_W{1'b0}};
+      svc_slot_q <= {LB_SLOT_W{1'b0}};
     end else begin
       live_q <= 1'b1;
       if (rdma_alloc_i && (DECODER == 0)) begin
@@ -417,7 +465,20 @@ module fb_linebuf #(
           end
         end
         if (done) begin
-          above_slot_q <= wr_slot_q;
+          for (i = 0; i < COMPONENTS; i = i + 1) begin
+            if (line_comp == i[COMP_W-1:0]) begin
+              above_slots_q[i*LB_SLOT_W+:LB_SLOT_W] <= wr_slot_q;
+            end
+          end
+          // component 0's previous row serves components 1 and 2 of the same line
+          if (DEC_COLOR != 0) begin
+            if (line_comp == {COMP_W{1'b0}}) begin
+              prev0_slot_q  <= above0_slot;
+              prev0_valid_q <= line_xform_q;
+            end else if (line_comp == 2'd2) begin
+              prev0_valid_q <= 1'b0;
+            end
+          end
           queued_q[wr_slot_q] <= 1'b1;
           wbq_tail_q <= wbq_tail_q + 1'b1;
         end
@@ -514,7 +575,8 @@ module fb_linebuf #(
     if (DECODER != 0) begin : g_no_source
       /* verilator lint_off UNUSEDSIGNAL */
       wire source_unused;
-      assign source_unused = ^{src_valid_q, tag_frame_q[0], tag_frame_q[1], tag_line_q[0],
+      assign source_unused = ^{src_valid_q, tag_comp_q[0], tag_comp_q[1], tag_frame_q[0], tag_frame_q[1],
+                               tag_line_q[0],
                                tag_line_q[1], tag_last_q};
       /* verilator lint_on UNUSEDSIGNAL */
     end
@@ -528,7 +590,7 @@ module fb_linebuf #(
   fb_linebuf_banks #(
       .MAX_BITS(MAX_BITS),
       .DECODER (DECODER),
-      .COLOR   (XFORM_EN)
+      .COLOR   (COLOR)
   ) u_banks (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -549,7 +611,9 @@ module fb_linebuf #(
       .rec_write_slot_i(write_sel),
       .rec_comp_i(line_comp),
       .rec_above_slot_i(above_sel),
-      .rec_g_slot_i(above_q),
+      .rec_g_slot_i(g_sel),
+      .rec_ga_slot_i(ga_sel),
+      .rec_xform_i(line_shift),
       .rec_svc_slot_i(svc_sel),
       .rec_issue_i(issue),
       .rec_issued_i(issued_q[WORD_ADDR_W-1:0]),
@@ -591,8 +655,8 @@ module fb_linebuf #(
       s2_even_q <= even_data;
       s2_odd_q <= odd_data;
       s2_above_q <= rec_data;
-      s2_cur0_q <= line_xform_q ? rec_cur0 : {WORD_W{1'b0}};
-      s2_above0_q <= line_xform_q ? rec_above0 : {WORD_W{1'b0}};
+      s2_cur0_q <= line_shift ? rec_cur0 : {WORD_W{1'b0}};
+      s2_above0_q <= line_shift ? rec_above0 : {WORD_W{1'b0}};
     end
     wdma_s1_zero_q <= svc_zero_q;
     if (wdma_s1_q) begin

@@ -23,6 +23,8 @@ module fb_linebuf_banks #(
     rec_comp_i,
     rec_above_slot_i,
     rec_g_slot_i,
+    rec_ga_slot_i,
+    rec_xform_i,
     rec_svc_slot_i,
     rec_issue_i,
     rec_issued_i,
@@ -43,7 +45,7 @@ module fb_linebuf_banks #(
   localparam integer HALF_W = AXI_DATA_W / 2;
   localparam integer WB_WORD_W = 2 * WORD_W;
   localparam integer SRC_BANK_DEPTH = 2 * SLOT_ROWS;
-  localparam integer REC_SLOT_W = (DECODER != 0) ? DEC_SLOT_W : 1;
+  localparam integer REC_SLOT_W = (DECODER != 0) ? (DEC_SLOT_W + ((COLOR != 0) ? COMP_W : 0)) : 1;
   localparam integer REC_DEPTH = (1 << REC_SLOT_W) * (1 << WORD_ADDR_W);
   localparam integer REC_ADDR_W = WORD_ADDR_W + REC_SLOT_W;
 
@@ -70,7 +72,9 @@ module fb_linebuf_banks #(
   input wire [REC_SLOT_W-1:0] rec_write_slot_i;
   input wire [COMP_W-1:0] rec_comp_i;
   input wire [REC_SLOT_W-1:0] rec_above_slot_i;
-  input wire rec_g_slot_i;
+  input wire [REC_SLOT_W-1:0] rec_g_slot_i;
+  input wire [REC_SLOT_W-1:0] rec_ga_slot_i;
+  input wire rec_xform_i;
   input wire [REC_SLOT_W-1:0] rec_svc_slot_i;
   input wire rec_issue_i;
   input wire [WORD_ADDR_W-1:0] rec_issued_i;
@@ -140,7 +144,145 @@ module fb_linebuf_banks #(
   endgenerate
 
   generate
-    if (DECODER != 0) begin : g_rec_banks
+    if ((DECODER != 0) && (COLOR != 0)) begin : g_rec_color_banks
+      // four groups of two banks (even and odd words): component 0's slots of even index, of odd
+      // index, component 1's and component 2's. A line of component 1 or 2 reads its row above
+      // and component 0's two rows, which lie in three different groups
+      localparam integer GROUPS = 4;
+      localparam integer ROW_W = WORD_ADDR_W - 1;
+      localparam integer IDX_W = DEC_SLOT_W;
+      localparam integer GROUP_W = 2;
+      wire [WORD_W-1:0] even_word[0:GROUPS-1];
+      wire [WORD_W-1:0] odd_word[0:GROUPS-1];
+      wire [GROUP_W-1:0] write_group;
+      wire [GROUP_W-1:0] above_group;
+      wire [GROUP_W-1:0] base_group;
+      wire [GROUP_W-1:0] base_above_group;
+      wire [GROUP_W-1:0] svc_group;
+      reg [GROUP_W-1:0] above_group_q;
+      reg [GROUP_W-1:0] base_group_q;
+      reg [GROUP_W-1:0] base_above_group_q;
+      reg [GROUP_W-1:0] svc_group_q;
+
+      // the group of component 0's slots is the low bit of the index
+      /* verilator lint_off UNUSEDSIGNAL */
+      function [GROUP_W-1:0] group_of;
+        input [REC_SLOT_W-1:0] slot;
+        begin
+          if (slot[REC_SLOT_W-1:IDX_W] == {COMP_W{1'b0}}) begin
+            group_of = {1'b0, slot[0]};
+          end else begin
+            group_of = slot[REC_SLOT_W-1:IDX_W] + 1'b1;
+          end
+        end
+      endfunction
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // row of a slot inside its group: component 0's groups hold two slots, the others four
+      function [IDX_W-1:0] row_of;
+        input [REC_SLOT_W-1:0] slot;
+        begin
+          if (slot[REC_SLOT_W-1:IDX_W] == {COMP_W{1'b0}}) begin
+            row_of = {1'b0, slot[IDX_W-1:1]};
+          end else begin
+            row_of = slot[IDX_W-1:0];
+          end
+        end
+      endfunction
+
+      assign write_group = group_of(rec_write_slot_i);
+      assign above_group = group_of(rec_above_slot_i);
+      assign base_group = group_of(rec_g_slot_i);
+      assign base_above_group = group_of(rec_ga_slot_i);
+      assign svc_group = group_of(rec_svc_slot_i);
+
+      genvar group;
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+        localparam integer GROUP_ADDR_W = (group < 2) ? (IDX_W - 1 + ROW_W) : (IDX_W + ROW_W);
+        wire above_here;
+        wire base_here;
+        wire base_above_here;
+        wire wb_here;
+        wire [IDX_W-1:0] issue_slot_row;
+        // component 0's groups hold two slots, so their top row bit is zero
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [IDX_W+ROW_W-1:0] wr_row;
+        wire [IDX_W+ROW_W-1:0] rd_row;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire write_here;
+
+        assign above_here = (above_group == group);
+        assign base_here = rec_xform_i && (base_group == group);
+        assign base_above_here = rec_xform_i && (base_above_group == group);
+        assign wb_here = wb_rd_en_i && (svc_group == group);
+        assign write_here = rec_wr_en_i && (write_group == group);
+        assign issue_slot_row = above_here ? row_of(rec_above_slot_i) :
+            (base_here ? row_of(rec_g_slot_i) : row_of(rec_ga_slot_i));
+        assign wr_row = {row_of(rec_write_slot_i), rec_wr_word_i[WORD_ADDR_W-1:1]};
+        assign rd_row = rec_issue_i ? {issue_slot_row, rec_issued_i[WORD_ADDR_W-1:1]} :
+            {row_of(rec_svc_slot_i), wb_rd_word_i};
+
+        fb_ram_1r1w #(
+            .WIDTH  (WORD_W),
+            .DEPTH  (1 << GROUP_ADDR_W),
+            .MASK_EN(1)
+        ) u_even (
+            .clk_i(clk_i),
+            .rst_ni(rst_ni),
+            .wr_en_i(write_here && !rec_wr_word_i[0]),
+            .wr_addr_i(wr_row[GROUP_ADDR_W-1:0]),
+            .wr_data_i(rec_wr_data_i),
+            .wr_mask_i(rec_wr_mask),
+            .rd_en_i((rec_issue_i && !rec_issued_i[0] && (above_here || base_here || base_above_here)) || wb_here),
+            .rd_addr_i(rd_row[GROUP_ADDR_W-1:0]),
+            .rd_data_o(even_word[group])
+        );
+
+        fb_ram_1r1w #(
+            .WIDTH  (WORD_W),
+            .DEPTH  (1 << GROUP_ADDR_W),
+            .MASK_EN(1)
+        ) u_odd (
+            .clk_i(clk_i),
+            .rst_ni(rst_ni),
+            .wr_en_i(write_here && rec_wr_word_i[0]),
+            .wr_addr_i(wr_row[GROUP_ADDR_W-1:0]),
+            .wr_data_i(rec_wr_data_i),
+            .wr_mask_i(rec_wr_mask),
+            .rd_en_i((rec_issue_i && rec_issued_i[0] && (above_here || base_here || base_above_here)) || wb_here),
+            .rd_addr_i(rd_row[GROUP_ADDR_W-1:0]),
+            .rd_data_o(odd_word[group])
+        );
+      end
+
+      // selects of the read data, taken with the read
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          above_group_q <= {GROUP_W{1'b0}};
+          base_group_q <= {GROUP_W{1'b0}};
+          base_above_group_q <= {GROUP_W{1'b0}};
+          svc_group_q <= {GROUP_W{1'b0}};
+        end else begin
+          if (rec_issue_i) begin
+            above_group_q <= above_group;
+            base_group_q <= base_group;
+            base_above_group_q <= base_above_group;
+          end
+          if (wb_rd_en_i) begin
+            svc_group_q <= svc_group;
+          end
+        end
+      end
+
+      assign rec_data_o = rec_odd_i ? odd_word[above_group_q] : even_word[above_group_q];
+      assign rec_cur0_o = rec_odd_i ? odd_word[base_group_q] : even_word[base_group_q];
+      assign rec_above0_o = rec_odd_i ? odd_word[base_above_group_q] : even_word[base_above_group_q];
+      assign wb_data_o = {odd_word[svc_group_q], even_word[svc_group_q]};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire comp_unused;
+      assign comp_unused = ^rec_comp_i;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else if (DECODER != 0) begin : g_rec_banks
       // even and odd words in two banks, so the write dma reads 16 pixels a cycle
       localparam integer BANK_DEPTH = REC_DEPTH / 2;
       localparam integer BANK_ADDR_W = REC_ADDR_W - 1;
@@ -194,7 +336,7 @@ module fb_linebuf_banks #(
       assign rec_above0_o = {WORD_W{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
       wire color_unused;
-      assign color_unused = ^{rec_comp_i, rec_g_slot_i};
+      assign color_unused = ^{rec_comp_i, rec_g_slot_i, rec_ga_slot_i, rec_xform_i};
       /* verilator lint_on UNUSEDSIGNAL */
     end else if (COLOR != 0) begin : g_rec_color
       // component 0 keeps each of its two rows in a memory of its own, so that a line of
@@ -290,7 +432,8 @@ module fb_linebuf_banks #(
       // an encoder lane has no write-back
       /* verilator lint_off UNUSEDSIGNAL */
       wire write_back_unused;
-      assign write_back_unused = ^{rec_svc_slot_i, wb_rd_en_i, wb_rd_word_i, rec_odd_i};
+      assign write_back_unused = ^{rec_svc_slot_i, wb_rd_en_i, wb_rd_word_i, rec_odd_i, rec_ga_slot_i,
+                                   rec_xform_i};
       /* verilator lint_on UNUSEDSIGNAL */
       assign wb_data_o = {WB_WORD_W{1'b0}};
     end else begin : g_rec_single
@@ -314,7 +457,7 @@ module fb_linebuf_banks #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire write_back_unused;
       assign write_back_unused = ^{rec_svc_slot_i, wb_rd_en_i, wb_rd_word_i, rec_odd_i, rec_comp_i,
-                                   rec_g_slot_i};
+                                   rec_g_slot_i, rec_ga_slot_i, rec_xform_i};
       /* verilator lint_on UNUSEDSIGNAL */
       assign wb_data_o = {WB_WORD_W{1'b0}};
       assign rec_cur0_o = {WORD_W{1'b0}};

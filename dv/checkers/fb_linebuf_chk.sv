@@ -1,6 +1,7 @@
 module fb_linebuf_chk #(
     parameter int MAX_BITS = 16,
-    parameter int DECODER  = 0
+    parameter int DECODER  = 0,
+    parameter int SLOT_W   = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,10 +26,13 @@ module fb_linebuf_chk #(
     input logic active_q,
     input logic above_q,
     input logic [1:0] src_valid_q,
-    input logic [3:0] queued_q,
-    input logic [1:0] wr_slot_q,
-    input logic [1:0] above_slot_q,
-    input logic [3:0] pin_mask_i,
+    input logic [(1<<SLOT_W)-1:0] queued_q,
+    input logic [SLOT_W-1:0] wr_slot_q,
+    input logic [3*SLOT_W-1:0] above_slots_q,
+    input logic [SLOT_W-1:0] prev0_slot_q,
+    input logic prev0_valid_q,
+    input logic line_shift,
+    input logic [(1<<SLOT_W)-1:0] pin_mask_i,
     input logic svc_valid_q,
     input logic svc_conceal_q,
     input logic [2:0] out_count_q
@@ -103,10 +107,21 @@ module fb_linebuf_chk #(
     c_both_slots_held :
     cover property (@(posedge clk_i) disable iff (!rst_ni) src_valid_q == 2'b11 && word_taken);
   end else begin : g_decoder
-    // the slot being written is neither the row above, nor queued for the write dma, nor a copy
+    // the slot being written is no component's row above, nor component 0's previous row, nor
+    // queued for the write dma, nor a copy
     a_write_slot_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        active_q |-> !queued_q[wr_slot_q] && (wr_slot_q != above_slot_q) && !pin_mask_i[wr_slot_q]);
+        active_q |-> !queued_q[wr_slot_q] && (wr_slot_q != above_slots_q[0+:SLOT_W]) &&
+        ((SLOT_W == 2) || ((wr_slot_q != above_slots_q[SLOT_W+:SLOT_W]) &&
+        (wr_slot_q != above_slots_q[2*SLOT_W+:SLOT_W]))) &&
+        !(prev0_valid_q && (wr_slot_q == prev0_slot_q)) && !pin_mask_i[wr_slot_q]);
+
+    // under the transform component 0's two rows lie in the two groups of its slots
+    if (SLOT_W > 2) begin : g_color
+      a_base_rows_apart :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          active_q && line_shift |-> prev0_valid_q && (above_slots_q[0] != prev0_slot_q[0]));
+    end
 
     a_wdma_reads_line_in_service :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wdma_rd_req_i |-> svc_valid_q);
@@ -136,7 +151,8 @@ endmodule
 
 bind fb_linebuf fb_linebuf_chk #(
     .MAX_BITS(MAX_BITS),
-    .DECODER (DECODER)
+    .DECODER (DECODER),
+    .SLOT_W  (LB_SLOT_W)
 ) u_linebuf_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -163,7 +179,10 @@ bind fb_linebuf fb_linebuf_chk #(
     .src_valid_q(src_valid_q),
     .queued_q(queued_q),
     .wr_slot_q(wr_slot_q),
-    .above_slot_q(above_slot_q),
+    .above_slots_q(above_slots_q),
+    .prev0_slot_q(prev0_slot_q),
+    .prev0_valid_q(prev0_valid_q),
+    .line_shift(line_shift),
     .pin_mask_i(pin_mask_i),
     .svc_valid_q(svc_valid_q),
     .svc_conceal_q(svc_conceal_q),

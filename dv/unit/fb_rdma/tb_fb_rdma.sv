@@ -142,6 +142,8 @@ module tb_fb_rdma;
         .lb_line_last_o(line_last[l]),
         .lb_line_start_i(line_start[l]),
         .lb_line_words_i(line_words),
+        .lb_line_comp_i(2'd0),
+        .lb_line_xform_i(1'b0),
         .lb_word_valid_o(word_valid[l]),
         .lb_word_ready_i(word_ready[l]),
         .lb_word_src_o(word_src[l*WORD_W+:WORD_W]),
