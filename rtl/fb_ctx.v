@@ -59,6 +59,10 @@ module fb_ctx #(
   localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer XFORM = (COLOR != 0) ? 1 : 0;
   localparam integer NB_W = MAX_BITS + 2 * XFORM;
+  localparam integer BP_W = MAX_BITS + XFORM;
+  localparam integer BP_WORD_W = PX_PER_WORD * BP_W;
+  localparam integer NB_WORD_W = PX_PER_WORD * NB_W;
+  localparam integer RES_WORD_W = PX_PER_WORD * (NEAR_W + 1);
 
   input wire clk_i;
   input wire rst_ni;
@@ -336,7 +340,15 @@ module fb_ctx #(
   wire run_last;
   wire run_word_valid;
   wire [WORD_W-1:0] run_src;
-  wire [WORD_W-1:0] run_above;
+  wire [BP_WORD_W-1:0] run_above;
+  wire [WORD_W-1:0] run_g;
+  wire [RES_WORD_W-1:0] run_g_res;
+  wire [BP_WORD_W-1:0] run_e;
+  wire [BP_WORD_W-1:0] issue_e_word;
+  wire [WORD_W-1:0] issue_g_word;
+  wire [BP_WORD_W-1:0] issue_b_word;
+  wire [RES_WORD_W-1:0] issue_g_res_word;
+  wire [MOD_W-1:0] gm_res;
   wire [PX_PER_WORD*MOD_W-1:0] run_src_res;
   wire [PX_PER_WORD*MOD_W-1:0] run_above_res;
   wire word_is_last;
@@ -409,6 +421,14 @@ module fb_ctx #(
       .run_above_o(run_above),
       .run_src_res_o(run_src_res),
       .run_above_res_o(run_above_res),
+      .run_g_o(run_g),
+      .run_g_res_o(run_g_res),
+      .run_e_o(run_e),
+      .issue_e_word_o(issue_e_word),
+      .issue_g_word_o(issue_g_word),
+      .issue_b_word_o(issue_b_word),
+      .issue_g_res_word_o(issue_g_res_word),
+      .gm_res_o(gm_res),
       .word_last_o(word_is_last),
       .pos_o(pos),
       .run_resume_i(run_resume),
@@ -428,6 +448,11 @@ module fb_ctx #(
   wire [MOD_W-1:0] ra_res;
   wire [PX_W-1:0] run_value;
   wire [PX_W-1:0] run_gm;
+  wire [MOD_W-1:0] run_gm_res;
+  wire [NB_WORD_W-1:0] first_f;
+  wire [NB_WORD_W-1:0] first_h;
+  wire [NB_WORD_W-1:0] first_bg;
+  wire [RES_WORD_W-1:0] first_hres;
   wire [MOD_W-1:0] run_res;
   wire recon_valid;
   wire [PX_W-1:0] recon_value;
@@ -463,6 +488,11 @@ module fb_ctx #(
       .issue_rc_res_i(rc_res),
       .issue_delta_res_i(delta_res),
       .issue_rbx_res_i(rbx_res),
+      .issue_gm_res_i(gm_res),
+      .issue_e_word_i(issue_e_word),
+      .issue_g_word_i(issue_g_word),
+      .issue_b_word_i(issue_b_word),
+      .issue_g_res_word_i(issue_g_res_word),
       .issue_x_i(x_now),
       .issue_first_i(x_now == {PX_X_W{1'b0}}),
       .issue_zero_i(zero12),
@@ -484,6 +514,11 @@ module fb_ctx #(
       .verdict_differs_o(verdict_differs),
       .run_value_o(run_value),
       .run_gm_o(run_gm),
+      .run_gm_res_o(run_gm_res),
+      .first_f_o(first_f),
+      .first_h_o(first_h),
+      .first_bg_o(first_bg),
+      .first_hres_o(first_hres),
       .run_res_o(run_res),
       .recon_valid_o(recon_valid),
       .recon_x_o(recon_x),
@@ -501,7 +536,7 @@ module fb_ctx #(
   // runs and run interruption
   wire fill_valid;
   wire [STEP_W-1:0] fill_count;
-  wire [PX_W-1:0] fill_value;
+  wire [WORD_W-1:0] fill_value;
   wire ri_recon_valid;
   wire [PX_W-1:0] ri_recon_value;
   wire run_sym_valid;
@@ -509,7 +544,8 @@ module fb_ctx #(
   reg [PX_X_W-1:0] ri_x_q;
 
   fb_run #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_run (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -518,6 +554,12 @@ module fb_ctx #(
       .start_fast_i(run_fast),
       .start_value_i(run_value),
       .start_res_i(run_res),
+      .start_gm_i(run_gm),
+      .start_gm_res_i(run_gm_res),
+      .first_f_i(first_f),
+      .first_h_i(first_h),
+      .first_bg_i(first_bg),
+      .first_hres_i(first_hres),
       .start_pos_i(recon_x[POS_W-1:0]),
       .start_last_i(run_last),
       .near_i(line_near),
@@ -532,6 +574,9 @@ module fb_ctx #(
       .word_above_i(run_above),
       .word_src_res_i(run_src_res),
       .word_above_res_i(run_above_res),
+      .word_g_i(run_g),
+      .word_g_res_i(run_g_res),
+      .word_e_i(run_e),
       .word_last_i(word_is_last),
       .pos_i(pos),
       .run_index_i(run_index),
@@ -611,12 +656,18 @@ module fb_ctx #(
   wire [PX_X_W-1:0] px_source_x;
   wire [PX_COUNT_W-1:0] px_source_count;
   wire [PX_W-1:0] px_source_value;
+  wire [WORD_W-1:0] px_source_word;
+  wire [WORD_W-1:0] px_source_packed;
   wire [PX_PER_WORD-1:0] px_source_mask;
 
   assign px_source_valid = recon_valid || fill_valid || ri_recon_valid;
   assign px_source_x = recon_valid ? recon_x : (fill_valid ? fill_x : ri_x_q);
   assign px_source_count = fill_valid ? fill_count : {{(PX_COUNT_W - 1) {1'b0}}, 1'b1};
-  assign px_source_value = recon_valid ? recon_value : (fill_valid ? fill_value : ri_recon_value);
+  assign px_source_value = recon_valid ? recon_value : ri_recon_value;
+  // run samples differ from pixel to pixel with the transform: the line buffer takes them at their
+  // places in the word, the packer from its first lane on
+  assign px_source_word = fill_valid ? fill_value : {PX_PER_WORD{px_source_value}};
+  assign px_source_packed = px_source_word >> (px_source_x[POS_W-1:0] * PX_W);
   assign px_source_mask = ~({PX_PER_WORD{1'b1}} << px_source_count) << px_source_x[POS_W-1:0];
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -636,10 +687,10 @@ module fb_ctx #(
   always @(posedge clk_i) begin
     if (advance && px_source_valid) begin
       px_count_q <= px_source_count;
-      px_data_q <= {PX_PER_WORD{px_source_value}};
+      px_data_q <= px_source_packed;
       lb_wr_word_o <= px_source_x[PX_X_W-1:POS_W];
       lb_wr_mask_o <= px_source_mask;
-      lb_wr_data_o <= {PX_PER_WORD{px_source_value}};
+      lb_wr_data_o <= px_source_word;
     end
   end
 
@@ -651,7 +702,7 @@ module fb_ctx #(
   // component 0's rows serve the transform
   /* verilator lint_off UNUSEDSIGNAL */
   wire xform_unused;
-  assign xform_unused = ^{line_xform, run_gm};
+  assign xform_unused = line_xform;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -27,6 +27,11 @@ module fb_ctx_loop #(
     issue_rc_res_i,
     issue_delta_res_i,
     issue_rbx_res_i,
+    issue_gm_res_i,
+    issue_e_word_i,
+    issue_g_word_i,
+    issue_b_word_i,
+    issue_g_res_word_i,
     issue_x_i,
     issue_first_i,
     issue_zero_i,
@@ -48,6 +53,11 @@ module fb_ctx_loop #(
     verdict_differs_o,
     run_value_o,
     run_gm_o,
+    run_gm_res_o,
+    first_f_o,
+    first_h_o,
+    first_bg_o,
+    first_hres_o,
     run_res_o,
     recon_valid_o,
     recon_x_o,
@@ -85,6 +95,10 @@ module fb_ctx_loop #(
   localparam integer C_WEIGHTS_W = CTX_C_W * (NEAR_W + 1);
   localparam integer C_MULTIPLES_W = ((1 << C_STEPS) - 1) * (NEAR_W + 1 + C_STEPS + 1);
   localparam integer NB_W = PX_W + 2 * XFORM;
+  localparam integer BP_W = PX_W + XFORM;
+  localparam integer BP_WORD_W = PX_PER_WORD * BP_W;
+  localparam integer NB_WORD_W = PX_PER_WORD * NB_W;
+  localparam integer RES_WORD_W = PX_PER_WORD * MOD_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -111,6 +125,11 @@ module fb_ctx_loop #(
   input wire [MOD_W-1:0] issue_rc_res_i;
   input wire [MOD_W-1:0] issue_delta_res_i;
   input wire [MOD_W-1:0] issue_rbx_res_i;
+  input wire [MOD_W-1:0] issue_gm_res_i;
+  input wire [BP_WORD_W-1:0] issue_e_word_i;
+  input wire [PX_PER_WORD*PX_W-1:0] issue_g_word_i;
+  input wire [BP_WORD_W-1:0] issue_b_word_i;
+  input wire [RES_WORD_W-1:0] issue_g_res_word_i;
   input wire [PX_X_W-1:0] issue_x_i;
   input wire issue_first_i;
   input wire issue_zero_i;
@@ -132,6 +151,11 @@ module fb_ctx_loop #(
   output wire verdict_differs_o;
   output wire [PX_W-1:0] run_value_o;
   output wire [PX_W-1:0] run_gm_o;
+  output wire [MOD_W-1:0] run_gm_res_o;
+  output wire [NB_WORD_W-1:0] first_f_o;
+  output wire [NB_WORD_W-1:0] first_h_o;
+  output wire [NB_WORD_W-1:0] first_bg_o;
+  output wire [RES_WORD_W-1:0] first_hres_o;
   output wire [MOD_W-1:0] run_res_o;
   output wire recon_valid_o;
   output wire [PX_X_W-1:0] recon_x_o;
@@ -236,6 +260,11 @@ module fb_ctx_loop #(
   reg [MOD_W-1:0] p1_rc_res_q;
   reg [MOD_W-1:0] p1_delta_res_q;
   reg [MOD_W-1:0] p1_rbx_res_q;
+  reg [MOD_W-1:0] p1_gm_res_q;
+  reg [BP_WORD_W-1:0] p1_e_word_q;
+  reg [PX_PER_WORD*PX_W-1:0] p1_g_word_q;
+  reg [BP_WORD_W-1:0] p1_b_word_q;
+  reg [RES_WORD_W-1:0] p1_g_res_word_q;
   reg [PX_X_W-1:0] p1_x_q;
   reg p1_first_q;
   reg p1_zero_q;
@@ -263,6 +292,11 @@ module fb_ctx_loop #(
       p1_rc_res_q <= issue_rc_res_i;
       p1_delta_res_q <= issue_delta_res_i;
       p1_rbx_res_q <= issue_rbx_res_i;
+      p1_gm_res_q <= issue_gm_res_i;
+      p1_e_word_q <= issue_e_word_i;
+      p1_g_word_q <= issue_g_word_i;
+      p1_b_word_q <= issue_b_word_i;
+      p1_g_res_word_q <= issue_g_res_word_i;
       p1_x_q <= issue_x_i;
       p1_first_q <= issue_first_i;
       p1_zero_q <= issue_zero_i;
@@ -300,6 +334,48 @@ module fb_ctx_loop #(
     end
   endgenerate
 
+  // a run that starts at this pixel takes its first step from Ra in the loop stage; its word is
+  // shifted by g(x - 1) here, so that the step compares Ra with registers as it does without the
+  // transform: Ix - g + g(x - 1), Rb' + g(x - 1), and g - g(x - 1) for the run's values
+  wire [NB_WORD_W-1:0] p1_first_f;
+  wire [NB_WORD_W-1:0] p1_first_h;
+  wire [NB_WORD_W-1:0] p1_first_bg;
+  wire [RES_WORD_W-1:0] p1_first_hres;
+
+  genvar word_pixel;
+  generate
+    for (word_pixel = 0; word_pixel < PX_PER_WORD; word_pixel = word_pixel + 1) begin : g_first
+      if (XFORM != 0) begin : g_shift
+        wire [BP_W-1:0] e_value;
+        wire [BP_W-1:0] b_value;
+
+        assign e_value = p1_e_word_q[word_pixel*BP_W+:BP_W];
+        assign b_value = p1_b_word_q[word_pixel*BP_W+:BP_W];
+        assign p1_first_f[word_pixel*NB_W+:NB_W] = {e_value[BP_W-1], e_value} + {2'b00, p1_gm_q};
+        assign p1_first_bg[word_pixel*NB_W+:NB_W] = {b_value[BP_W-1], b_value} + {2'b00, p1_gm_q};
+        assign p1_first_h[word_pixel*NB_W+:NB_W] = {2'b00, p1_g_word_q[word_pixel*PX_W+:PX_W]} -
+            {2'b00, p1_gm_q};
+        assign p1_first_hres[word_pixel*MOD_W+:MOD_W] = mod_add(
+            p1_g_res_word_q[word_pixel*MOD_W+:MOD_W], mod_neg(p1_gm_res_q, bound_modulus), bound_modulus
+        );
+      end else begin : g_plain
+        assign p1_first_f[word_pixel*NB_W+:NB_W] = p1_e_word_q[word_pixel*BP_W+:BP_W];
+        assign p1_first_bg[word_pixel*NB_W+:NB_W] = p1_b_word_q[word_pixel*BP_W+:BP_W];
+        assign p1_first_h[word_pixel*NB_W+:NB_W] = {NB_W{1'b0}};
+        assign p1_first_hres[word_pixel*MOD_W+:MOD_W] = {MOD_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  generate
+    if (XFORM == 0) begin : g_first_plain
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire base_unused;
+      assign base_unused = ^{p1_g_word_q, p1_g_res_word_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // stage L: the loop, closed through Ra in one cycle
   reg l_valid_q;
   reg [PX_W-1:0] l_ix_q;
@@ -311,6 +387,12 @@ module fb_ctx_loop #(
   reg [PX_W-1:0] l_gm_q;
   reg [MOD_W-1:0] l_delta_res_q;
   reg [MOD_W-1:0] l_rbx_res_q;
+  reg [MOD_W-1:0] l_gm_res_q;
+  reg [NB_W-1:0] l_ix_shift_q;
+  reg [NB_WORD_W-1:0] l_first_f_q;
+  reg [NB_WORD_W-1:0] l_first_h_q;
+  reg [NB_WORD_W-1:0] l_first_bg_q;
+  reg [RES_WORD_W-1:0] l_first_hres_q;
   reg [PX_X_W-1:0] l_x_q;
   reg l_zero_q;
   reg l_negative_q;
@@ -340,6 +422,12 @@ module fb_ctx_loop #(
       l_gm_q <= p1_gm_q;
       l_delta_res_q <= p1_delta_res_q;
       l_rbx_res_q <= p1_rbx_res_q;
+      l_gm_res_q <= p1_gm_res_q;
+      l_ix_shift_q <= {{(NB_W - PX_W) {1'b0}}, p1_ix_q} - p1_delta_q;
+      l_first_f_q <= p1_first_f;
+      l_first_h_q <= p1_first_h;
+      l_first_bg_q <= p1_first_bg;
+      l_first_hres_q <= p1_first_hres;
       l_x_q <= p1_x_q;
       l_zero_q <= p1_zero_q;
       l_negative_q <= p1_negative_q;
@@ -593,10 +681,35 @@ module fb_ctx_loop #(
 
   assign verdict_o = l_valid_q && l_zero_q;
   assign verdict_run_o = run_start;
-  // found beside q3, so that a run stopping at its first pixel is known as early as the run
-  assign verdict_differs_o = (l_ix_q != ra_run_now);
+  // found beside q3, so that a run stopping at its first pixel is known as early as the run. With
+  // the transform the run's first sample is Ra + g(x) - g(x - 1), clamped: inside the range it
+  // differs from Ix when Ix - g(x) + g(x - 1) differs from Ra
+  generate
+    if (XFORM != 0) begin : g_differs_shift
+      wire [NB_W-1:0] first_sample;
+      wire first_under;
+      wire first_over;
+
+      assign first_sample = {2'b00, ra_run_now} + l_delta_q;
+      assign first_under = first_sample[NB_W-1];
+      assign first_over = !first_sample[NB_W-1] && (first_sample[NB_W-2:0] > {1'b0, loop_maxval});
+      assign verdict_differs_o = first_under ? (l_ix_q != {PX_W{1'b0}}) :
+          (first_over ? (l_ix_q != loop_maxval) : (l_ix_shift_q != {2'b00, ra_run_now}));
+    end else begin : g_differs_plain
+      assign verdict_differs_o = (l_ix_q != ra_run_now);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire shift_unused;
+      assign shift_unused = ^l_ix_shift_q;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
   assign run_value_o = ra_run_now;
   assign run_gm_o = l_gm_q;
+  assign run_gm_res_o = l_gm_res_q;
+  assign first_f_o = l_first_f_q;
+  assign first_h_o = l_first_h_q;
+  assign first_bg_o = l_first_bg_q;
+  assign first_hres_o = l_first_hres_q;
   assign run_res_o = ra_res_now;
   // a run that stops at its first pixel at NEAR 0 reconstructs it as its source value here
   assign recon_valid_o = l_regular || fast_i;

@@ -59,6 +59,14 @@ module fb_ctx_walk #(
     run_above_o,
     run_src_res_o,
     run_above_res_o,
+    run_g_o,
+    run_g_res_o,
+    run_e_o,
+    issue_e_word_o,
+    issue_g_word_o,
+    issue_b_word_o,
+    issue_g_res_word_o,
+    gm_res_o,
     word_last_o,
     pos_o,
     run_resume_i,
@@ -143,9 +151,17 @@ module fb_ctx_walk #(
   output wire run_last_o;
   output wire run_word_valid_o;
   output wire [WORD_W-1:0] run_src_o;
-  output wire [WORD_W-1:0] run_above_o;
+  output wire [BP_WORD_W-1:0] run_above_o;
   output wire [RES_WORD_W-1:0] run_src_res_o;
   output wire [RES_WORD_W-1:0] run_above_res_o;
+  output wire [WORD_W-1:0] run_g_o;
+  output wire [RES_WORD_W-1:0] run_g_res_o;
+  output wire [BP_WORD_W-1:0] run_e_o;
+  output wire [BP_WORD_W-1:0] issue_e_word_o;
+  output wire [WORD_W-1:0] issue_g_word_o;
+  output wire [BP_WORD_W-1:0] issue_b_word_o;
+  output wire [RES_WORD_W-1:0] issue_g_res_word_o;
+  output wire [MOD_W-1:0] gm_res_o;
   output wire word_last_o;
   output wire [POS_W-1:0] pos_o;
   input wire run_resume_i;
@@ -250,6 +266,7 @@ module fb_ctx_walk #(
   reg [WORD_W-1:0] window_src_q[0:1];
   reg [BP_WORD_W-1:0] window_above_q[0:1];
   reg [WORD_W-1:0] window_g_q[0:1];
+  reg [BP_WORD_W-1:0] window_e_q[0:1];
   reg [BP_W-1:0] left_above_q;
   reg [PX_W-1:0] left_g_q;
   reg [RES_WORD_W-1:0] window_src_res_q[0:1];
@@ -325,6 +342,7 @@ module fb_ctx_walk #(
   wire [RES_WORD_W-1:0] push_g_res;
   wire [RES_WORD_W-1:0] push_bp_res;
   wire [BP_WORD_W-1:0] push_bp;
+  wire [BP_WORD_W-1:0] push_e;
   wire [RES_WORD_W-1:0] src_res;
   wire [RES_WORD_W-1:0] above_line_res;
   wire [RES_WORD_W-1:0] above_res;
@@ -406,6 +424,8 @@ module fb_ctx_walk #(
 
         assign push_bp[pixel_index*BP_W+:BP_W] = {1'b0, stage_above_q[pixel_index*PX_W+:PX_W]} -
             {1'b0, stage_above0_q[pixel_index*PX_W+:PX_W]};
+        assign push_e[pixel_index*BP_W+:BP_W] = {1'b0, stage_src_q[pixel_index*PX_W+:PX_W]} -
+            {1'b0, stage_g_q[pixel_index*PX_W+:PX_W]};
         assign push_bp_res[pixel_index*MOD_W+:MOD_W] = mod_sub(
             push_above_res[pixel_index*MOD_W+:MOD_W], push_above0_res[pixel_index*MOD_W+:MOD_W], modulus
         );
@@ -415,6 +435,7 @@ module fb_ctx_walk #(
         assign push_above0_res[pixel_index*MOD_W+:MOD_W] = {MOD_W{1'b0}};
         assign push_g_res[pixel_index*MOD_W+:MOD_W] = {MOD_W{1'b0}};
         assign push_bp[pixel_index*BP_W+:BP_W] = stage_above_q[pixel_index*PX_W+:PX_W];
+        assign push_e[pixel_index*BP_W+:BP_W] = stage_src_q[pixel_index*PX_W+:PX_W];
         assign push_bp_res[pixel_index*MOD_W+:MOD_W] = push_above_res[pixel_index*MOD_W+:MOD_W];
       end
     end
@@ -463,6 +484,11 @@ module fb_ctx_walk #(
     if (XFORM != 0) begin : g_band_xform
       assign band_above = band_above_q;
       assign band_res   = band_res_q;
+      // the constant is formed from the window here, beside component 0's first pixel
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire p0_unused;
+      assign p0_unused = ^{p0_i, p0_res_q};
+      /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_band_plain
       assign band_above = p0_i;
       assign band_res   = p0_res_q;
@@ -580,7 +606,7 @@ module fb_ctx_walk #(
       assign rbx_res = rb_res;
       /* verilator lint_off UNUSEDSIGNAL */
       wire shift_unused;
-      assign shift_unused = ^{g_now, g_now_res, g_left, g_left_res, gm_res, first_above0_q,
+      assign shift_unused = ^{g_now, g_now_res, g_left, g_left_res, first_above0_q,
                               first_above0_res_q};
       /* verilator lint_on UNUSEDSIGNAL */
     end
@@ -802,6 +828,7 @@ module fb_ctx_walk #(
       window_src_q[0] <= window_src_q[1];
       window_above_q[0] <= window_above_q[1];
       window_g_q[0] <= window_g_q[1];
+      window_e_q[0] <= window_e_q[1];
       window_src_res_q[0] <= window_src_res_q[1];
       window_above_res_q[0] <= window_above_res_q[1];
       window_g_res_q[0] <= window_g_res_q[1];
@@ -809,6 +836,7 @@ module fb_ctx_walk #(
         window_src_q[0] <= stage_src_q;
         window_above_q[0] <= push_bp;
         window_g_q[0] <= stage_g_q;
+        window_e_q[0] <= push_e;
         window_src_res_q[0] <= push_src_res;
         window_above_res_q[0] <= push_bp_res;
         window_g_res_q[0] <= push_g_res;
@@ -818,6 +846,7 @@ module fb_ctx_walk #(
         window_src_q[0] <= stage_src_q;
         window_above_q[0] <= push_bp;
         window_g_q[0] <= stage_g_q;
+        window_e_q[0] <= push_e;
         window_src_res_q[0] <= push_src_res;
         window_above_res_q[0] <= push_bp_res;
         window_g_res_q[0] <= push_g_res;
@@ -825,6 +854,7 @@ module fb_ctx_walk #(
         window_src_q[1] <= stage_src_q;
         window_above_q[1] <= push_bp;
         window_g_q[1] <= stage_g_q;
+        window_e_q[1] <= push_e;
         window_src_res_q[1] <= push_src_res;
         window_above_res_q[1] <= push_bp_res;
         window_g_res_q[1] <= push_g_res;
@@ -859,23 +889,20 @@ module fb_ctx_walk #(
   assign run_last_o = (run_word == words_i - 1'b1);
   assign run_word_valid_o = (window_count_q != 2'd0) && !line_walked;
   assign run_src_o = run_second ? window_src_q[1] : window_src_q[0];
-  // the run unit takes the row above as samples, so its sign bits are not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BP_WORD_W-1:0] run_above_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [WORD_W-1:0] run_above_low;
+  assign run_above_o = band_i ? {PX_PER_WORD{band_above}} :
+      (run_second ? window_above_q[1] : window_above_q[0]);
+  assign run_g_o = run_second ? window_g_q[1] : window_g_q[0];
+  assign run_g_res_o = run_second ? window_g_res_q[1] : window_g_res_q[0];
+  assign run_e_o = run_second ? window_e_q[1] : window_e_q[0];
 
-  assign run_above_word = run_second ? window_above_q[1] : window_above_q[0];
-
-  generate
-    for (pixel_index = 0; pixel_index < PX_PER_WORD; pixel_index = pixel_index + 1) begin : g_run_above
-      assign run_above_low[pixel_index*PX_W+:PX_W] = run_above_word[pixel_index*BP_W+:PX_W];
-    end
-  endgenerate
-
-  assign run_above_o = band_i ? {PX_PER_WORD{p0_i}} : run_above_low;
+  // the word of the pixel issued, for the run's first step formed ahead of the loop
+  assign issue_e_word_o = ahead_src_q ? window_e_q[1] : window_e_q[0];
+  assign issue_g_word_o = current_g;
+  assign issue_b_word_o = band_i ? {PX_PER_WORD{band_above}} : current_above;
+  assign issue_g_res_word_o = base_res;
+  assign gm_res_o = gm_res;
   assign run_src_res_o = run_second ? window_src_res_q[1] : window_src_res_q[0];
-  assign run_above_res_o = band_i ? {PX_PER_WORD{p0_res_q}} :
+  assign run_above_res_o = band_i ? {PX_PER_WORD{band_res}} :
       (run_second ? window_above_res_q[1] : window_above_res_q[0]);
   assign word_last_o = word_is_last;
   assign pos_o = pos_q;

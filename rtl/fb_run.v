@@ -1,5 +1,6 @@
 module fb_run #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer XFORM = 0
 ) (
     clk_i,
     rst_ni,
@@ -8,6 +9,12 @@ module fb_run #(
     start_fast_i,
     start_value_i,
     start_res_i,
+    start_gm_i,
+    start_gm_res_i,
+    first_f_i,
+    first_h_i,
+    first_bg_i,
+    first_hres_i,
     start_pos_i,
     start_last_i,
     near_i,
@@ -22,6 +29,9 @@ module fb_run #(
     word_above_i,
     word_src_res_i,
     word_above_res_i,
+    word_g_i,
+    word_g_res_i,
+    word_e_i,
     word_last_i,
     pos_i,
     run_index_i,
@@ -65,12 +75,15 @@ module fb_run #(
   localparam integer STEP_W = 4;
   localparam integer SEGMENT_W = 16;
   localparam integer ONES_W = 6;
-  localparam integer DIFF_W = PX_W + 1;
   localparam integer SMALL_W = 4;
   localparam integer LOOK = PX_PER_WORD - 1;
   localparam [RUN_INDEX_W-1:0] RUN_INDEX_LAST = {RUN_INDEX_W{1'b1}};
   localparam [ONES_W-1:0] ONES_CHUNK = 8;
   localparam [SMALL_W-1:0] SMALL_CAP = 8;
+  // with the transform the run value and the row above are differences with component 0, and a
+  // run sample is the run value shifted by component 0's sample and clamped
+  localparam integer BP_W = PX_W + XFORM;
+  localparam integer NB_W = PX_W + 2 * XFORM;
 
   input wire clk_i;
   input wire rst_ni;
@@ -79,6 +92,12 @@ module fb_run #(
   input wire start_fast_i;
   input wire [PX_W-1:0] start_value_i;
   input wire [MOD_W-1:0] start_res_i;
+  input wire [PX_W-1:0] start_gm_i;
+  input wire [MOD_W-1:0] start_gm_res_i;
+  input wire [PX_PER_WORD*NB_W-1:0] first_f_i;
+  input wire [PX_PER_WORD*NB_W-1:0] first_h_i;
+  input wire [PX_PER_WORD*NB_W-1:0] first_bg_i;
+  input wire [PX_PER_WORD*MOD_W-1:0] first_hres_i;
   input wire [POS_W-1:0] start_pos_i;
   input wire start_last_i;
   input wire [NEAR_W-1:0] near_i;
@@ -90,9 +109,12 @@ module fb_run #(
   input wire [SCALED_W-1:0] inverse_i;
   input wire word_valid_i;
   input wire [PX_PER_WORD*PX_W-1:0] word_src_i;
-  input wire [PX_PER_WORD*PX_W-1:0] word_above_i;
+  input wire [PX_PER_WORD*BP_W-1:0] word_above_i;
   input wire [PX_PER_WORD*MOD_W-1:0] word_src_res_i;
   input wire [PX_PER_WORD*MOD_W-1:0] word_above_res_i;
+  input wire [PX_PER_WORD*PX_W-1:0] word_g_i;
+  input wire [PX_PER_WORD*MOD_W-1:0] word_g_res_i;
+  input wire [PX_PER_WORD*BP_W-1:0] word_e_i;
   input wire word_last_i;
   input wire [POS_W-1:0] pos_i;
   input wire [RUN_INDEX_W-1:0] run_index_i;
@@ -112,7 +134,7 @@ module fb_run #(
   output wire [STEP_W-1:0] step_o;
   output wire [STEP_W-1:0] fill_count_o;
   output wire fill_valid_o;
-  output wire [PX_W-1:0] fill_value_o;
+  output reg [PX_PER_WORD*PX_W-1:0] fill_value_o;
   output wire ri_recon_valid_o;
   output wire [PX_W-1:0] ri_recon_value_o;
   output wire ra_load_o;
@@ -136,6 +158,8 @@ module fb_run #(
   // copies of the line constants beside their readers, loaded from the line registers during
   // the line head and kept apart from the copies of the loop
   (* keep *) reg [NEAR_W-1:0] scan_near_q;
+  (* keep *) reg [MOD_W-1:0] scan_maxval_res_q;
+  (* keep *) reg [NEAR_W-1:0] fill_near_q;
   (* keep *) reg [NEAR_W-1:0] ri_near_q;
   (* keep *) reg [MOD_W-1:0] ri_maxval_res_q;
   (* keep *) reg [SCALED_W-2:0] ri_range_scaled_q;
@@ -145,6 +169,8 @@ module fb_run #(
 
   always @(posedge clk_i) begin
     scan_near_q <= near_i;
+    scan_maxval_res_q <= maxval_res_i;
+    fill_near_q <= near_i;
     ri_near_q <= near_i;
     ri_maxval_res_q <= maxval_res_i;
     ri_range_scaled_q <= range_scaled_i;
@@ -153,8 +179,17 @@ module fb_run #(
     ri_inverse_q <= inverse_i;
   end
 
-  // MAXVAL copy beside the interruption's clamp
+  // MAXVAL copies beside the interruption's clamp and the run samples' clamp
   wire [PX_W-1:0] ri_maxval;
+  wire [PX_W-1:0] scan_maxval;
+
+  fb_maxval_copy #(
+      .MAX_BITS(PX_W)
+  ) u_scan_maxval (
+      .clk_i(clk_i),
+      .maxval_i(maxval_i),
+      .maxval_o(scan_maxval)
+  );
 
   fb_maxval_copy #(
       .MAX_BITS(PX_W)
@@ -166,7 +201,7 @@ module fb_run #(
 
   reg [1:0] state_q;
   reg [1:0] ri_phase_q;
-  reg [PX_W-1:0] value_q;
+  reg [BP_W-1:0] value_q;
   reg [MOD_W-1:0] value_res_q;
   reg [RUN_INDEX_W-1:0] index_q;
   reg [SEGMENT_W-1:0] segment_q;
@@ -174,15 +209,56 @@ module fb_run #(
   reg end_pending_q;
   reg interrupt_pending_q;
 
+  // operands of NB_W bits, signed with the transform and samples without it
   function within_near;
-    input [PX_W-1:0] pixel_value;
-    input [PX_W-1:0] reference_value;
+    input [NB_W-1:0] pixel_value;
+    input [NB_W-1:0] reference_value;
     input [NEAR_W-1:0] near;
-    reg signed [DIFF_W:0] difference;
+    reg signed [NB_W+1:0] difference;
+    reg pixel_sign;
+    reg reference_sign;
     begin
-      difference = $signed({2'b00, pixel_value}) - $signed({2'b00, reference_value});
-      within_near = (difference <= $signed({{(DIFF_W - NEAR_W + 1) {1'b0}}, near})) &&
-          (difference >= -$signed({{(DIFF_W - NEAR_W + 1) {1'b0}}, near}));
+      pixel_sign = (XFORM != 0) && pixel_value[NB_W-1];
+      reference_sign = (XFORM != 0) && reference_value[NB_W-1];
+      difference = $signed({pixel_sign, pixel_sign, pixel_value}) -
+          $signed({reference_sign, reference_sign, reference_value});
+      within_near = (difference <= $signed({{(NB_W - NEAR_W + 2) {1'b0}}, near})) &&
+          (difference >= -$signed({{(NB_W - NEAR_W + 2) {1'b0}}, near}));
+    end
+  endfunction
+
+  function [MOD_W-1:0] mod_add;
+    input [MOD_W-1:0] left;
+    input [MOD_W-1:0] right;
+    input [MOD_W-1:0] base;
+    reg [  MOD_W:0] sum;
+    reg [MOD_W-1:0] wrapped;
+    begin
+      sum = {1'b0, left} + {1'b0, right};
+      wrapped = sum[MOD_W-1:0] - base;
+      mod_add = (sum >= {1'b0, base}) ? wrapped : sum[MOD_W-1:0];
+    end
+  endfunction
+
+  function [MOD_W-1:0] mod_neg;
+    input [MOD_W-1:0] value;
+    input [MOD_W-1:0] base;
+    begin
+      mod_neg = (value == {MOD_W{1'b0}}) ? {MOD_W{1'b0}} : (base - value);
+    end
+  endfunction
+
+  function [NB_W-1:0] widen_signed;
+    input [BP_W-1:0] value;
+    begin
+      widen_signed = {{(NB_W - BP_W) {value[BP_W-1]}}, value};
+    end
+  endfunction
+
+  function [NB_W-1:0] widen;
+    input [PX_W-1:0] value;
+    begin
+      widen = {{(NB_W - PX_W) {1'b0}}, value};
     end
   endfunction
 
@@ -191,7 +267,8 @@ module fb_run #(
   wire scan_mode;
   wire scanning;
   wire stepping;
-  wire [PX_W-1:0] value_now;
+  wire [NB_W-1:0] value_now;
+  wire [MOD_W-1:0] value_res_now;
   wire [POS_W-1:0] pos_now;
   wire last_now;
   wire emit_interrupt;
@@ -203,7 +280,10 @@ module fb_run #(
   assign scan_mode = (state_q == RUN_SCAN);
   assign scanning = scan_mode && word_valid_i;
   assign stepping = scanning || start_i;
-  assign value_now = scan_mode ? value_q : start_value_i;
+  // the first step compares the loop's Ra with the word shifted ahead by g(x - 1); later steps
+  // compare the run value, a difference, with the word's own differences
+  assign value_now = scan_mode ? widen_signed(value_q) : widen(start_value_i);
+  assign value_res_now = scan_mode ? value_res_q : start_res_i;
   assign pos_now = scan_mode ? pos_i : start_pos_i;
   assign last_now = scan_mode ? word_last_i : start_last_i;
   assign index_after_interrupt = (index_q == {RUN_INDEX_W{1'b0}}) ? index_q : (index_q - 1'b1);
@@ -214,16 +294,93 @@ module fb_run #(
       ((state_q == RUN_TAIL) ? index_after_interrupt : run_index_i);
   assign segment_now = scan_mode ? segment_q : {SEGMENT_W{1'b0}};
 
-  // matches from the position to the end of the word
-  reg [PX_PER_WORD-1:0] match;
+  // per pixel: the run sample u = value + h, clamped; the pixel matches when its source lies
+  // within NEAR of the clamped sample. Inside the range that is |f - value| <= NEAR with f ahead,
+  // so the compare keeps the value as its last operand
+  wire [PX_PER_WORD-1:0] match;
+  wire [PX_PER_WORD-1:0] near_above;
+  wire [PX_PER_WORD-1:0] over_above;
+  wire [PX_PER_WORD*MOD_W-1:0] fill_res;
+  wire [PX_PER_WORD*PX_W-1:0] above_px;
+  wire [PX_PER_WORD*MOD_W-1:0] above_px_res;
   reg [STEP_W-1:0] matched;
   reg stopped;
   integer pixel;
 
-  always @(*) begin
-    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
-      match[pixel] = within_near(word_src_i[pixel*PX_W+:PX_W], value_now, scan_near_q);
+  genvar lane_pixel;
+  generate
+    for (lane_pixel = 0; lane_pixel < PX_PER_WORD; lane_pixel = lane_pixel + 1) begin : g_pixel
+      wire [PX_W-1:0] ix;
+      wire [NB_W-1:0] f_value;
+      wire [NB_W-1:0] h_value;
+      wire [NB_W-1:0] b_value;
+      wire [MOD_W-1:0] h_res;
+      wire [NB_W-1:0] sample;
+      wire [NB_W-1:0] above_sum;
+      wire under;
+      wire over;
+      wire above_under;
+      wire above_over;
+      wire near_zero;
+      wire near_top;
+      wire [PX_W:0] headroom;
+
+      assign ix = word_src_i[lane_pixel*PX_W+:PX_W];
+      assign f_value = scan_mode ? widen_signed(word_e_i[lane_pixel*BP_W+:BP_W]) :
+          first_f_i[lane_pixel*NB_W+:NB_W];
+      assign h_value = scan_mode ? widen(word_g_i[lane_pixel*PX_W+:PX_W]) :
+          first_h_i[lane_pixel*NB_W+:NB_W];
+      assign b_value = scan_mode ? widen_signed(word_above_i[lane_pixel*BP_W+:BP_W]) :
+          first_bg_i[lane_pixel*NB_W+:NB_W];
+      assign h_res = scan_mode ? word_g_res_i[lane_pixel*MOD_W+:MOD_W] :
+          first_hres_i[lane_pixel*MOD_W+:MOD_W];
+      assign sample = value_now + h_value;
+      assign above_sum = widen_signed(word_above_i[lane_pixel*BP_W+:BP_W]) +
+          widen(word_g_i[lane_pixel*PX_W+:PX_W]);
+      assign headroom = {1'b0, scan_maxval} - {1'b0, ix};
+
+      if (XFORM != 0) begin : g_clamp
+        assign under = sample[NB_W-1];
+        assign over = !sample[NB_W-1] && (sample[NB_W-2:0] > {{(NB_W - 1 - PX_W) {1'b0}}, scan_maxval});
+        assign above_under = above_sum[NB_W-1];
+        assign above_over = !above_sum[NB_W-1] &&
+            (above_sum[NB_W-2:0] > {{(NB_W - 1 - PX_W) {1'b0}}, scan_maxval});
+      end else begin : g_no_clamp
+        assign under = 1'b0;
+        assign over = 1'b0;
+        assign above_under = 1'b0;
+        assign above_over = 1'b0;
+      end
+
+      assign near_zero = ({{(PX_W - NEAR_W) {1'b0}}, scan_near_q} >= ix);
+      assign near_top = ({{(PX_W + 1 - NEAR_W) {1'b0}}, scan_near_q} >= headroom);
+      assign match[lane_pixel] = under ? near_zero : (over ? near_top :
+          within_near(f_value, value_now, scan_near_q));
+      assign near_above[lane_pixel] = within_near(value_now, b_value, scan_near_q);
+      if (XFORM != 0) begin : g_over_signed
+        assign over_above[lane_pixel] = $signed(value_now) > $signed(b_value);
+      end else begin : g_over_plain
+        assign over_above[lane_pixel] = value_now > b_value;
+      end
+
+      always @(*) begin
+        fill_value_o[lane_pixel*PX_W+:PX_W] = under ? {PX_W{1'b0}} :
+            (over ? scan_maxval : sample[PX_W-1:0]);
+      end
+      assign fill_res[lane_pixel*MOD_W+:MOD_W] = under ? {MOD_W{1'b0}} :
+          (over ? scan_maxval_res_q : mod_add(value_res_now, h_res, {fill_near_q, 1'b1}));
+      assign above_px[lane_pixel*PX_W+:PX_W] = above_under ? {PX_W{1'b0}} :
+          (above_over ? scan_maxval : above_sum[PX_W-1:0]);
+      assign above_px_res[lane_pixel*MOD_W+:MOD_W] = above_under ? {MOD_W{1'b0}} :
+          (above_over ? scan_maxval_res_q : ((XFORM != 0) ? mod_add(
+          word_above_res_i[lane_pixel*MOD_W+:MOD_W], word_g_res_i[lane_pixel*MOD_W+:MOD_W], {
+            fill_near_q, 1'b1
+          }
+      ) : word_above_res_i[lane_pixel*MOD_W+:MOD_W]));
     end
+  endgenerate
+
+  always @(*) begin
     matched = {STEP_W{1'b0}};
     stopped = 1'b0;
     for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
@@ -317,11 +474,26 @@ module fb_run #(
   wire line_end;
   assign line_end = !stopped && last_now;
 
+  // the run value kept for the later steps: Ra less g(x - 1) of the run's first pixel
+  wire [BP_W-1:0] run_value_start;
+
+  generate
+    if (XFORM != 0) begin : g_value_shift
+      assign run_value_start = {1'b0, start_value_i} - {1'b0, start_gm_i};
+    end else begin : g_value_plain
+      assign run_value_start = start_value_i;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire gm_unused;
+      assign gm_unused = ^{start_gm_i, first_h_i, first_hres_i, word_e_i, word_g_i, word_g_res_i};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // run interruption pixel, taken from the word where the run stops
   wire [POS_W-1:0] stop_pos;
   wire [PX_W-1:0] stop_ix;
-  wire [PX_W-1:0] stop_rb;
   reg [PX_W-1:0] ri_ix_q;
+  reg [PX_W-1:0] ri_same_q;
   reg [PX_W-1:0] ri_rb_q;
   reg ri_type_q;
   reg ri_negative_q;
@@ -330,31 +502,22 @@ module fb_run #(
 
   assign stop_pos = pos_now + matched[POS_W-1:0];
   assign stop_ix = word_src_i[stop_pos*PX_W+:PX_W];
-  assign stop_rb = word_above_i[stop_pos*PX_W+:PX_W];
 
   // the run value is compared with every pixel above ahead of the stop position, which only
-  // picks the result
-  reg [PX_PER_WORD-1:0] near_above;
-  reg [PX_PER_WORD-1:0] over_above;
-
-  always @(*) begin
-    for (pixel = 0; pixel < PX_PER_WORD; pixel = pixel + 1) begin
-      near_above[pixel] = within_near(value_now, word_above_i[pixel*PX_W+:PX_W], scan_near_q);
-      over_above[pixel] = value_now > word_above_i[pixel*PX_W+:PX_W];
-    end
-  end
+  // picks the result; the predictions of both interruption types are picked the same way
 
   assign ri_type = near_above[stop_pos];
   assign ri_negative = !ri_type && over_above[stop_pos];
 
   // residues of the interruption pixel, picked beside it from the residues of the window
   reg [MOD_W-1:0] ri_ix_res_q;
+  reg [MOD_W-1:0] ri_same_res_q;
   reg [MOD_W-1:0] ri_rb_res_q;
   wire [ PX_W-1:0] ri_px;
   wire [MOD_W-1:0] ri_px_res;
 
-  assign ri_px = ri_type_q ? value_q : ri_rb_q;
-  assign ri_px_res = ri_type_q ? value_res_q : ri_rb_res_q;
+  assign ri_px = ri_type_q ? ri_same_q : ri_rb_q;
+  assign ri_px_res = ri_type_q ? ri_same_res_q : ri_rb_res_q;
 
   wire [PX_W-1:0] ri_rx;
   wire [MOD_W-1:0] ri_rx_res;
@@ -396,8 +559,8 @@ module fb_run #(
       .negative_i(ri_negative_q),
       .ix_i(ri_ix_q),
       .ix_res_i(ri_ix_res_q),
-      .same_i(value_q),
-      .same_res_i(value_res_q),
+      .same_i(ri_same_q),
+      .same_res_i(ri_same_res_q),
       .above_i(ri_rb_q),
       .above_res_i(ri_rb_res_q),
       .near_i(ri_near_q),
@@ -421,7 +584,7 @@ module fb_run #(
   wire [SCALED_W-1:0] fast_above_reduced;
   wire [SCALED_W-1:0] fast_reduced;
 
-  assign fast_same = {2'b00, ri_ix_q} - {2'b00, value_q};
+  assign fast_same = {2'b00, ri_ix_q} - {2'b00, ri_same_q};
   assign fast_above = {2'b00, ri_ix_q} - {2'b00, ri_rb_q};
   assign fast_above_negated = {2'b00, ri_rb_q} - {2'b00, ri_ix_q};
   assign fast_above_scaled = ri_negative_q ? fast_above_negated : fast_above;
@@ -544,7 +707,6 @@ module fb_run #(
   assign eol_o = stepping && line_end;
   assign fill_valid_o = stepping && (matched != {STEP_W{1'b0}});
   assign fill_count_o = matched;
-  assign fill_value_o = value_now;
   assign ri_recon_valid_o = (state_q == RUN_TAIL) && (ri_phase_q == RI_RECON);
   assign ri_recon_value_o = ri_rx;
   assign ra_load_o = advance_i && ri_recon_valid_o;
@@ -564,7 +726,7 @@ module fb_run #(
       ones_q <= {ONES_W{1'b0}};
       end_pending_q <= 1'b0;
       interrupt_pending_q <= 1'b0;
-      value_q <= {PX_W{1'b0}};
+      value_q <= {BP_W{1'b0}};
       value_res_q <= {MOD_W{1'b0}};
       ri_write_q <= 1'b0;
     end else if (!advance_i) begin
@@ -596,8 +758,9 @@ module fb_run #(
         segment_q <= segment_next;
         ones_q <= (scan_mode ? ones_q : {ONES_W{1'b0}}) + ones_now;
         if (start_i) begin
-          value_q <= start_value_i;
-          value_res_q <= start_res_i;
+          value_q <= run_value_start;
+          value_res_q <= mod_add(start_res_i, mod_neg(start_gm_res_i, {fill_near_q, 1'b1}),
+                                 {fill_near_q, 1'b1});
         end
         if (stopped) begin
           state_q <= RUN_TAIL;
@@ -616,9 +779,11 @@ module fb_run #(
   always @(posedge clk_i) begin
     if (advance_i && stepping && stopped) begin
       ri_ix_q <= stop_ix;
-      ri_rb_q <= stop_rb;
+      ri_same_q <= fill_value_o[stop_pos*PX_W+:PX_W];
+      ri_rb_q <= above_px[stop_pos*PX_W+:PX_W];
       ri_ix_res_q <= word_src_res_i[stop_pos*MOD_W+:MOD_W];
-      ri_rb_res_q <= word_above_res_i[stop_pos*MOD_W+:MOD_W];
+      ri_same_res_q <= fill_res[stop_pos*MOD_W+:MOD_W];
+      ri_rb_res_q <= above_px_res[stop_pos*MOD_W+:MOD_W];
       ri_type_q <= ri_type;
       ri_negative_q <= ri_negative;
     end

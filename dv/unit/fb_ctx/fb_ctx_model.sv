@@ -317,4 +317,144 @@ package fb_ctx_model_pkg;
     end
   endfunction
 
+  // a component-line of component 1 or 2 under the transform: differences with component 0's
+  // reconstruction g of the same line and its row above, the edge rules on the differences, the
+  // run sample clamped in the sample's own values
+  function automatic void code_line_xform(input line_cfg_t cfg, input int source[],
+                                          input int above[], input int above0[], input int base[],
+                                          ref state_t st, ref logic [59:0] symbols[$],
+                                          ref int recon[]);
+    int maxval = (1 << cfg.bits) - 1;
+    int range = range_of(cfg.bits, cfg.near);
+    int m = 2 * cfg.near + 1;
+    int x = 0;
+    int bp[];
+    recon = new[cfg.sw];
+    bp = new[cfg.sw];
+    for (int i = 0; i < cfg.sw; i++) bp[i] = above[i] - above0[i];
+    while (x < cfg.sw) begin
+      int ra, rb, rc, rd, q1, q2, q3, sign, bank, row;
+      rb = bp[x];
+      rd = (x == cfg.sw - 1) ? rb : bp[x+1];
+      rc = (x == 0) ? rb : bp[x-1];
+      ra = (x == 0) ? rb : recon[x-1] - base[x-1];
+      q1 = quantize_gradient(rd - rb, cfg);
+      q2 = quantize_gradient(rb - rc, cfg);
+      q3 = quantize_gradient(rc - ra, cfg);
+      if (q1 == 0 && q2 == 0 && q3 == 0) begin
+        int run_value = ra;
+        int count = 0;
+        int ones = 0;
+        while (x < cfg.sw) begin
+          int v = run_value + base[x];
+          if (v < 0) v = 0;
+          if (v > maxval) v = maxval;
+          if (abs_of(source[x] - v) > cfg.near) break;
+          recon[x] = v;
+          count++;
+          x++;
+        end
+        while (count >= (1 << J_TABLE[st.run_index])) begin
+          count -= (1 << J_TABLE[st.run_index]);
+          ones++;
+          if (st.run_index < 31) st.run_index++;
+        end
+        if (x == cfg.sw) break;
+        while (ones > 0) begin
+          int chunk = (ones > 8) ? 8 : ones;
+          symbols.push_back(pack_ones(chunk));
+          ones -= chunk;
+        end
+        symbols.push_back(pack_run_end(J_TABLE[st.run_index], count));
+        begin
+          int ritype, px, e, q, rx, k, map, em, temp;
+          ri_context_t cx;
+          rb = bp[x];
+          ra = run_value;
+          ritype = (abs_of(ra - rb) <= cfg.near) ? 1 : 0;
+          px = (ritype ? ra : rb) + base[x];
+          if (px < 0) px = 0;
+          if (px > maxval) px = maxval;
+          sign = 1;
+          e = source[x] - px;
+          if (ritype == 0 && ra > rb) begin
+            e = -e;
+            sign = -1;
+          end
+          q = quantize_error(e, cfg.near);
+          rx = reconstruct(px, sign, q, cfg.near, maxval);
+          recon[x] = rx;
+          q = reduce_error(q, range);
+          cx = st.interrupt[ritype];
+          symbols.push_back(pack_interrupt(q, cx, ritype, J_TABLE[st.run_index]));
+          temp = ritype ? cx.a + (cx.n >> 1) : cx.a;
+          k = golomb_k(temp, cx.n);
+          map = ((k == 0 && q > 0 && 2 * cx.nn < cx.n) ||
+                 (q < 0 && (2 * cx.nn >= cx.n || k != 0))) ? 1 : 0;
+          em = 2 * abs_of(q) - ritype - map;
+          if (q < 0) cx.nn++;
+          cx.a = cx.a + ((em + 1 - ritype) >>> 1);
+          if (cx.n == RESET) begin
+            cx.a  = cx.a >> 1;
+            cx.n  = cx.n >> 1;
+            cx.nn = cx.nn >> 1;
+          end
+          cx.n++;
+          st.interrupt[ritype] = cx;
+          if (st.run_index > 0) st.run_index--;
+          x++;
+        end
+      end else begin
+        int px, mx, mn, e, q, rx;
+        context_t cx;
+        sign = 1;
+        if (q1 != 0 || q2 != 0) begin
+          if (q1 < 0 || (q1 == 0 && q2 < 0)) sign = -1;
+        end else if (q3 < 0) begin
+          sign = -1;
+        end
+        q1 *= sign;
+        q2 *= sign;
+        q3 *= sign;
+        bank = q3 + 4;
+        if (q1 == 0) row = q2;
+        else row = 5 + (q1 - 1) * 9 + (q2 + 4);
+        cx = st.regular[bank][row];
+        mx = (ra > rb) ? ra : rb;
+        mn = (ra < rb) ? ra : rb;
+        if (rc >= mx) px = mn;
+        else if (rc <= mn) px = mx;
+        else px = ra + rb - rc;
+        px = px + sign * cx.c + base[x];
+        if (px < 0) px = 0;
+        if (px > maxval) px = maxval;
+        e = sign * (source[x] - px);
+        q = quantize_error(e, cfg.near);
+        rx = reconstruct(px, sign, q, cfg.near, maxval);
+        recon[x] = rx;
+        q = reduce_error(q, range);
+        symbols.push_back(pack_regular(q, cx));
+        cx.b = cx.b + q * m;
+        cx.a = cx.a + abs_of(q);
+        if (cx.n == RESET) begin
+          cx.a = cx.a >> 1;
+          cx.b = (cx.b >= 0) ? (cx.b >> 1) : -((1 - cx.b) >> 1);
+          cx.n = cx.n >> 1;
+        end
+        cx.n++;
+        if (cx.b <= -cx.n) begin
+          cx.b += cx.n;
+          if (cx.c > -128) cx.c--;
+          if (cx.b <= -cx.n) cx.b = -cx.n + 1;
+        end else if (cx.b > 0) begin
+          cx.b -= cx.n;
+          if (cx.c < 127) cx.c++;
+          if (cx.b > 0) cx.b = 0;
+        end
+        st.regular[bank][row] = cx;
+        x++;
+      end
+    end
+  endfunction
+
 endpackage

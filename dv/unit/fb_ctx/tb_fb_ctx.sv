@@ -34,12 +34,15 @@ module tb_fb_ctx;
   logic [FRAME_W-1:0] lb_line_frame;
   logic [LINE_W-1:0] lb_line_num;
   logic lb_line_last;
+  logic [1:0] lb_line_comp;
   logic lb_line_start;
   logic [WORD_ADDR_W:0] lb_line_words;
   logic lb_word_valid;
   logic lb_word_ready;
   logic [WORD_W-1:0] lb_word_src;
   logic [WORD_W-1:0] lb_word_above;
+  logic [WORD_W-1:0] lb_word_cur0;
+  logic [WORD_W-1:0] lb_word_above0;
   logic lb_word_last;
   logic lb_wr_en;
   logic [WORD_ADDR_W-1:0] lb_wr_word;
@@ -75,7 +78,7 @@ module tb_fb_ctx;
       .lb_line_frame_i(lb_line_frame),
       .lb_line_num_i(lb_line_num),
       .lb_line_last_i(lb_line_last),
-      .lb_line_comp_i(2'd0),
+      .lb_line_comp_i(lb_line_comp),
       .lb_line_xform_o(),
       .lb_line_start_comp_o(),
       .lb_line_start_o(lb_line_start),
@@ -84,8 +87,8 @@ module tb_fb_ctx;
       .lb_word_ready_o(lb_word_ready),
       .lb_word_src_i(lb_word_src),
       .lb_word_above_i(lb_word_above),
-      .lb_word_cur0_i('0),
-      .lb_word_above0_i('0),
+      .lb_word_cur0_i(lb_word_cur0),
+      .lb_word_above0_i(lb_word_above0),
       .lb_word_last_i(lb_word_last),
       .lb_wr_en_o(lb_wr_en),
       .lb_wr_word_o(lb_wr_word),
@@ -125,6 +128,10 @@ module tb_fb_ctx;
   frame_plan_t plan;
   int frame_number;
   int source[][];
+  // three-component frames: the frame's MODE, and each component's plane
+  int color_mode;
+  int components;
+  int planes[3][][];
   int near_of_line[];
   bit raw_of_line[];
   int cfg_t1, cfg_t2, cfg_t3;
@@ -133,7 +140,10 @@ module tb_fb_ctx;
 
   // model state, kept apart from the design
   state_t model;
-  int model_above[];
+  int model_above[3][];
+  int model_above0[];
+  int model_run_index[3];
+  int model_comp;
   bit model_previous_raw;
   int model_band_lines;
   logic [59:0] expected_symbols[$];
@@ -247,15 +257,36 @@ module tb_fb_ctx;
         source[y][x] = v;
       end
     end
+    // components 1 and 2: component 0 shifted, mirrored or with noise, so that the differences
+    // are small, large, or reach past the sample range
+    planes[0] = source;
+    for (int c = 1; c < components; c++) begin
+      int variant = rand_range(0, 3);
+      int offset = int'(rand_range(0, maxval)) - maxval / 2;
+      planes[c] = new[plan.height];
+      for (int y = 0; y < plan.height; y++) begin
+        planes[c][y] = new[w];
+        for (int x = 0; x < w; x++) begin
+          int v;
+          case (variant)
+            0: v = source[y][x] + offset + int'($urandom % 5) - 2;
+            1: v = maxval - source[y][x];
+            2: v = source[y][x] + ((chance(80)) ? 0 : int'($urandom % 64) - 32);
+            default: v = $urandom & maxval;
+          endcase
+          planes[c][y][x] = (v < 0) ? 0 : ((v > maxval) ? maxval : v);
+        end
+      end
+    end
     near_of_line = new[plan.height];
-    raw_of_line  = new[plan.height];
+    raw_of_line  = new[plan.height * components];
     for (int y = 0; y < plan.height; y++) begin
       near_of_line[y] = chance(25) ? 0 : rand_range(0, 15);
       if (plan.kind == "text" && chance(50)) near_of_line[y] = 0;
-      raw_of_line[y] = chance(15);
+      for (int c = 0; c < components; c++) raw_of_line[y*components+c] = chance(15);
       if ($value$plusargs("near=%d", forced_near)) begin
         near_of_line[y] = forced_near;
-        raw_of_line[y]  = 0;
+        for (int c = 0; c < components; c++) raw_of_line[y*components+c] = 0;
       end
     end
   endtask
@@ -270,27 +301,37 @@ module tb_fb_ctx;
       enc_cfg[p*ENC_CFG_W+EC_T2_LSB+:THRESH_W] = cfg_t2;
       enc_cfg[p*ENC_CFG_W+EC_T3_LSB+:THRESH_W] = cfg_t3;
       enc_cfg[p*ENC_CFG_W+EC_RESTART_LSB+:RESTART_W] = plan.restart;
+`ifdef TB_COLOR
+      enc_cfg[p*ENC_CFG_W+EC_MODE_LSB+:MODE_W] = MODE_W'(color_mode);
+`endif
     end
     // the other copy carries garbage geometry to prove the parity select
     enc_cfg[(1-(frame_number%2))*ENC_CFG_W+EC_WIDTH_LSB+:WIDTH_W] = 13'h1fff;
     enc_cfg[(1-(frame_number%2))*ENC_CFG_W+EC_BITS_LSB+:BITS_W]   = 5'd3;
   endtask
 
-  // line buffer stand-in
-  int recon_rows[2][];
-  int current_row;
+  // line buffer stand-in: two rows of each component; under the transform component 0's row of
+  // the line and of the line above come beside each word of components 1 and 2
+  int recon_rows[3][2][];
+  int current_row[3];
   int stream_line;
+  int stream_comp;
   int stream_word;
   bit streaming;
-  bit row_above_known;
+  bit row_above_known[3];
 
   task automatic drive_word();
     int sw = plan.width / LANES;
+    int c = stream_comp;
+    bit shift = (color_mode == 2) && (c != 0);
     for (int i = 0; i < 8; i++) begin
       int x = stream_word * 8 + i;
-      lb_word_src[i*MAX_BITS+:MAX_BITS] <= source[stream_line][x];
-      lb_word_above[i*MAX_BITS+:MAX_BITS] <= row_above_known ? recon_rows[1-current_row][x] :
+      lb_word_src[i*MAX_BITS+:MAX_BITS] <= planes[c][stream_line][x];
+      lb_word_above[i*MAX_BITS+:MAX_BITS] <= row_above_known[c] ? recon_rows[c][1-current_row[c]][x] :
           ($urandom & 16'hffff);
+      lb_word_cur0[i*MAX_BITS+:MAX_BITS] <= shift ? recon_rows[0][1-current_row[0]][x] : 0;
+      lb_word_above0[i*MAX_BITS+:MAX_BITS] <= !shift ? 0 :
+          (row_above_known[0] ? recon_rows[0][current_row[0]][x] : ($urandom & 16'hffff));
     end
     lb_word_last <= (stream_word == sw / 8 - 1);
   endtask
@@ -299,6 +340,7 @@ module tb_fb_ctx;
   logic [59:0] got_symbol;
   int lines_left;
   int eol_seen_line;
+  int eol_seen_comp;
   int done_delay;
   bit done_pending;
   int ack_delay;
@@ -331,7 +373,8 @@ module tb_fb_ctx;
       if (lb_wr_en) begin
         for (int i = 0; i < 8; i++) begin
           if (lb_wr_mask[i])
-            recon_rows[current_row][lb_wr_word*8+i] = lb_wr_data[i*MAX_BITS+:MAX_BITS];
+            recon_rows[stream_comp][current_row[stream_comp]][lb_wr_word*8+i] =
+                lb_wr_data[i*MAX_BITS+:MAX_BITS];
         end
       end
     end
@@ -369,7 +412,7 @@ module tb_fb_ctx;
     if (rst_n && !in_reset && done_pending) begin
       if (done_delay == 0) begin
         line_done <= 1'b1;
-        line_raw  <= raw_of_line[eol_seen_line];
+        line_raw  <= raw_of_line[eol_seen_line*components+eol_seen_comp];
         done_pending = 0;
         frame_end_cycle = cycle_count + 1;
       end else begin
@@ -379,19 +422,38 @@ module tb_fb_ctx;
   end
 
   // symbol and pixel checks against the model
-  task automatic expect_line(input int line);
+  task automatic expect_line(input int line, input int comp);
     line_cfg_t cfg = line_cfg(line);
-    bit band = (line == 0) || (plan.restart != 0 && model_band_lines >= plan.restart);
-    bit ctx_reset = band || model_previous_raw;
+    bit band;
+    bit ctx_reset;
     int above[];
+    int above0[];
     logic [59:0] head;
     logic [59:0] symbols[$];
     int recon[];
+    // the band and NEAR of a stripe-line are those of its component 0
+    if (comp == 0) begin
+      band = (line == 0) || (plan.restart != 0 && model_band_lines >= plan.restart);
+      if (band) model_band_lines = 1;
+      else model_band_lines++;
+    end else begin
+      band = (model_band_lines == 1);
+    end
+    ctx_reset = band || model_previous_raw;
     above = new[cfg.sw];
-    for (int x = 0; x < cfg.sw; x++) above[x] = band ? source[line][0] : model_above[x];
-    if (band) model_band_lines = 1;
-    else model_band_lines++;
-    if (ctx_reset) reset_state(model, cfg.bits, cfg.near);
+    above0 = new[cfg.sw];
+    for (int x = 0; x < cfg.sw; x++) begin
+      above[x] = band ? planes[comp][line][0] : model_above[comp][x];
+      above0[x] = band ? planes[0][line][0] : model_above0[x];
+    end
+    // RUNindex of each component; a reset clears all three
+    model_run_index[model_comp] = model.run_index;
+    if (ctx_reset) begin
+      reset_state(model, cfg.bits, cfg.near);
+      model_run_index = '{0, 0, 0};
+    end
+    model.run_index = model_run_index[comp];
+    model_comp = comp;
     head = '0;
     head[59:57] = 3'(SYM_LINE);
     head[15:0] = 16'(frame_number);
@@ -399,16 +461,23 @@ module tb_fb_ctx;
     head[31:28] = 4'(cfg.near);
     head[32] = band;
     head[33] = ctx_reset;
-    head[49:34] = 16'(source[line][0]);
-    head[50] = (line == plan.height - 1);
+    head[49:34] = 16'(planes[comp][line][0]);
+    head[50] = (line == plan.height - 1) && (comp == components - 1);
+    head[52:51] = 2'(comp);
+    head[54:53] = 2'(color_mode);
     expected_symbols.push_back(head);
-    code_line(cfg, source[line], above, model, symbols, recon);
+    if (color_mode == 2 && comp != 0) begin
+      code_line_xform(cfg, planes[comp][line], above, above0, model_above[0], model, symbols, recon);
+    end else begin
+      code_line(cfg, planes[comp][line], above, model, symbols, recon);
+    end
     foreach (symbols[i]) expected_symbols.push_back(symbols[i]);
     expected_symbols.push_back({3'(SYM_EOL), 57'd0});
     foreach (recon[i]) expected_pixels.push_back(recon[i]);
     expected_line_recon = recon;
-    model_above = recon;
-    model_previous_raw = raw_of_line[line];
+    if (comp == 0) model_above0 = model_above[0];
+    model_above[comp] = recon;
+    model_previous_raw = raw_of_line[line*components+comp];
   endtask
 
   function automatic string sym_text(input logic [59:0] s);
@@ -420,6 +489,7 @@ module tb_fb_ctx;
   int seen_merged;
   localparam logic [2:0] END_INTERRUPT_TYPE = 3'd6;
   int symbol_line;
+  int symbol_comp;
   always @(posedge clk) begin
     if (rst_n && !in_reset && sym_valid && sym_ready) begin
       logic [59:0] want;
@@ -450,7 +520,8 @@ module tb_fb_ctx;
       end
       if (sym[59:57] == 3'(SYM_LINE)) begin
         symbol_line = sym[27:16];
-        expect_line(symbol_line);
+        symbol_comp = sym[52:51];
+        expect_line(symbol_line, symbol_comp);
       end
       if (expected_symbols.size() == 0) begin
         fail("symbol", $sformatf("unexpected %s", sym_text(sym)));
@@ -476,6 +547,7 @@ module tb_fb_ctx;
       if (sym[59:57] == 3'(SYM_LINE)) symbol_index = 0;
       if (sym[59:57] == 3'(SYM_EOL)) begin
         eol_seen_line = symbol_line;
+        eol_seen_comp = symbol_comp;
         done_pending = 1;
         done_delay = measuring ? result_delay : rand_range(0, 12);
       end
@@ -576,12 +648,13 @@ module tb_fb_ctx;
       int sw;
       sw = plan.width / LANES;
       for (int x = 0; x < sw; x++) begin
-        if (recon_rows[current_row][x] != expected_line_recon[x]) begin
+        if (recon_rows[stream_comp][current_row[stream_comp]][x] != expected_line_recon[x]) begin
           fail("line buffer", $sformatf(
-               "line %0d x %0d got %0d expected %0d",
+               "line %0d comp %0d x %0d got %0d expected %0d",
                stream_line,
+               stream_comp,
                x,
-               recon_rows[current_row][x],
+               recon_rows[stream_comp][current_row[stream_comp]][x],
                expected_line_recon[x]
                ));
           break;
@@ -591,8 +664,8 @@ module tb_fb_ctx;
       cycles_total += cycle_count - line_start_cycle;
       pixels_total += sw;
       lines_checked++;
-      current_row = 1 - current_row;
-      row_above_known = 1;
+      current_row[stream_comp] = 1 - current_row[stream_comp];
+      row_above_known[stream_comp] = 1;
       lines_left--;
     end
   end
@@ -612,30 +685,36 @@ module tb_fb_ctx;
       foreach (near_of_line[y])
       $display("NOTE   line %0d near %0d raw %0d", y, near_of_line[y], raw_of_line[y]);
     end
-    recon_rows[0] = new[sw];
-    recon_rows[1] = new[sw];
-    row_above_known = 0;
+    for (int c = 0; c < 3; c++) begin
+      recon_rows[c][0] = new[sw];
+      recon_rows[c][1] = new[sw];
+      row_above_known[c] = 0;
+    end
     model_previous_raw = 0;
     model_band_lines = 0;
     cycles_total = 0;
     pixels_total = 0;
     worst_period = 0;
-    for (int y = 0; y < plan.height; y++) begin
+    for (int cl = 0; cl < plan.height * components; cl++) begin
+      int y = cl / components;
+      int c = cl % components;
       stream_line = y;
+      stream_comp = c;
       lb_line_frame <= frame_number;
       lb_line_num   <= y;
-      lb_line_last  <= (y == plan.height - 1);
+      lb_line_comp  <= 2'(c);
+      lb_line_last  <= (y == plan.height - 1) && (c == components - 1);
       if (!measuring) repeat (rand_range(0, 3)) @(posedge clk);
       lb_line_valid <= 1'b1;
       @(posedge clk iff lb_line_start);
       line_start_cycle = cycle_count;
-      if (y == 0) frame_start_cycle = cycle_count;
+      if (cl == 0) frame_start_cycle = cycle_count;
       else if (cycle_count - previous_start_cycle > worst_period)
         worst_period = cycle_count - previous_start_cycle;
       previous_start_cycle = cycle_count;
       lb_line_valid <= 1'b0;
       lines_left = 1;
-      if (stop_after == y) begin
+      if (stop_after == y && c == 0) begin
         // reset in mid-line
         repeat (rand_range(5, 200)) @(posedge clk);
         return;
@@ -782,9 +861,21 @@ module tb_fb_ctx;
     near_value = 0;
     ack_delay = 0;
     done_pending = 0;
-    current_row = 0;
     frame_number = 0;
     enc_cfg = '0;
+    lb_line_comp = '0;
+    lb_word_cur0 = '0;
+    lb_word_above0 = '0;
+    current_row = '{0, 0, 0};
+    model_comp = 0;
+    model_run_index = '{0, 0, 0};
+`ifdef TB_COLOR
+    if (!$value$plusargs("mode=%d", color_mode)) color_mode = 2;
+    components = 3;
+`else
+    color_mode = 0;
+    components = 1;
+`endif
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -823,7 +914,7 @@ module tb_fb_ctx;
         // reset in mid-line, then a clean frame from line 0
         run_frame(rand_range(0, plan.height - 1));
         hard_reset();
-        current_row = 0;
+        current_row = '{0, 0, 0};
       end else begin
         run_frame(-1);
       end
