@@ -72,7 +72,12 @@ module fb_ctx_chk #(
     input logic walk_ahead_above,
     input logic [3:0] run_scan_near,
     input logic [3:0] run_ri_near,
-    input logic [MAX_BITS-1:0] run_maxval_copy
+    input logic [MAX_BITS-1:0] run_maxval_copy,
+    input logic run_swap,
+    input logic run_busy,
+    input logic run_index_wr_en,
+    input logic seq_head,
+    input logic seq_first_comp
 );
 
   logic line_open;
@@ -221,6 +226,21 @@ module fb_ctx_chk #(
       run_maxval_copy == line_maxval)
   else $error("ctx: constant copy of the run unit read before it settled");
 
+  // a component's RUNindex is swapped into the store in the line head, before any run of the line
+  a_run_index_swap_in_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_swap |-> seq_head && !run_busy && !run_index_wr_en)
+  else $error("ctx: RUNindex swapped outside the line head or beside a run's write");
+
+  // components 1 and 2 keep the NEAR of their stripe-line's component 0
+  a_near_for_component_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(rate_near_req_o) |-> $past(seq_first_comp))
+  else $error("ctx: NEAR asked for a component-line other than component 0");
+
+  c_run_index_swap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) run_swap);
+
 endmodule
 
 module fb_ctx_loop_chk #(
@@ -338,6 +358,11 @@ bind fb_ctx fb_ctx_chk #(
     .run_scan_near(u_run.scan_near_q),
     .run_ri_near(u_run.ri_near_q),
     .run_maxval_copy(u_run.ri_maxval),
+    .run_swap(run_swap),
+    .run_busy(run_busy),
+    .run_index_wr_en(run_index_wr_en),
+    .seq_head(seq_head),
+    .seq_first_comp(u_seq.first_comp),
     .*
 );
 bind fb_ctx_loop fb_ctx_loop_chk #(.MAX_BITS(MAX_BITS)) u_loop_chk (.*);

@@ -12,6 +12,12 @@ module tb_fb_ctx;
   localparam integer MAX_BITS = 16;
 `endif
   localparam integer ADDR_W = 32;
+  // the build without three-component storage
+`ifdef TB_COLOR0
+  localparam integer COLOR = 0;
+`else
+  localparam integer COLOR = 1;
+`endif
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
@@ -69,7 +75,8 @@ module tb_fb_ctx;
   fb_ctx #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
