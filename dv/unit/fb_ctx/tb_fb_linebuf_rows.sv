@@ -231,6 +231,7 @@ module tb_fb_linebuf_rows;
 
   // decoder write-back: every decoded row is read once and matches what was written
   int rows_read = 0;
+  int wb_pace = 30;
   initial begin
     wb_take = 1'b0;
     rd_req = 1'b0;
@@ -244,7 +245,9 @@ module tb_fb_linebuf_rows;
         int comp;
         int reads;
         @(posedge clk);
-        if (wb_valid && chance(8)) begin
+        // the write-back keeps pace, lags by a row or two, or stalls for a while
+        if (chance(1)) wb_pace = (rand_range(0, 2) == 0) ? 90 : ((rand_range(0, 1) == 0) ? 6 : 1);
+        if (wb_valid && chance(wb_pace)) begin
           desc = wb_desc;
           wb_take <= 1'b1;
           @(posedge clk);
@@ -296,7 +299,7 @@ module tb_fb_linebuf_rows;
     for (int line = 10; line < 10 + LINES; line++) begin
       for (int comp = 0; comp < 3; comp++) code_line(line, comp, 1'b0, line == 10);
     end
-    for (int line = 20; line < 20 + LINES; line++) begin
+    for (int line = 20; line < 20 + 4 * LINES; line++) begin
       for (int comp = 0; comp < 3; comp++) code_line(line, comp, 1'b1, line == 20);
     end
     if (DECODER != 0) begin
