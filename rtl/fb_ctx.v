@@ -1,7 +1,8 @@
 module fb_ctx #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -10,12 +11,17 @@ module fb_ctx #(
     lb_line_frame_i,
     lb_line_num_i,
     lb_line_last_i,
+    lb_line_comp_i,
     lb_line_start_o,
+    lb_line_xform_o,
+    lb_line_start_comp_o,
     lb_line_words_o,
     lb_word_valid_i,
     lb_word_ready_o,
     lb_word_src_i,
     lb_word_above_i,
+    lb_word_cur0_i,
+    lb_word_above0_i,
     lb_word_last_i,
     lb_wr_en_o,
     lb_wr_word_o,
@@ -51,6 +57,12 @@ module fb_ctx #(
   localparam integer STEP_W = 4;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer RANGE_W = MAX_BITS + 1;
+  localparam integer XFORM = (COLOR != 0) ? 1 : 0;
+  localparam integer NB_W = MAX_BITS + 2 * XFORM;
+  localparam integer BP_W = MAX_BITS + XFORM;
+  localparam integer BP_WORD_W = PX_PER_WORD * BP_W;
+  localparam integer NB_WORD_W = PX_PER_WORD * NB_W;
+  localparam integer RES_WORD_W = PX_PER_WORD * (NEAR_W + 1);
 
   input wire clk_i;
   input wire rst_ni;
@@ -59,12 +71,17 @@ module fb_ctx #(
   input wire [FRAME_W-1:0] lb_line_frame_i;
   input wire [LINE_W-1:0] lb_line_num_i;
   input wire lb_line_last_i;
+  input wire [COMP_W-1:0] lb_line_comp_i;
   output reg lb_line_start_o;
+  output reg lb_line_xform_o;
+  output reg [COMP_W-1:0] lb_line_start_comp_o;
   output reg [WORDS_W-1:0] lb_line_words_o;
   input wire lb_word_valid_i;
   output wire lb_word_ready_o;
   input wire [WORD_W-1:0] lb_word_src_i;
   input wire [WORD_W-1:0] lb_word_above_i;
+  input wire [WORD_W-1:0] lb_word_cur0_i;
+  input wire [WORD_W-1:0] lb_word_above0_i;
   input wire lb_word_last_i;
   output reg lb_wr_en_o;
   output reg [WORD_ADDR_W-1:0] lb_wr_word_o;
@@ -109,6 +126,8 @@ module fb_ctx #(
   wire [WORDS_W-1:0] line_words;
   wire [NEAR_W-1:0] line_near;
   wire line_band;
+  wire [COMP_W-1:0] line_comp;
+  wire line_xform;
   wire [PX_W-1:0] line_p0;
   wire [THRESH_W-1:0] line_t1;
   wire [THRESH_W-1:0] line_t2;
@@ -132,7 +151,8 @@ module fb_ctx #(
   fb_ctx_seq #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLOR(COLOR)
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -141,7 +161,10 @@ module fb_ctx #(
       .lb_line_frame_i(lb_line_frame_i),
       .lb_line_num_i(lb_line_num_i),
       .lb_line_last_i(lb_line_last_i),
+      .lb_line_comp_i(lb_line_comp_i),
       .lb_line_start_o(lb_line_start_o),
+      .lb_line_xform_o(lb_line_xform_o),
+      .lb_line_start_comp_o(lb_line_start_comp_o),
       .lb_line_words_o(lb_line_words_o),
       .lb_line_done_o(lb_line_done_o),
       .pack_half_free_i(pack_half_free_i),
@@ -166,6 +189,8 @@ module fb_ctx #(
       .words_o(line_words),
       .near_o(line_near),
       .band_o(line_band),
+      .comp_o(line_comp),
+      .xform_o(line_xform),
       .p0_o(line_p0),
       .t1_o(line_t1),
       .t2_o(line_t2),
@@ -201,6 +226,8 @@ module fb_ctx #(
   wire [RUN_INDEX_W-1:0] run_index;
   wire run_index_wr_en;
   wire [RUN_INDEX_W-1:0] run_index_wr;
+  wire run_swap;
+  wire [RUN_INDEX_W-1:0] run_swap_index;
 
   fb_ctxmem #(
       .MAX_BITS(MAX_BITS)
@@ -226,18 +253,76 @@ module fb_ctx #(
       .ri_wr_n_i(ri_wr_n),
       .ri_wr_nn_i(ri_wr_nn),
       .run_index_o(run_index),
-      .run_index_wr_en_i(run_index_wr_en),
-      .run_index_i(run_index_wr)
+      .run_index_wr_en_i(run_index_wr_en || run_swap),
+      .run_index_i(run_swap ? run_swap_index : run_index_wr)
   );
+
+  // RUNindex of each component: the store holds the current component's, the other two wait
+  // here and are swapped in after a line of another component starts, before its first run
+
+  generate
+    if (COLOR != 0) begin : g_run_saved
+      reg [RUN_INDEX_W-1:0] saved_q[0:COMPONENTS-1];
+      reg [COMP_W-1:0] owner_q;
+      reg started_q;
+      reg swap_q;
+      integer comp_index;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          for (comp_index = 0; comp_index < COMPONENTS; comp_index = comp_index + 1) begin
+            saved_q[comp_index] <= {RUN_INDEX_W{1'b0}};
+          end
+          owner_q <= {COMP_W{1'b0}};
+          started_q <= 1'b0;
+          swap_q <= 1'b0;
+        end else begin
+          started_q <= line_start;
+          swap_q <= 1'b0;
+          if (started_q && (line_comp != owner_q)) begin
+            for (comp_index = 0; comp_index < COMPONENTS; comp_index = comp_index + 1) begin
+              if (owner_q == comp_index[COMP_W-1:0]) begin
+                saved_q[comp_index] <= run_index;
+              end
+            end
+            owner_q <= line_comp;
+            swap_q <= 1'b1;
+          end
+          // a clear resets every component's RUNindex
+          if (ctx_clear) begin
+            for (comp_index = 0; comp_index < COMPONENTS; comp_index = comp_index + 1) begin
+              saved_q[comp_index] <= {RUN_INDEX_W{1'b0}};
+            end
+          end
+        end
+      end
+
+      assign run_swap = swap_q;
+      assign run_swap_index = (owner_q == 2'd1) ? saved_q[1] :
+          ((owner_q == 2'd2) ? saved_q[2] : saved_q[0]);
+    end else begin : g_run_single
+      assign run_swap = 1'b0;
+      assign run_swap_index = {RUN_INDEX_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire comp_unused;
+      assign comp_unused = ^line_comp;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // pixel window and walker
   wire issue;
   wire [PX_W-1:0] ix;
-  wire [PX_W-1:0] rb;
-  wire [PX_W-1:0] rc;
+  wire [NB_W-1:0] rb;
+  wire [NB_W-1:0] rc;
+  wire [NB_W-1:0] delta;
+  wire [NB_W-1:0] rbx;
+  wire [PX_W-1:0] gm;
   wire [MOD_W-1:0] ix_res;
   wire [MOD_W-1:0] rb_res;
   wire [MOD_W-1:0] rc_res;
+  wire [MOD_W-1:0] delta_res;
+  wire [MOD_W-1:0] rbx_res;
   wire [PX_X_W-1:0] x_now;
   wire zero12;
   wire negative12;
@@ -255,7 +340,15 @@ module fb_ctx #(
   wire run_last;
   wire run_word_valid;
   wire [WORD_W-1:0] run_src;
-  wire [WORD_W-1:0] run_above;
+  wire [BP_WORD_W-1:0] run_above;
+  wire [WORD_W-1:0] run_g;
+  wire [RES_WORD_W-1:0] run_g_res;
+  wire [BP_WORD_W-1:0] run_e;
+  wire [BP_WORD_W-1:0] issue_e_word;
+  wire [WORD_W-1:0] issue_g_word;
+  wire [BP_WORD_W-1:0] issue_b_word;
+  wire [RES_WORD_W-1:0] issue_g_res_word;
+  wire [MOD_W-1:0] gm_res;
   wire [PX_PER_WORD*MOD_W-1:0] run_src_res;
   wire [PX_PER_WORD*MOD_W-1:0] run_above_res;
   wire word_is_last;
@@ -268,7 +361,8 @@ module fb_ctx #(
   wire [STEP_W-1:0] run_step;
 
   fb_ctx_walk #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_walk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -289,6 +383,8 @@ module fb_ctx #(
       .lb_word_ready_o(lb_word_ready_o),
       .lb_word_src_i(lb_word_src_i),
       .lb_word_above_i(lb_word_above_i),
+      .lb_word_cur0_i(lb_word_cur0_i),
+      .lb_word_above0_i(lb_word_above0_i),
       .window_ready_o(window_ready),
       .first_pixel_o(first_pixel),
       .line_walked_o(line_walked),
@@ -296,9 +392,14 @@ module fb_ctx #(
       .ix_o(ix),
       .rb_o(rb),
       .rc_o(rc),
+      .delta_o(delta),
+      .rbx_o(rbx),
+      .gm_o(gm),
       .ix_res_o(ix_res),
       .rb_res_o(rb_res),
       .rc_res_o(rc_res),
+      .delta_res_o(delta_res),
+      .rbx_res_o(rbx_res),
       .x_o(x_now),
       .zero_o(zero12),
       .negative_o(negative12),
@@ -320,6 +421,14 @@ module fb_ctx #(
       .run_above_o(run_above),
       .run_src_res_o(run_src_res),
       .run_above_res_o(run_above_res),
+      .run_g_o(run_g),
+      .run_g_res_o(run_g_res),
+      .run_e_o(run_e),
+      .issue_e_word_o(issue_e_word),
+      .issue_g_word_o(issue_g_word),
+      .issue_b_word_o(issue_b_word),
+      .issue_g_res_word_o(issue_g_res_word),
+      .gm_res_o(gm_res),
       .word_last_o(word_is_last),
       .pos_o(pos),
       .run_resume_i(run_resume),
@@ -338,6 +447,12 @@ module fb_ctx #(
   wire [PX_W-1:0] ra_value;
   wire [MOD_W-1:0] ra_res;
   wire [PX_W-1:0] run_value;
+  wire [PX_W-1:0] run_gm;
+  wire [MOD_W-1:0] run_gm_res;
+  wire [NB_WORD_W-1:0] first_f;
+  wire [NB_WORD_W-1:0] first_h;
+  wire [NB_WORD_W-1:0] first_bg;
+  wire [RES_WORD_W-1:0] first_hres;
   wire [MOD_W-1:0] run_res;
   wire recon_valid;
   wire [PX_W-1:0] recon_value;
@@ -345,7 +460,8 @@ module fb_ctx #(
   wire [SYM_W-1:0] loop_sym;
 
   fb_ctx_loop #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_loop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -364,9 +480,19 @@ module fb_ctx #(
       .issue_ix_i(ix),
       .issue_rb_i(rb),
       .issue_rc_i(rc),
+      .issue_delta_i(delta),
+      .issue_rbx_i(rbx),
+      .issue_gm_i(gm),
       .issue_ix_res_i(ix_res),
       .issue_rb_res_i(rb_res),
       .issue_rc_res_i(rc_res),
+      .issue_delta_res_i(delta_res),
+      .issue_rbx_res_i(rbx_res),
+      .issue_gm_res_i(gm_res),
+      .issue_e_word_i(issue_e_word),
+      .issue_g_word_i(issue_g_word),
+      .issue_b_word_i(issue_b_word),
+      .issue_g_res_word_i(issue_g_res_word),
       .issue_x_i(x_now),
       .issue_first_i(x_now == {PX_X_W{1'b0}}),
       .issue_zero_i(zero12),
@@ -387,6 +513,12 @@ module fb_ctx #(
       .verdict_run_o(verdict_run),
       .verdict_differs_o(verdict_differs),
       .run_value_o(run_value),
+      .run_gm_o(run_gm),
+      .run_gm_res_o(run_gm_res),
+      .first_f_o(first_f),
+      .first_h_o(first_h),
+      .first_bg_o(first_bg),
+      .first_hres_o(first_hres),
       .run_res_o(run_res),
       .recon_valid_o(recon_valid),
       .recon_x_o(recon_x),
@@ -404,7 +536,7 @@ module fb_ctx #(
   // runs and run interruption
   wire fill_valid;
   wire [STEP_W-1:0] fill_count;
-  wire [PX_W-1:0] fill_value;
+  wire [WORD_W-1:0] fill_value;
   wire ri_recon_valid;
   wire [PX_W-1:0] ri_recon_value;
   wire run_sym_valid;
@@ -412,7 +544,8 @@ module fb_ctx #(
   reg [PX_X_W-1:0] ri_x_q;
 
   fb_run #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_run (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -421,6 +554,12 @@ module fb_ctx #(
       .start_fast_i(run_fast),
       .start_value_i(run_value),
       .start_res_i(run_res),
+      .start_gm_i(run_gm),
+      .start_gm_res_i(run_gm_res),
+      .first_f_i(first_f),
+      .first_h_i(first_h),
+      .first_bg_i(first_bg),
+      .first_hres_i(first_hres),
       .start_pos_i(recon_x[POS_W-1:0]),
       .start_last_i(run_last),
       .near_i(line_near),
@@ -435,6 +574,9 @@ module fb_ctx #(
       .word_above_i(run_above),
       .word_src_res_i(run_src_res),
       .word_above_res_i(run_above_res),
+      .word_g_i(run_g),
+      .word_g_res_i(run_g_res),
+      .word_e_i(run_e),
       .word_last_i(word_is_last),
       .pos_i(pos),
       .run_index_i(run_index),
@@ -514,12 +656,18 @@ module fb_ctx #(
   wire [PX_X_W-1:0] px_source_x;
   wire [PX_COUNT_W-1:0] px_source_count;
   wire [PX_W-1:0] px_source_value;
+  wire [WORD_W-1:0] px_source_word;
+  wire [WORD_W-1:0] px_source_packed;
   wire [PX_PER_WORD-1:0] px_source_mask;
 
   assign px_source_valid = recon_valid || fill_valid || ri_recon_valid;
   assign px_source_x = recon_valid ? recon_x : (fill_valid ? fill_x : ri_x_q);
   assign px_source_count = fill_valid ? fill_count : {{(PX_COUNT_W - 1) {1'b0}}, 1'b1};
-  assign px_source_value = recon_valid ? recon_value : (fill_valid ? fill_value : ri_recon_value);
+  assign px_source_value = recon_valid ? recon_value : ri_recon_value;
+  // run samples differ from pixel to pixel with the transform: the line buffer takes them at their
+  // places in the word, the packer from its first lane on
+  assign px_source_word = fill_valid ? fill_value : {PX_PER_WORD{px_source_value}};
+  assign px_source_packed = px_source_word >> (px_source_x[POS_W-1:0] * PX_W);
   assign px_source_mask = ~({PX_PER_WORD{1'b1}} << px_source_count) << px_source_x[POS_W-1:0];
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -539,10 +687,10 @@ module fb_ctx #(
   always @(posedge clk_i) begin
     if (advance && px_source_valid) begin
       px_count_q <= px_source_count;
-      px_data_q <= {PX_PER_WORD{px_source_value}};
+      px_data_q <= px_source_packed;
       lb_wr_word_o <= px_source_x[PX_X_W-1:POS_W];
       lb_wr_mask_o <= px_source_mask;
-      lb_wr_data_o <= {PX_PER_WORD{px_source_value}};
+      lb_wr_data_o <= px_source_word;
     end
   end
 
@@ -550,5 +698,11 @@ module fb_ctx #(
   assign ctx_px_count_o = px_count_q;
   assign ctx_px_data_o = px_data_q;
   assign ctx_busy_o = seq_busy || sym_valid_q || px_valid_q;
+
+  // component 0's rows serve the transform
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire xform_unused;
+  assign xform_unused = line_xform;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

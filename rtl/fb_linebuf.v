@@ -1,7 +1,8 @@
 module fb_linebuf #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer DECODER = 0
+    parameter integer DECODER = 0,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -9,12 +10,17 @@ module fb_linebuf #(
     lb_line_frame_o,
     lb_line_num_o,
     lb_line_last_o,
+    lb_line_comp_o,
     lb_line_start_i,
     lb_line_words_i,
+    lb_line_comp_i,
+    lb_line_xform_i,
     lb_word_valid_o,
     lb_word_ready_i,
     lb_word_src_o,
     lb_word_above_o,
+    lb_word_cur0_o,
+    lb_word_above0_o,
     lb_word_last_o,
     lb_wr_en_i,
     lb_wr_word_i,
@@ -39,6 +45,7 @@ module fb_linebuf #(
     rdma_alloc_frame_i,
     rdma_alloc_line_i,
     rdma_alloc_last_i,
+    rdma_alloc_comp_i,
     rdma_alloc_offset_i,
     rdma_alloc_container_i,
     rdma_alloc_bits_i,
@@ -72,6 +79,13 @@ module fb_linebuf #(
   localparam integer WORD_BYTES_MAX = 16;
   localparam integer DLINE_W = `FB_DLINE_W;
   localparam integer WB_WORD_W = 2 * WORD_W;
+  // a decoder with color keeps a group of slots for each component, slot = {component, index}
+  localparam integer DEC_COLOR = ((COLOR != 0) && (DECODER != 0)) ? 1 : 0;
+  localparam integer LB_SLOT_W = DEC_SLOT_W + DEC_COLOR * COMP_W;
+  localparam integer LB_SLOTS = 1 << LB_SLOT_W;
+  // each component starts with the first slot of its group as its row above
+  localparam [COMPONENTS*LB_SLOT_W-1:0] ABOVE_RESET = (DEC_COLOR != 0) ?
+      ((2 << (2 * LB_SLOT_W + DEC_SLOT_W)) | (1 << (LB_SLOT_W + DEC_SLOT_W))) : 0;
 
   input wire clk_i;
   input wire rst_ni;
@@ -81,12 +95,17 @@ module fb_linebuf #(
   output wire [FRAME_W-1:0] lb_line_frame_o;
   output wire [LINE_W-1:0] lb_line_num_o;
   output wire lb_line_last_o;
+  output wire [COMP_W-1:0] lb_line_comp_o;
   input wire lb_line_start_i;
   input wire [WORD_ADDR_W:0] lb_line_words_i;
+  input wire [COMP_W-1:0] lb_line_comp_i;
+  input wire lb_line_xform_i;
   output wire lb_word_valid_o;
   input wire lb_word_ready_i;
   output wire [WORD_W-1:0] lb_word_src_o;
   output wire [WORD_W-1:0] lb_word_above_o;
+  output wire [WORD_W-1:0] lb_word_cur0_o;
+  output wire [WORD_W-1:0] lb_word_above0_o;
   output wire lb_word_last_o;
   input wire lb_wr_en_i;
   input wire [WORD_ADDR_W-1:0] lb_wr_word_i;
@@ -98,12 +117,12 @@ module fb_linebuf #(
   input wire [HEIGHT_W-1:0] lb_done_height_i;
 
   // concealment copies, decoder
-  output wire [DEC_SLOT_W-1:0] lb_above_slot_o;
-  input wire [DEC_SLOTS-1:0] pin_mask_i;
+  output wire [COMPONENTS*LB_SLOT_W-1:0] lb_above_slot_o;
+  input wire [LB_SLOTS-1:0] pin_mask_i;
   input wire cw_valid_i;
   input wire [DLINE_W-1:0] cw_desc_i;
   input wire [HEIGHT_W-1:0] cw_height_i;
-  input wire [DEC_SLOT_W-1:0] cw_slot_i;
+  input wire [LB_SLOT_W-1:0] cw_slot_i;
   input wire cw_zero_i;
   output wire cw_take_o;
 
@@ -115,6 +134,7 @@ module fb_linebuf #(
   input wire [FRAME_W-1:0] rdma_alloc_frame_i;
   input wire [LINE_W-1:0] rdma_alloc_line_i;
   input wire rdma_alloc_last_i;
+  input wire [COMP_W-1:0] rdma_alloc_comp_i;
   input wire [BEAT_OFFSET_W-1:0] rdma_alloc_offset_i;
   input wire [CONTAINER_W-1:0] rdma_alloc_container_i;
   input wire [BITS_W-1:0] rdma_alloc_bits_i;
@@ -139,11 +159,17 @@ module fb_linebuf #(
   localparam integer OUT_URGENT = 2;
   localparam integer OUT_PTR_W = 2;
   localparam integer OUT_COUNT_W = 3;
-  localparam integer OUT_W = 2 * WORD_W + 1;
-  localparam integer REC_SLOT_W = (DECODER != 0) ? DEC_SLOT_W : 1;
+  // component 0's words travel beside the others only in a build with color
+  localparam integer XFORM_EN = (COLOR != 0) ? 1 : 0;
+  localparam integer OUT_W = (XFORM_EN != 0) ? (4 * WORD_W + 1) : (2 * WORD_W + 1);
+  localparam integer REC_SLOT_W = (DECODER != 0) ? LB_SLOT_W : 1;
   localparam integer PX_FIELD_W = 16;
 
   integer i;
+  // only the component bits of the slot's group are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer group_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // slot state
   reg [1:0] src_valid_q;
@@ -154,6 +180,7 @@ module fb_linebuf #(
   reg [FRAME_W-1:0] tag_frame_q[0:1];
   reg [LINE_W-1:0] tag_line_q[0:1];
   reg [1:0] tag_last_q;
+  reg [COMP_W-1:0] tag_comp_q[0:1];
   reg [BEAT_OFFSET_W-1:0] tag_offset_q[0:1];
   reg [CONTAINER_W-1:0] tag_container_q[0:1];
   reg [BITS_W-1:0] tag_bits_q[0:1];
@@ -161,27 +188,36 @@ module fb_linebuf #(
 
   // decoder slots: the line being written, the row above, lines queued for write-back, and the
   // line the write dma is reading
-  reg [DEC_SLOT_W-1:0] wr_slot_q;
-  reg [DEC_SLOT_W-1:0] above_slot_q;
-  reg [DEC_SLOTS-1:0] queued_q;
-  reg [DEC_SLOT_W-1:0] wbq_q[0:DEC_SLOTS-1];
-  reg [DEC_SLOT_W-1:0] wbq_head_q;
-  reg [DEC_SLOT_W-1:0] wbq_tail_q;
-  reg [DEC_SLOT_W:0] wbq_count_q;
-  reg [DLINE_W-1:0] wb_desc_q[0:DEC_SLOTS-1];
-  reg [HEIGHT_W-1:0] wb_height_q[0:DEC_SLOTS-1];
+  reg [LB_SLOT_W-1:0] wr_slot_q;
+  reg [COMPONENTS*LB_SLOT_W-1:0] above_slots_q;
+  reg [LB_SLOT_W-1:0] prev0_slot_q;
+  reg prev0_valid_q;
+  reg [LB_SLOTS-1:0] queued_q;
+  reg [LB_SLOT_W-1:0] wbq_q[0:LB_SLOTS-1];
+  reg [LB_SLOT_W-1:0] wbq_head_q;
+  reg [LB_SLOT_W-1:0] wbq_tail_q;
+  reg [LB_SLOT_W:0] wbq_count_q;
+  reg [DLINE_W-1:0] wb_desc_q[0:LB_SLOTS-1];
+  reg [HEIGHT_W-1:0] wb_height_q[0:LB_SLOTS-1];
   reg svc_valid_q;
   reg svc_conceal_q;
   reg svc_zero_q;
-  reg [DEC_SLOT_W-1:0] svc_slot_q;
-  reg [DEC_SLOTS-1:0] slot_busy;
+  reg [LB_SLOT_W-1:0] svc_slot_q;
+  reg [LB_SLOTS-1:0] slot_busy;
   reg free_valid;
-  reg [DEC_SLOT_W-1:0] free_slot;
+  reg [LB_SLOT_W-1:0] free_slot;
   wire wb_decoded;
-  wire [DEC_SLOT_W-1:0] wb_slot;
+  wire [LB_SLOT_W-1:0] wb_slot;
+  wire [LB_SLOT_W-1:0] above_slot;
+  wire [LB_SLOT_W-1:0] above0_slot;
+  wire [COMP_W-1:0] dec_comp;
+  wire dec_parity;
   wire [REC_SLOT_W-1:0] above_sel;
   wire [REC_SLOT_W-1:0] write_sel;
   wire [REC_SLOT_W-1:0] svc_sel;
+  wire [REC_SLOT_W-1:0] g_sel;
+  wire [REC_SLOT_W-1:0] ga_sel;
+  wire line_above;
   reg wdma_s1_zero_q;
 
   // word stream
@@ -227,6 +263,10 @@ module fb_linebuf #(
   wire [HALF_W-1:0] even_data;
   wire [HALF_W-1:0] odd_data;
   wire [WORD_W-1:0] rec_data;
+  wire [WORD_W-1:0] rec_cur0;
+  wire [WORD_W-1:0] rec_above0;
+  reg [WORD_W-1:0] s2_cur0_q;
+  reg [WORD_W-1:0] s2_above0_q;
   wire [WB_WORD_W-1:0] wb_data;
   reg s1_odd_q;
   wire wdma_gnt;
@@ -251,6 +291,7 @@ module fb_linebuf #(
       assign lb_line_frame_o = {FRAME_W{1'b0}};
       assign lb_line_num_o   = {LINE_W{1'b0}};
       assign lb_line_last_o  = 1'b0;
+      assign lb_line_comp_o  = {COMP_W{1'b0}};
       assign lb_src_free_o   = 1'b0;
       assign lb_src_busy_o   = 1'b0;
     end else begin : g_enc_valid
@@ -258,6 +299,7 @@ module fb_linebuf #(
       assign lb_line_frame_o = tag_frame_q[head_q];
       assign lb_line_num_o   = tag_line_q[head_q];
       assign lb_line_last_o  = tag_last_q[head_q];
+      assign lb_line_comp_o  = (COLOR != 0) ? tag_comp_q[head_q] : {COMP_W{1'b0}};
       assign lb_src_free_o   = live_q && !src_valid_q[alloc_slot_q];
       assign lb_src_busy_o   = |src_valid_q;
       // an encoder lane takes every line in its own slot order
@@ -272,40 +314,101 @@ module fb_linebuf #(
 
   // a slot is free when it is none of: row above, line being written, queued or read for
   // write-back, or held as a concealment copy
+  // with color the slot is taken from the group of the next line's component; under the transform
+  // a row of component 0 goes to the memory that does not hold its row above, so that components 1
+  // and 2 read both beside each other
+  assign above0_slot = above_slots_q[0+:LB_SLOT_W];
+  assign dec_comp = (DEC_COLOR != 0) ? lb_line_comp_i : {COMP_W{1'b0}};
+  assign dec_parity = (DEC_COLOR != 0) && lb_line_xform_i && (dec_comp == {COMP_W{1'b0}});
+
+
   always @* begin
     free_valid = 1'b0;
-    free_slot  = {DEC_SLOT_W{1'b0}};
-    for (i = DEC_SLOTS - 1; i >= 0; i = i - 1) begin
-      slot_busy[i] = (above_slot_q == i[DEC_SLOT_W-1:0]) || queued_q[i] || pin_mask_i[i] ||
-          (active_q && (wr_slot_q == i[DEC_SLOT_W-1:0])) ||
-          (svc_valid_q && (svc_slot_q == i[DEC_SLOT_W-1:0]));
+    free_slot  = {LB_SLOT_W{1'b0}};
+    for (i = LB_SLOTS - 1; i >= 0; i = i - 1) begin
+      slot_busy[i] = (above0_slot == i[LB_SLOT_W-1:0]) || queued_q[i] || pin_mask_i[i] ||
+          (active_q && (wr_slot_q == i[LB_SLOT_W-1:0])) ||
+          (svc_valid_q && (svc_slot_q == i[LB_SLOT_W-1:0]));
+      group_index = i / DEC_SLOTS;
+      if (DEC_COLOR != 0) begin
+        slot_busy[i] = slot_busy[i] || (above_slots_q[LB_SLOT_W+:LB_SLOT_W] == i[LB_SLOT_W-1:0]) ||
+            (above_slots_q[2*LB_SLOT_W+:LB_SLOT_W] == i[LB_SLOT_W-1:0]) ||
+            (prev0_valid_q && (prev0_slot_q == i[LB_SLOT_W-1:0])) ||
+            (group_index[COMP_W-1:0] != dec_comp) || (dec_parity && (i[0] == above0_slot[0]));
+      end
       if (!slot_busy[i]) begin
         free_valid = 1'b1;
-        free_slot  = i[DEC_SLOT_W-1:0];
+        free_slot  = i[LB_SLOT_W-1:0];
       end
     end
   end
 
   // write-back: decoded lines first, then the next concealed line
-  assign wb_decoded = wbq_count_q != {(DEC_SLOT_W + 1) {1'b0}};
+  assign wb_decoded = wbq_count_q != {(LB_SLOT_W + 1) {1'b0}};
   assign wb_slot = wbq_q[wbq_head_q];
   assign lb_wb_valid_o = (DECODER != 0) && (wb_decoded || cw_valid_i);
   assign lb_wb_desc_o = wb_decoded ? wb_desc_q[wb_slot] : cw_desc_i;
   assign lb_wb_height_o = wb_decoded ? wb_height_q[wb_slot] : cw_height_i;
   assign cw_take_o = wdma_wb_take_i && !wb_decoded;
-  assign lb_above_slot_o = above_slot_q;
+  assign lb_above_slot_o = above_slots_q;
 
   generate
     if (DECODER != 0) begin : g_dec_slots
-      assign above_sel = above_slot_q;
+      assign above_sel = above_slot;
       assign write_sel = wr_slot_q;
       assign svc_sel   = svc_slot_q;
+      assign g_sel     = above0_slot;
+      assign ga_sel    = prev0_slot_q;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire rows_unused;
+      assign rows_unused = line_above;
+      /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_enc_slots
-      assign above_sel = above_q;
-      assign write_sel = !above_q;
+      assign above_sel = line_above;
+      assign write_sel = !line_above;
       assign svc_sel   = 1'b0;
+      assign g_sel     = above_q;
+      assign ga_sel    = !above_q;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire slots_unused;
+      assign slots_unused = ^{above_slot, prev0_valid_q};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
+
+  // rows of each component in the encoder: above_q is component 0's row above, above_rows_q
+  // those of components 1 and 2
+  reg [COMPONENTS-1:1] above_rows_q;
+  reg [COMP_W-1:0] line_comp_q;
+  reg line_xform_q;
+  wire [COMP_W-1:0] line_comp;
+  wire line_shift;
+
+  assign line_comp = (XFORM_EN != 0) ? line_comp_q : {COMP_W{1'b0}};
+  assign line_shift = line_xform_q && (line_comp != {COMP_W{1'b0}});
+  assign above_slot = (line_comp == 2'd1) ? above_slots_q[LB_SLOT_W+:LB_SLOT_W] :
+      ((line_comp == 2'd2) ? above_slots_q[2*LB_SLOT_W+:LB_SLOT_W] : above0_slot);
+  assign line_above = (line_comp == 2'd1) ? above_rows_q[1] :
+      ((line_comp == 2'd2) ? above_rows_q[2] : above_q);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_rows_q <= {(COMPONENTS - 1) {1'b1}};
+      line_comp_q <= {COMP_W{1'b0}};
+      line_xform_q <= 1'b0;
+    end else begin
+      if (start) begin
+        line_comp_q  <= lb_line_comp_i;
+        line_xform_q <= lb_line_xform_i && (XFORM_EN != 0);
+      end
+      if (done && (line_comp == 2'd1)) begin
+        above_rows_q[1] <= !above_rows_q[1];
+      end
+      if (done && (line_comp == 2'd2)) begin
+        above_rows_q[2] <= !above_rows_q[2];
+      end
+    end
+  end
 
   // slot bookkeeping
   always @(posedge clk_i or negedge rst_ni) begin
@@ -316,16 +419,18 @@ module fb_linebuf #(
       head_q <= 1'b0;
       active_q <= 1'b0;
       above_q <= 1'b1;
-      wr_slot_q <= {DEC_SLOT_W{1'b0}};
-      above_slot_q <= {DEC_SLOT_W{1'b0}};
-      queued_q <= {DEC_SLOTS{1'b0}};
-      wbq_head_q <= {DEC_SLOT_W{1'b0}};
-      wbq_tail_q <= {DEC_SLOT_W{1'b0}};
-      wbq_count_q <= {(DEC_SLOT_W + 1) {1'b0}};
+      wr_slot_q <= {LB_SLOT_W{1'b0}};
+      above_slots_q <= ABOVE_RESET;
+      prev0_slot_q <= {LB_SLOT_W{1'b0}};
+      prev0_valid_q <= 1'b0;
+      queued_q <= {LB_SLOTS{1'b0}};
+      wbq_head_q <= {LB_SLOT_W{1'b0}};
+      wbq_tail_q <= {LB_SLOT_W{1'b0}};
+      wbq_count_q <= {(LB_SLOT_W + 1) {1'b0}};
       svc_valid_q <= 1'b0;
       svc_conceal_q <= 1'b0;
       svc_zero_q <= 1'b0;
-      svc_slot_q <= {DEC_SLOT_W{1'b0}};
+      svc_slot_q <= {LB_SLOT_W{1'b0}};
     end else begin
       live_q <= 1'b1;
       if (rdma_alloc_i && (DECODER == 0)) begin
@@ -335,8 +440,10 @@ module fb_linebuf #(
       if (finish) begin
         active_q <= 1'b0;
       end
-      if (done) begin
+      if (done && (line_comp == {COMP_W{1'b0}})) begin
         above_q <= !above_q;
+      end
+      if (done) begin
         if (DECODER == 0) begin
           src_valid_q[head_q] <= 1'b0;
           head_q <= !head_q;
@@ -358,7 +465,20 @@ module fb_linebuf #(
           end
         end
         if (done) begin
-          above_slot_q <= wr_slot_q;
+          for (i = 0; i < COMPONENTS; i = i + 1) begin
+            if (line_comp == i[COMP_W-1:0]) begin
+              above_slots_q[i*LB_SLOT_W+:LB_SLOT_W] <= wr_slot_q;
+            end
+          end
+          // component 0's previous row serves components 1 and 2 of the same line
+          if (DEC_COLOR != 0) begin
+            if (line_comp == {COMP_W{1'b0}}) begin
+              prev0_slot_q  <= above0_slot;
+              prev0_valid_q <= line_xform_q;
+            end else if (line_comp == 2'd2) begin
+              prev0_valid_q <= 1'b0;
+            end
+          end
           queued_q[wr_slot_q] <= 1'b1;
           wbq_tail_q <= wbq_tail_q + 1'b1;
         end
@@ -386,6 +506,7 @@ module fb_linebuf #(
       tag_frame_q[alloc_slot_q] <= rdma_alloc_frame_i;
       tag_line_q[alloc_slot_q] <= rdma_alloc_line_i;
       tag_last_q[alloc_slot_q] <= rdma_alloc_last_i;
+      tag_comp_q[alloc_slot_q] <= rdma_alloc_comp_i;
       tag_offset_q[alloc_slot_q] <= rdma_alloc_offset_i;
       tag_container_q[alloc_slot_q] <= rdma_alloc_container_i;
       tag_bits_q[alloc_slot_q] <= rdma_alloc_bits_i;
@@ -454,7 +575,8 @@ module fb_linebuf #(
     if (DECODER != 0) begin : g_no_source
       /* verilator lint_off UNUSEDSIGNAL */
       wire source_unused;
-      assign source_unused = ^{src_valid_q, tag_frame_q[0], tag_frame_q[1], tag_line_q[0],
+      assign source_unused = ^{src_valid_q, tag_comp_q[0], tag_comp_q[1], tag_frame_q[0], tag_frame_q[1],
+                               tag_line_q[0],
                                tag_line_q[1], tag_last_q};
       /* verilator lint_on UNUSEDSIGNAL */
     end
@@ -467,7 +589,8 @@ module fb_linebuf #(
 
   fb_linebuf_banks #(
       .MAX_BITS(MAX_BITS),
-      .DECODER (DECODER)
+      .DECODER (DECODER),
+      .COLOR   (COLOR)
   ) u_banks (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -486,12 +609,18 @@ module fb_linebuf #(
       .rec_wr_mask_i(lb_wr_mask_i),
       .rec_wr_data_i(lb_wr_data_i),
       .rec_write_slot_i(write_sel),
+      .rec_comp_i(line_comp),
       .rec_above_slot_i(above_sel),
+      .rec_g_slot_i(g_sel),
+      .rec_ga_slot_i(ga_sel),
+      .rec_xform_i(line_shift),
       .rec_svc_slot_i(svc_sel),
       .rec_issue_i(issue),
       .rec_issued_i(issued_q[WORD_ADDR_W-1:0]),
       .rec_odd_i(s1_odd_q),
       .rec_data_o(rec_data),
+      .rec_cur0_o(rec_cur0),
+      .rec_above0_o(rec_above0),
       .wb_rd_en_i(wdma_read),
       .wb_rd_word_i(wdma_rd_word_i),
       .wb_data_o(wb_data)
@@ -526,6 +655,8 @@ module fb_linebuf #(
       s2_even_q <= even_data;
       s2_odd_q <= odd_data;
       s2_above_q <= rec_data;
+      s2_cur0_q <= line_shift ? rec_cur0 : {WORD_W{1'b0}};
+      s2_above0_q <= line_shift ? rec_above0 : {WORD_W{1'b0}};
     end
     wdma_s1_zero_q <= svc_zero_q;
     if (wdma_s1_q) begin
@@ -562,6 +693,21 @@ module fb_linebuf #(
   assign lb_word_above_o = out_head[2*WORD_W-1:WORD_W];
   assign lb_word_last_o = out_head[2*WORD_W];
 
+  generate
+    if (XFORM_EN != 0) begin : g_out_color
+      assign lb_word_cur0_o   = out_head[2*WORD_W+1+:WORD_W];
+      assign lb_word_above0_o = out_head[3*WORD_W+1+:WORD_W];
+    end else begin : g_out_gray
+      assign lb_word_cur0_o   = {WORD_W{1'b0}};
+      assign lb_word_above0_o = {WORD_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire color_unused;
+      assign color_unused = ^{s2_cur0_q, s2_above0_q, lb_line_comp_i, tag_comp_q[0], tag_comp_q[1],
+                              line_comp_q, line_xform_q};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_wr_ptr_q <= {OUT_PTR_W{1'b0}};
@@ -586,9 +732,19 @@ module fb_linebuf #(
     end
   end
 
+  wire [OUT_W-1:0] out_entry;
+
+  generate
+    if (XFORM_EN != 0) begin : g_entry_color
+      assign out_entry = {s2_above0_q, s2_cur0_q, s2_last_q, s2_above_q, src_word};
+    end else begin : g_entry_gray
+      assign out_entry = {s2_last_q, s2_above_q, src_word};
+    end
+  endgenerate
+
   always @(posedge clk_i) begin
     if (out_push) begin
-      out_mem_q[out_wr_ptr_q] <= {s2_last_q, s2_above_q, src_word};
+      out_mem_q[out_wr_ptr_q] <= out_entry;
     end
   end
 
