@@ -3,6 +3,8 @@
 SIM ?= poppy
 LANES ?= 8
 MAX_BITS ?= 16
+# the COLOR parameter, given only for a design that has it
+COLOR ?=
 SEED ?= 1
 TEST ?= reg_reset
 PLUSARGS ?=
@@ -17,10 +19,10 @@ SIM_DESIGN = $(if $(wildcard $(SIM_F)),-f $(SIM_F),-f dv/models/sram_models.f -f
 SIM_COMMON = --timescale 1ns/100ps
 # the design list comes first, so that its own include folder is searched first
 SIM_TOP_FILES = $(SIM_DESIGN) +incdir+rtl/include +incdir+dv/tb -F dv/tb/tb_top.f
-SIM_DEFINES = +define+TB_LANES=$(LANES) +define+TB_MAX_BITS=$(MAX_BITS)
+SIM_DEFINES = +define+TB_LANES=$(LANES) +define+TB_MAX_BITS=$(MAX_BITS) $(if $(COLOR),+define+TB_COLOR=$(COLOR))
 SIM_VL_FLAGS = --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
     -Wno-style -Wno-TIMESCALEMOD --output-split 20000 --output-split-cfuncs 2000 -j $(shell nproc)
-SIM_VL_DIR = $(SIM_BUILD)/verilator_l$(LANES)_m$(MAX_BITS)
+SIM_VL_DIR = $(SIM_BUILD)/verilator_l$(LANES)_m$(MAX_BITS)$(if $(COLOR),_c$(COLOR))
 SIM_VL_SELFTEST_DIR = $(SIM_BUILD)/verilator_selftest
 
 .PHONY: sim-build sim-run sim-selftest
