@@ -7,12 +7,18 @@ packets. The JPEG-LS figure is the scan data of ffmpeg's output, from the end of
 marker, so the file's markers and segments are not counted. A frame meets the target when its payload is at
 most 105% of the JPEG-LS figure. A miss is printed and does not change the exit status. The exit status is 1
 when a measurement cannot be made or a check of the packets or of the JPEG-LS file fails.
+
+The full-width 8-bit color frames are reported beside them, with no target: the payload of three components
+coded independently (MODE 1) and with the transform (MODE 2), at NEAR 0 with RESTART_LINES 16, against ffmpeg's
+JPEG-LS encoder on the same frame as RGB (green is component 0, red 1 and blue 2). A reference model that cannot
+code color leaves that report out with its reason printed, and the exit status is that of the grayscale part.
 """
 
 import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -32,6 +38,12 @@ TARGET = 1.05
 
 SYNC = 0xFB5A
 VERSION = 1
+COLOR_VERSION = 2
+COLOR_RESTART = 16
+
+
+class NoColorModel(Exception):
+    pass
 
 
 class MeasureError(Exception):
@@ -229,7 +241,7 @@ def frame_names(only):
     names = []
     for line in listing.splitlines():
         name, width, height, bits = line.split()
-        if (int(width), int(height), int(bits)) == (WIDTH, HEIGHT, BITS):
+        if (int(width), int(height), int(bits)) == (WIDTH, HEIGHT, BITS) and not name.startswith("color_"):
             names.append(name)
     if only:
         unknown = set(only) - set(names)
@@ -239,6 +251,134 @@ def frame_names(only):
     if not names:
         raise MeasureError("the generator lists no full-width 8-bit frame")
     return names
+
+
+def color_frame_names(listing):
+    """The color classes at full width and 8 bits, without the directed frames of one lane count."""
+    names = []
+    for line in listing.splitlines():
+        name, width, height, bits = line.split()
+        if name.startswith("color_") and not re.search(r"_l\d+$", name) and \
+                (int(width), int(height), int(bits)) == (WIDTH, HEIGHT, BITS):
+            names.append(name)
+    return names
+
+
+def measure_color_packets(path, mode):
+    """Payload bits and raw component-lines of one color frame's packets, after checking their headers."""
+    packets = read_packets(path)
+    stripe_width = WIDTH // LANES
+    payload_bits = 0
+    raw_lines = 0
+    if len(packets) != 3 * HEIGHT * LANES:
+        raise MeasureError(f"{path.name}: {len(packets)} packets, expected {3 * HEIGHT * LANES}")
+    for index, beats in enumerate(packets):
+        where = f"{path.name} packet {index}"
+        beat0 = beats[0][1]
+        line, rest = divmod(index, 3 * LANES)
+        component, stripe = divmod(rest, LANES)
+        if field(beat0, 0, 16) != SYNC or field(beat0, 16, 4) != COLOR_VERSION or field(beat0, 60, 2) != mode:
+            raise MeasureError(f"{where}: bad SYNC, VERSION or MODE")
+        if (field(beat0, 40, 12), field(beat0, 58, 2), field(beat0, 52, 3)) != (line, component, stripe):
+            raise MeasureError(f"{where}: out of the order line, component, lane")
+        length = field(beat0, 64, 13)
+        raw = field(beat0, 55, 1)
+        if field(beat0, 20, 4) != 0 or length > stripe_width * BITS or (raw and length != stripe_width * BITS):
+            raise MeasureError(f"{where}: NEAR {field(beat0, 20, 4)}, LENGTH {length}, RAW {raw}")
+        payload_bits += length
+        raw_lines += raw
+    return payload_bits, raw_lines
+
+
+def measure_color_frame(name, frames, work, model):
+    """Model payload in MODE 1 and 2, each decoded back to the source, and ffmpeg's JPEG-LS scan of the RGB frame."""
+    planes = np.stack([read_pgm(frames / f"{name}_c{component}.pgm") for component in range(3)])
+    raw = work / f"{name}.planes"
+    planes.astype("<u2").tofile(raw)
+    result = {"name": name}
+    for mode in (1, 2):
+        tag = f"{name}_mode{mode}"
+        config = work / f"{tag}.cfg"
+        config.write_text(f"width {WIDTH}\nheight {HEIGHT}\nbits {BITS}\nlanes {LANES}\nmode {mode}\n"
+                          f"restart_lines {COLOR_RESTART}\nnear_ceiling 0\nlock_mask 0\n")
+        packets = work / f"{tag}.hex"
+        try:
+            run([str(model), "encode", "--cfg", str(config), "--in", str(raw), "--out", str(packets)],
+                f"model on {tag}")
+        except MeasureError as error:
+            if "unknown key mode" in str(error):
+                raise NoColorModel("the reference model does not code color frames (no mode key)") from error
+            raise
+        result[mode] = measure_color_packets(packets, mode)
+        decoded = work / f"{tag}_decoded.raw"
+        counters = work / f"{tag}_decoded.counters"
+        run([str(model), "decode", "--in", str(packets), "--out", str(decoded), "--counters", str(counters),
+             "--lanes", str(LANES), "--max-bits", "16"], f"decoding {packets.name}")
+        back = np.fromfile(decoded, dtype="<u2")
+        if back.size != planes.size or not np.array_equal(back.reshape(planes.shape), planes):
+            raise MeasureError(f"{packets.name}: decoded frame differs from the source")
+    rgb = np.stack([planes[1], planes[0], planes[2]], axis=-1).astype(np.uint8)
+    source = work / f"{name}.rgb"
+    coded = work / f"{name}.jls"
+    back = work / f"{name}_jls.rgb"
+    rgb.tofile(source)
+    common = ["ffmpeg", "-nostdin", "-hide_banner", "-loglevel", "error", "-y"]
+    run(common + ["-f", "rawvideo", "-pix_fmt", "rgb24", "-s", f"{WIDTH}x{HEIGHT}", "-i", str(source),
+                  "-c:v", "jpegls", "-frames:v", "1", str(coded)], f"ffmpeg on {name}")
+    scan_bytes, near, _ = jpegls_scan_bytes(coded)
+    if near != 0:
+        raise MeasureError(f"{coded.name}: NEAR {near} in the scan header")
+    run(common + ["-i", str(coded), "-f", "rawvideo", "-pix_fmt", "rgb24", str(back)], f"ffmpeg decoding {name}")
+    if back.read_bytes() != rgb.tobytes():
+        raise MeasureError(f"{coded.name}: does not decode to the source")
+    result["jpegls"] = scan_bytes
+    return result
+
+
+def print_color_table(results):
+    columns = ("frame", "payload MODE 1", "payload MODE 2", "jpeg-ls RGB", "MODE 2 / MODE 1", "MODE 2 / jpeg-ls",
+               "raw 1/2")
+    rows = []
+    for result in results:
+        bits1, raw1 = result[1]
+        bits2, raw2 = result[2]
+        rows.append((result["name"], f"{bits1 / 8:.0f}", f"{bits2 / 8:.0f}", str(result["jpegls"]),
+                     f"{bits2 / bits1:.3f}" if bits1 else "-", f"{bits2 / (8 * result['jpegls']):.3f}",
+                     f"{raw1}/{raw2}"))
+    widths = [max(len(column), *(len(row[i]) for row in rows)) for i, column in enumerate(columns)]
+    print("  ".join(column.ljust(width) for column, width in zip(columns, widths)))
+    print("  ".join("-" * width for width in widths))
+    for row in rows:
+        print("  ".join(value.ljust(width) if i == 0 else value.rjust(width)
+                        for i, (value, width) in enumerate(zip(row, widths))))
+
+
+def color_report(frames, work, model, jobs):
+    """The color payload report; returns 1 when a measurement fails, 0 otherwise."""
+    print()
+    print(f"color payload at NEAR 0 ({MAKE_TARGET}), reported with no target: {WIDTH}x{HEIGHT}, {BITS} bits, "
+          f"three components, LANES {LANES}, RESTART_LINES {COLOR_RESTART}")
+    try:
+        listing = run([sys.executable, str(GENERATOR), "--list"], "listing the test frames").stdout
+        names = color_frame_names(listing)
+        if not names:
+            raise MeasureError("the generator lists no full-width 8-bit color frame")
+        run([sys.executable, str(GENERATOR), "--out", str(frames), "--only", *names], "writing the color frames")
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+            results = list(pool.map(lambda name: measure_color_frame(name, frames, work, model), names))
+    except NoColorModel as error:
+        print(f"color: NOT MEASURED, {error}")
+        return 0
+    except MeasureError as error:
+        print(f"color: FAILED, the measurement did not run: {error}")
+        return 1
+    print("payload: sum of the LENGTH fields of the frame's 3 x 64 x 8 packets in bytes; jpeg-ls RGB: bytes of the "
+          "scan data of ffmpeg's JPEG-LS encoder on the frame as rgb24, in its default settings")
+    print("raw: component-lines sent raw in MODE 1 and MODE 2; every packet set and JPEG-LS file was decoded back "
+          "to the source exactly")
+    print()
+    print_color_table(results)
+    return 0
 
 
 def verdict(payload_bits, jpegls_bytes):
@@ -341,7 +481,10 @@ def main():
         print(f"missed: {miss}")
     print(f"compression: {len(results)} frames measured at 2 restart settings, {2 * len(results) - len(misses)} met, "
           f"{len(misses)} missed")
-    return 0
+    if packets_dir:
+        print("color: not measured from captured packets")
+        return 0
+    return color_report(frames, work, model, args.jobs)
 
 
 if __name__ == "__main__":

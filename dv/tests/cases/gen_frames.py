@@ -2,7 +2,9 @@
 """Test frames for the codec testbench and the reference model.
 
 Each frame is written as NAME.pgm (binary PGM, two bytes a sample above 8 bits) and NAME.hex (a line "W H B",
-then one pixel a line in hex, raster order). Every frame comes from a fixed seed, so a run is repeatable.
+then one pixel a line in hex, raster order). A color frame, whose name starts with color_, is written as one such
+pair a component, NAME_c0 to NAME_c2, with green in component 0, red in 1 and blue in 2. Every frame comes from a
+fixed seed, so a run is repeatable.
 """
 
 import argparse
@@ -286,6 +288,208 @@ def decode_loop_k(width, height, bits, lanes, rng):
     return image
 
 
+# colors by component: component 0 carries green, 1 red and 2 blue, as software places RGB for the transform
+COLORS = {
+    "white": (1.0, 1.0, 1.0), "yellow": (1.0, 1.0, 0.0), "cyan": (1.0, 0.0, 1.0), "magenta": (0.0, 1.0, 1.0),
+    "red": (0.0, 1.0, 0.0), "green": (1.0, 0.0, 0.0), "blue": (0.0, 0.0, 1.0), "orange": (0.55, 1.0, 0.0),
+}
+
+
+def smooth_field(width, height, rng, slope):
+    """Noise with a 1/f^slope power spectrum, scaled to [0, 1], as in natural scenes."""
+    white = rng.normal(size=(height, width))
+    fy = np.fft.fftfreq(height)[:, None]
+    fx = np.fft.rfftfreq(width)[None, :]
+    radius = np.sqrt(fx ** 2 + fy ** 2)
+    radius[0, 0] = 1.0
+    field = np.fft.irfft2(np.fft.rfft2(white) / radius ** (slope / 2), s=(height, width))
+    field -= field.min()
+    return field / max(field.max(), 1e-9)
+
+
+def natural(width, height, bits, rng):
+    """A scene-like background: luminance with a sky gradient, chroma that varies slowly, sensor noise."""
+    maxval = (1 << bits) - 1
+    sky = np.linspace(0.25, -0.1, height)[:, None]
+    luminance = 0.2 + 0.55 * smooth_field(width, height, rng, 3.0) + sky
+    red = luminance + 0.3 * (smooth_field(width, height, rng, 4.0) - 0.5) + 0.05
+    blue = luminance + 0.3 * (smooth_field(width, height, rng, 4.0) - 0.5) + 0.4 * sky
+    planes = np.stack([luminance, red, blue]) * maxval
+    planes += rng.normal(0.0, maxval / 500.0, size=planes.shape)
+    return np.clip(np.rint(planes), 0, maxval).astype(np.int64)
+
+
+def color_overlay(width, height, bits, rng, background):
+    """Colored text, scale bars, crosshairs and outlines over a scene or over black."""
+    maxval = (1 << bits) - 1
+    if background == "black":
+        planes = np.zeros((3, height, width), dtype=np.int64)
+    else:
+        planes = natural(width, height, bits, rng)
+    names = sorted(COLORS)
+
+    def paint(color, draw, *args):
+        for k in range(3):
+            draw(planes[k], *args, int(round(COLORS[color][k] * maxval)))
+
+    scale = 2 if height >= 32 else 1
+    labels = ("HR 72", "SPO2 98%", "BP 120-80", "T 37.2", "LEAD II", "25 mm", "DEPTH 14", "MAP 93")
+    pitch = max(6 * 10 * scale, width // 8)
+    for index, left in enumerate(range(2, width - 6 * scale, pitch)):
+        text = labels[index % len(labels)]
+        room = (width - left) // (6 * scale)
+        color = names[int(rng.integers(0, len(names)))]
+        for k in range(3):
+            draw_text(planes[k], left, 1, text[:max(room, 0)], int(round(COLORS[color][k] * maxval)), scale)
+    middle = height // 2
+    for left in range(0, width, max(width // 6, 16)):
+        paint("yellow", draw_line, left + 2, middle, left + min(40, width // 8), middle)
+        paint("yellow", draw_line, left + 2, middle - 3, left + 2, middle + 3)
+    for _ in range(max(2, width // 400)):
+        cx = int(rng.integers(0, width))
+        cy = int(rng.integers(0, height))
+        radius = int(rng.integers(3, max(4, height // 3)))
+        paint(names[int(rng.integers(0, len(names)))], draw_circle, cx, cy, radius)
+        paint("green", draw_line, cx - radius, cy, cx + radius, cy)
+        paint("green", draw_line, cx, cy - radius, cx, cy + radius)
+    if height > 12:
+        paint("cyan", draw_line, 0, height - 2, width - 1, height - 2)
+        paint("magenta", draw_line, 0, height - 8, width - 1, height - 12)
+    return planes
+
+
+def color_ramp(width, height, bits):
+    """Green across, red down, blue across the other way."""
+    maxval = (1 << bits) - 1
+    across = ramp(width, height, bits, False)
+    return np.stack([across, ramp(width, height, bits, True), maxval - across])
+
+
+def color_flat(width, height, bits):
+    maxval = (1 << bits) - 1
+    return np.stack([flat(width, height, bits, value) for value in (maxval * 3 // 10, maxval * 7 // 10, maxval // 10)])
+
+
+def color_noise(width, height, bits, rng, amplitude):
+    """Independent full-range noise, or low noise shared in part by the components around an orange grey."""
+    maxval = (1 << bits) - 1
+    if amplitude is None:
+        return rng.integers(0, maxval + 1, size=(3, height, width), dtype=np.int64)
+    common = rng.normal(0.0, amplitude, size=(height, width))
+    centre = np.array([0.45, 0.6, 0.35])[:, None, None] * maxval
+    values = centre + common + rng.normal(0.0, amplitude / 2, size=(3, height, width))
+    return np.clip(np.rint(values), 0, maxval).astype(np.int64)
+
+
+def color_phantom(width, height, bits, rng):
+    """A grayscale phantom tinted, so the three components follow one another."""
+    maxval = (1 << bits) - 1
+    base = phantom(width, height, bits, rng).astype(np.float64)
+    tint = ((0.9, 0.02), (1.0, 0.06), (0.7, 0.0))
+    planes = np.stack([gain * base + offset * maxval for gain, offset in tint])
+    planes += rng.normal(0.0, maxval / 800.0, size=planes.shape)
+    return np.clip(np.rint(planes), 0, maxval).astype(np.int64)
+
+
+def color_checker(width, height, bits):
+    """0 and half scale in component 0, the opposite phase in 1 and 2, so the differences alternate as well."""
+    board = checkerboard(width, height, bits, 1, 1 << (bits - 1))
+    return np.stack([board, (1 << (bits - 1)) - board, (1 << (bits - 1)) - board])
+
+
+def color_clamp(width, height, bits, lanes, rng):
+    """Blocks of component 0 at 0 under component 1 at MAXVAL and the reverse, with component 2 following
+    component 1 and a little noise, so a prediction made on one block lands beyond the range on the next."""
+    maxval = (1 << bits) - 1
+    stripe = width // lanes
+    planes = np.zeros((3, height, width), dtype=np.int64)
+    for y in range(height):
+        for s in range(lanes):
+            x = s * stripe
+            high = bool((y // 2 + s) % 2)
+            while x < (s + 1) * stripe:
+                length = int(rng.integers(1, max(2, stripe // 4)))
+                end = min(x + length, (s + 1) * stripe)
+                wobble = rng.integers(0, 3, size=end - x)
+                planes[0, y, x:end] = maxval - wobble if high else wobble
+                planes[1, y, x:end] = wobble if high else maxval - wobble
+                planes[2, y, x:end] = planes[1, y, x:end] if y % 3 else maxval - planes[1, y, x:end]
+                high = not high
+                x = end
+    return planes
+
+
+def color_run_edge(width, height, bits, lanes, rng):
+    """Component 2 equal to component 0 plus a constant from a random column to the stripe edge, so under the
+    transform component 2 runs to the edge, or to one pixel before it. Components 0 and 1 are textured ramps."""
+    maxval = (1 << bits) - 1
+    stripe = width // lanes
+    base = ramp(width, height, bits, False) // 2 + maxval // 8
+    planes = np.stack([base + rng.integers(0, 9, size=(height, width)), maxval - base,
+                       rng.integers(0, maxval // 2, size=(height, width))])
+    for s in range(lanes):
+        left = s * stripe
+        offset = int(rng.integers(-maxval // 8, maxval // 8))
+        for y in range(height):
+            start = left + int(rng.integers(1, max(2, stripe // 2)))
+            if y % 3 == 2:
+                start = left
+            planes[2, y, start:left + stripe] = planes[0, y, start:left + stripe] + offset
+            if y % 3 == 1:
+                # the run is interrupted on the stripe's last pixel
+                planes[2, y, left + stripe - 1] = (planes[2, y, left + stripe - 1] + maxval // 3) % (maxval + 1)
+    return np.clip(planes, 0, maxval)
+
+
+def color_edges(width, height, bits, lanes, rng):
+    """A scene with colored columns on the first two and last two pixels of every stripe, whose components
+    differ strongly from one another, so the transform's edge rules decide the predictions there."""
+    maxval = (1 << bits) - 1
+    planes = natural(width, height, bits, rng)
+    stripe = width // lanes
+    names = sorted(COLORS)
+    for s in range(lanes):
+        for column in (0, 1, stripe - 2, stripe - 1):
+            x = s * stripe + column
+            for y in range(height):
+                color = COLORS[names[int(rng.integers(0, len(names)))]]
+                for k in range(3):
+                    planes[k, y, x] = int(round(color[k] * maxval)) ^ int(rng.integers(0, 4))
+    return np.clip(planes, 0, maxval)
+
+
+def color_raw_one(width, height, bits, lanes, rng):
+    """Smooth components with full-range noise in one component-line only (line 5, component 1, stripe
+    lanes // 2), which alone exceeds its raw size."""
+    maxval = (1 << bits) - 1
+    planes = color_ramp(width, height, bits)
+    stripe = width // lanes
+    left = (lanes // 2) * stripe
+    planes[1, min(5, height - 1), left:left + stripe] = rng.integers(0, maxval + 1, size=stripe)
+    return planes
+
+
+# color classes as builders of (rng, width, height, bits, lanes) returning three planes. They are kept apart
+# from CLASSES, so that the grayscale random draws stay as they were
+COLOR_CLASSES = {
+    "color_overlay": lambda rng, w, h, b, n: color_overlay(w, h, b, rng, "scene"),
+    "color_overlay_black": lambda rng, w, h, b, n: color_overlay(w, h, b, rng, "black"),
+    "color_ramp": lambda rng, w, h, b, n: color_ramp(w, h, b),
+    "color_flat": lambda rng, w, h, b, n: color_flat(w, h, b),
+    "color_noise_full": lambda rng, w, h, b, n: color_noise(w, h, b, rng, None),
+    "color_noise_low": lambda rng, w, h, b, n: color_noise(w, h, b, rng, 4.0 * (1 << (b - 8))),
+    "color_phantom": lambda rng, w, h, b, n: color_phantom(w, h, b, rng),
+    "color_checker": lambda rng, w, h, b, n: color_checker(w, h, b),
+}
+# directed color frames, whose content depends on the lane count
+COLOR_DIRECTED = {
+    "color_clamp": color_clamp,
+    "color_runedge": color_run_edge,
+    "color_edges": color_edges,
+    "color_rawone": color_raw_one,
+}
+
+
 # every class as a builder of (rng, width, height, bits, lanes)
 CLASSES = {
     "overlay_black": lambda rng, w, h, b, n: overlay(w, h, b, rng, "black"),
@@ -344,6 +548,34 @@ def catalogue():
     return frames
 
 
+def color_builder(kind, width, height, bits, lanes=8):
+    if kind in COLOR_DIRECTED:
+        return lambda rng: COLOR_DIRECTED[kind](width, height, bits, lanes, rng)
+    return lambda rng: COLOR_CLASSES[kind](rng, width, height, bits, lanes)
+
+
+def color_catalogue():
+    """Every color frame as (name, width, height, bits, builder taking a generator and giving three planes)."""
+    frames = []
+    sizes = [(FULL_WIDTH, FULL_HEIGHT, "full"), (64, 16, "s64"), (32, 16, "s32"), (128, 16, "s128"),
+             (960, 16, "s960")]
+    for width, height, tag in sizes:
+        for bits in DEPTHS:
+            frames += [(f"{kind}_{tag}_b{bits}", width, height, bits, color_builder(kind, width, height, bits))
+                       for kind in COLOR_CLASSES]
+        for lanes in (1, 2, 4, 8):
+            if width % (8 * lanes) or width // lanes > 480:
+                continue
+            for bits in (8, 16):
+                frames += [(f"{kind}_{tag}_b{bits}_l{lanes}", width, height, bits,
+                            color_builder(kind, width, height, bits, lanes)) for kind in COLOR_DIRECTED]
+    return frames
+
+
+def is_color(name):
+    return name.startswith("color_")
+
+
 def drawn_name(kind, width, height, bits, lanes):
     """Name of a frame of any size, whose seed follows from the name as in the catalogue."""
     return f"{kind}_{width}x{height}_b{bits}_l{lanes}"
@@ -353,6 +585,10 @@ def write_drawn(directory, kind, width, height, bits, lanes):
     name = drawn_name(kind, width, height, bits, lanes)
     directory = pathlib.Path(directory)
     directory.mkdir(parents=True, exist_ok=True)
+    if kind in COLOR_CLASSES:
+        planes = COLOR_CLASSES[kind](np.random.default_rng(seed_of(name)), width, height, bits, lanes)
+        write_color_frame(directory, name, planes, bits)
+        return name
     image = CLASSES[kind](np.random.default_rng(seed_of(name)), width, height, bits, lanes)
     write_frame(directory, name, image, bits)
     return name
@@ -382,6 +618,13 @@ def write_frame(directory, name, image, bits):
     (directory / f"{name}.hex").write_text("\n".join(lines) + "\n")
 
 
+def write_color_frame(directory, name, planes, bits):
+    """A color frame as one grayscale frame a component, NAME_c0 to NAME_c2."""
+    assert planes.shape[0] == 3, name
+    for component in range(3):
+        write_frame(directory, f"{name}_c{component}", planes[component], bits)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", help="output folder")
@@ -389,7 +632,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the frame names and stop")
     args = parser.parse_args()
 
-    frames = catalogue()
+    frames = catalogue() + color_catalogue()
     if args.list:
         for name, width, height, bits, _ in frames:
             print(f"{name} {width} {height} {bits}")
@@ -407,7 +650,10 @@ def main():
         if wanted and name not in wanted:
             continue
         image = build(np.random.default_rng(seed_of(name)))
-        write_frame(directory, name, image, bits)
+        if is_color(name):
+            write_color_frame(directory, name, image, bits)
+        else:
+            write_frame(directory, name, image, bits)
     return 0
 
 
