@@ -35,8 +35,19 @@ package fb_ctxstore_pkg;
     endfunction
   endclass
 
+  function automatic int words(input string text);
+    int count = 0;
+    bit in_word = 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      bit space = text.getc(i) == " " || text.getc(i) == "\t" || text.getc(i) == "\n" || text.getc(i) == "\r";
+      if (!space && !in_word) count++;
+      in_word = !space;
+    end
+    return count;
+  endfunction
+
   // one line of the model's dump: "ctx F S Y bank row valid A B C N", "ri F S Y type valid A N Nn",
-  // "runindex F S Y value", after the enc or dec prefix. Each kind is scanned with its own format, because one
+  // "runindex F S Y value" or, in a color frame, "runindex F S Y r0 r1 r2", after the enc or dec prefix. Each kind is scanned with its own format, because one
   // simulator reports end of input for conversions left over.
   function automatic bit parse_dump_line(input string text, output string kind, output int frame, output int stripe,
                                          output int last_line, output int values[7]);
@@ -53,6 +64,14 @@ package fb_ctxstore_pkg;
     if (kind == "ri") begin
       return $sscanf(text, "%s %s %d %d %d %d %d %d %d %d", prefix, kind, frame, stripe, last_line, values[0],
                      values[1], values[2], values[3], values[4]) == 10;
+    end
+    if (kind == "runindex" && words(text) == 8) begin
+      // a color frame's line gives the RUNindex of components 0 to 2, and after component 2 of the band's
+      // last line the store holds that of component 2
+      if ($sscanf(text, "%s %s %d %d %d %d %d %d", prefix, kind, frame, stripe, last_line, values[1], values[2],
+                  values[0]) != 8)
+        return 1'b0;
+      return 1'b1;
     end
     if (kind == "runindex") begin
       return $sscanf(text, "%s %s %d %d %d %d", prefix, kind, frame, stripe, last_line, values[0]) == 6;
@@ -219,10 +238,13 @@ module fb_ctxstore_chk #(
   localparam int RAW_BIT = 55;
   localparam int BAND_BIT = 56;
   localparam int CTXRST_BIT = 57;
+  localparam int COMP_LSB = 58;
 
+  // a component-line of a color frame is a line of its own here, and grayscale lines are component 0
   typedef struct {
     int frame;
     int line;
+    int comp;
     bit raw;
     bit band;
     bit reset;
@@ -242,6 +264,7 @@ module fb_ctxstore_chk #(
         int stripe;
         header.frame = int'(tx_tdata_o[FRAME_LSB+:16]);
         header.line = int'(tx_tdata_o[LINE_LSB+:12]);
+        header.comp = int'(tx_tdata_o[COMP_LSB+:2]);
         stripe = int'(tx_tdata_o[STRIPE_LSB+:3]);
         header.raw = tx_tdata_o[RAW_BIT];
         header.band = tx_tdata_o[BAND_BIT];
@@ -383,7 +406,12 @@ module fb_ctxstore_chk #(
     return 1'b1;
   endfunction
 
-  // decoded stripe-lines from the model's lines file, absent when every line was decoded
+  function automatic string line_key(input int frame, input int stripe, input int line, input int comp);
+    return $sformatf("%0d/%0d/%0d/%0d", frame, stripe, line, comp);
+  endfunction
+
+  // decoded stripe-lines from the model's lines file, absent when every line was decoded. A color frame's
+  // records carry the component as a sixth field
   function automatic bit load_decoded(input string path, inout bit decoded[string]);
     int fd;
     string text;
@@ -395,12 +423,18 @@ module fb_ctxstore_chk #(
       int stripe;
       int near;
       int status;
+      int comp;
+      int fields;
       if (text.len() <= 1) continue;
-      if ($sscanf(text, "%d %d %d %d %d", frame, line, stripe, near, status) != 5) begin
+      comp = 0;
+      // each width is scanned with its own format, as for the dump
+      if (words(text) == 6) fields = $sscanf(text, "%d %d %d %d %d %d", frame, line, stripe, near, status, comp) - 1;
+      else fields = $sscanf(text, "%d %d %d %d %d", frame, line, stripe, near, status);
+      if (fields != 5) begin
         fb_tb_pkg::fail("ctxstore", {"unreadable line in ", path, ": ", text});
         continue;
       end
-      decoded[band_key(frame, stripe, line)] = status == 0;
+      decoded[line_key(frame, stripe, line, comp)] = status == 0;
     end
     $fclose(fd);
     return 1'b1;
@@ -421,7 +455,7 @@ module fb_ctxstore_chk #(
     bit written = 1'b0;
     foreach (lines[i]) begin
       string key;
-      key = band_key(lines[i].frame, stripe, lines[i].line);
+      key = line_key(lines[i].frame, stripe, lines[i].line, lines[i].comp);
       done.push_back(all_decoded || (decoded.exists(key) && decoded[key]));
       if (lines[i].reset && done[i]) begin
         if (written) reset_lines.push_back(i);
@@ -439,10 +473,11 @@ module fb_ctxstore_chk #(
                       side, stripe, resets.size(), reset_lines.size()));
       return;
     end
+    // a band ends before the component 0 of a band's first line, the only band start that a color frame has
     foreach (lines[i]) begin
-      if (lines[i].band) whole = 1'b1;
+      if (lines[i].band && lines[i].comp == 0) whole = 1'b1;
       whole = whole && done[i];
-      if (i == lines.size() - 1 || lines[i+1].band) begin
+      if (i == lines.size() - 1 || (lines[i+1].band && lines[i+1].comp == 0)) begin
         while (next_reset < reset_lines.size() && reset_lines[next_reset] <= i) next_reset++;
         if (!whole) begin
           partial++;

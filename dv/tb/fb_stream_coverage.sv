@@ -1,6 +1,7 @@
 module fb_stream_coverage #(
     parameter int LANES = 8,
     parameter int MAX_BITS = 16,
+    parameter int COLOR = 0,
     parameter string NAME = "stream_coverage"
 ) (
     input logic         clk_i,
@@ -52,6 +53,11 @@ module fb_stream_coverage #(
 
   int rx_class;
   int corner;
+  // component, MODE and RAW of a color packet on either port
+  int color_comp;
+  int color_mode;
+  bit color_raw;
+  bit color_band;
 
   covergroup cg_receive_errors;
     cp_class: coverpoint rx_class {
@@ -76,8 +82,30 @@ module fb_stream_coverage #(
     }
   endgroup
 
+  covergroup cg_color;
+    cp_color_comp: coverpoint color_comp {bins comp[] = {[0 : 2]};}
+    cp_color_mode: coverpoint color_mode {bins mode[] = {[1 : 2]};}
+    cp_color_raw: coverpoint color_raw;
+    cp_color_band: coverpoint color_band;
+    cp_color_comp_mode_raw: cross cp_color_comp, cp_color_mode, cp_color_raw;
+    cp_color_comp_band: cross cp_color_comp, cp_color_band;
+  endgroup
+
   cg_receive_errors receive_errors = new();
   cg_corner_cases corner_cases = new();
+  cg_color color_packets = new();
+  int unsigned color_count = 0;
+  int unsigned color_raw_count = 0;
+
+  function automatic void hit_color(input logic [127:0] beat0);
+    color_comp = beat0[59:58];
+    color_mode = beat0[61:60];
+    color_raw = beat0[55];
+    color_band = beat0[56];
+    color_packets.sample();
+    color_count++;
+    color_raw_count += color_raw;
+  endfunction
 
   // packets of each receive class, and of each corner, for the log and the counter check
   int unsigned class_count[8];
@@ -162,8 +190,12 @@ module fb_stream_coverage #(
         take_header(tx_beat0, 1'b0);
         tx_frame_packets++;
         if (tx_beat0[55]) tx_frame_raw++;
+        if (tx_beat0[19:16] == 4'd2) hit_color(tx_beat0);
+        // a color frame ends with component 2 of its last line
         if (tx_beat0[51:40] == tx_tdata_i[27:16] - 1 && tx_beat0[54:52] == LANES - 1 &&
-            tx_frame_packets == tx_tdata_i[27:16] * LANES && tx_frame_raw == tx_frame_packets) begin
+            (tx_beat0[19:16] != 4'd2 || tx_beat0[59:58] == 2'd2) &&
+            tx_frame_packets == tx_tdata_i[27:16] * LANES * (tx_beat0[19:16] == 4'd2 ? 3 : 1) &&
+            tx_frame_raw == tx_frame_packets) begin
           hit_corner(CORNER_ALL_RAW_FRAME);
         end
       end
@@ -177,9 +209,11 @@ module fb_stream_coverage #(
   logic [31:0] rx_crc = 32'hFFFFFFFF;
   logic [31:0] rx_crc_after[MAX_PACKET_BEATS];
 
-  // frame and expected line of each lane, as the decoder tracks them
+  // frame, mode and expected position of each lane, as the decoder tracks them; the position is the line, or
+  // three a line in a color frame, counted in coding order
   bit lane_has_frame[LANES];
   int lane_frame[LANES];
+  int lane_mode[LANES];
   int lane_expected[LANES];
   int lane_height[LANES];
 
@@ -192,7 +226,9 @@ module fb_stream_coverage #(
     int stripe_width;
     int length;
     int implied;
-    if (beat0[15:0] != SYNC_WORD || beat0[19:16] != 4'd1 || int'(beat0[54:52]) >= LANES) return RX_HEADER;
+    if (beat0[15:0] != SYNC_WORD || int'(beat0[54:52]) >= LANES) return RX_HEADER;
+    if (beat0[19:16] != 4'd1 && !(COLOR != 0 && beat0[19:16] == 4'd2)) return RX_HEADER;
+    if (beat0[19:16] == 4'd2 && (beat0[59:58] == 2'd3 || beat0[61:60] == 2'd0 || beat0[61:60] == 2'd3)) return RX_HEADER;
     if (beats < 2) return RX_EARLY_TLAST;
     width = beat1[12:0];
     height = beat1[27:16];
@@ -214,6 +250,8 @@ module fb_stream_coverage #(
     int stripe;
     int frame;
     int line;
+    int mode;
+    int per_line;
     if (!decoder_enabled) return;
     if (result != RX_INTACT) begin
       hit_class(result);
@@ -221,17 +259,21 @@ module fb_stream_coverage #(
     end
     stripe = rx_beats[0][54:52];
     frame = rx_beats[0][39:24];
-    line = rx_beats[0][51:40];
+    mode = rx_beats[0][19:16] == 4'd2 ? int'(rx_beats[0][61:60]) : 0;
+    per_line = mode == 0 ? 1 : 3;
+    line = per_line * int'(rx_beats[0][51:40]) + (mode == 0 ? 0 : int'(rx_beats[0][59:58]));
     take_header(rx_beats[0], 1'b1);
-    if (lane_has_frame[stripe] && frame != lane_frame[stripe]) begin
+    if (mode != 0) hit_color(rx_beats[0]);
+    if (lane_has_frame[stripe] && (frame != lane_frame[stripe] || mode != lane_mode[stripe])) begin
       if (lane_expected[stripe] < lane_height[stripe] || line != 0) hit_class(RX_FRAME_ORDER);
     end else if (lane_has_frame[stripe] && line != lane_expected[stripe]) begin
       if (!(line == 0 && lane_expected[stripe] == lane_height[stripe])) hit_class(RX_LINE_ORDER);
     end
     lane_has_frame[stripe] = 1'b1;
     lane_frame[stripe] = frame;
+    lane_mode[stripe] = mode;
     lane_expected[stripe] = line + 1;
-    lane_height[stripe] = rx_beats[1][27:16];
+    lane_height[stripe] = per_line * int'(rx_beats[1][27:16]);
   endfunction
 
   always @(posedge clk_i) begin
@@ -283,7 +325,7 @@ module fb_stream_coverage #(
 
   function automatic void report();
     fb_tb_pkg::note(NAME, $sformatf(
-                    "receive errors: crc %0d header %0d length %0d early tlast %0d late tlast %0d frame order %0d line order %0d; corners: run to edge %0d interrupted at last %0d whole line %0d escape at 16 bits %0d NEAR change %0d raw frame %0d",
+                    "receive errors: crc %0d header %0d length %0d early tlast %0d late tlast %0d frame order %0d line order %0d; corners: run to edge %0d interrupted at last %0d whole line %0d escape at 16 bits %0d NEAR change %0d raw frame %0d%s",
                     class_count[RX_CRC],
                     class_count[RX_HEADER],
                     class_count[RX_LENGTH],
@@ -296,7 +338,8 @@ module fb_stream_coverage #(
                     corner_count[CORNER_WHOLE_LINE_RUN],
                     corner_count[CORNER_ESCAPE_16_BITS],
                     corner_count[CORNER_NEAR_CHANGE_ABOVE],
-                    corner_count[CORNER_ALL_RAW_FRAME]
+                    corner_count[CORNER_ALL_RAW_FRAME],
+                    color_count == 0 ? "" : $sformatf("; color packets %0d, raw %0d", color_count, color_raw_count)
                     ));
   endfunction
 

@@ -48,6 +48,12 @@ task automatic report_counters();
                   ));
 endtask
 
+// RAW_LINES against the raw component-lines of the model's packets, where the script gives them
+task automatic check_raw_lines();
+  int expected;
+  if ($value$plusargs("exp_raw_lines=%d", expected)) check_counter(REG_RAW_LINES, expected, "RAW_LINES");
+endtask
+
 task automatic check_clean_counters();
   logic [11:0] counters[7] = '{
       REG_CRC_ERRORS,
@@ -145,6 +151,13 @@ task automatic wait_status_bit(input int bit_index, input bit value, input int u
   fb_tb_pkg::fail("status", {what, " not reached"});
 endtask
 
+task automatic check_unmapped(input logic [11:0] offset);
+  logic [31:0] value;
+  u_apb.apb_read(offset, value, 1'b1);
+  if (value !== 32'h0) fb_tb_pkg::fail("registers", $sformatf("unmapped read at %h returned %h", offset, value));
+  u_apb.apb_write(offset, 32'hFFFF_FFFF, 1'b1);
+endtask
+
 // writable bits of each RW register, ones written then a pattern then zeros
 task automatic check_register_table();
   rw_t table_rw[$];
@@ -153,7 +166,7 @@ task automatic check_register_table();
   table_rw.push_back('{REG_CTRL, 32'h0000_0003, "CTRL"});
   table_rw.push_back('{REG_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE"});
   table_rw.push_back('{REG_FRAME_SIZE, 32'h0FFF_1FFF, "FRAME_SIZE"});
-  table_rw.push_back('{REG_FRAME_FMT, 32'h0000_001F, "FRAME_FMT"});
+  table_rw.push_back('{REG_FRAME_FMT, HAS_COLOR ? 32'h0000_031F : 32'h0000_001F, "FRAME_FMT"});
   table_rw.push_back('{REG_SRC_BASE_LO, 32'hFFFF_FFE0, "SRC_BASE_LO"});
   table_rw.push_back('{REG_SRC_BASE_HI, 32'h0000_0000, "SRC_BASE_HI"});
   table_rw.push_back('{REG_SRC_STRIDE, 32'hFFFF_FFE0, "SRC_STRIDE"});
@@ -168,6 +181,14 @@ task automatic check_register_table();
   table_rw.push_back('{REG_RATE_THRESH, 32'hFFFF_FFFF, "RATE_THRESH"});
   table_rw.push_back('{REG_THRESH_A, 32'hFFFF_FFFF, "THRESH_A"});
   table_rw.push_back('{REG_THRESH_B, 32'h0000_FFFF, "THRESH_B"});
+  if (COLOR != 0) begin
+    for (int k = 1; k < 3; k++) begin
+      table_rw.push_back('{PLANE_SRC_BASE_LO[k], 32'hFFFF_FFE0, $sformatf("SRC_BASE%0d_LO", k)});
+      table_rw.push_back('{PLANE_SRC_BASE_LO[k] + 12'h4, 32'h0000_0000, $sformatf("SRC_BASE%0d_HI", k)});
+      table_rw.push_back('{PLANE_DST_BASE_LO[k], 32'hFFFF_FFE0, $sformatf("DST_BASE%0d_LO", k)});
+      table_rw.push_back('{PLANE_DST_BASE_LO[k] + 12'h4, 32'h0000_0000, $sformatf("DST_BASE%0d_HI", k)});
+    end
+  end
 
   // reset values of the configuration registers, all zero
   foreach (table_rw[i]) check_register(table_rw[i].addr, 32'h0, {table_rw[i].name, " reset value"});
@@ -196,21 +217,16 @@ task automatic check_register_table();
   u_apb.apb_write(REG_NEAR_MAX_SEEN, 32'hFFFF_FFFF);
   check_register(REG_NEAR_MAX_SEEN, 32'h0, "NEAR_MAX_SEEN after a write");
 
-  // holes in the map
-  foreach (unmapped_offsets[i]) begin
-    logic [31:0] value;
-    u_apb.apb_read(unmapped_offsets[i], value, 1'b1);
-    if (value !== 32'h0)
-      fb_tb_pkg::fail("registers", $sformatf("unmapped read at %h returned %h", unmapped_offsets[i], value));
-    u_apb.apb_write(unmapped_offsets[i], 32'hFFFF_FFFF, 1'b1);
-  end
+  // holes in the map, with the color base registers in a build without color
+  foreach (unmapped_offsets[i]) check_unmapped(unmapped_offsets[i]);
+  if (HAS_COLOR && COLOR == 0) for (logic [11:0] offset = 12'h0C0; offset <= 12'h0DC; offset += 12'h4) check_unmapped(offset);
 endtask
 
 // reset values, access types and unmapped addresses, from the register map
 task automatic test_reg_reset();
   logic [31:0] build;
   build = (32'(FORMAT_VERSION) << BUILD_VERSION_LSB) | (32'(ADDR_W) << BUILD_ADDR_W_LSB) |
-      (32'(MAX_BITS) << BUILD_MAX_BITS_LSB) | (32'(LANES) << BUILD_LANES_LSB);
+      (32'(MAX_BITS) << BUILD_MAX_BITS_LSB) | (32'(COLOR) << BUILD_COLOR_LSB) | (32'(LANES) << BUILD_LANES_LSB);
   check_register(REG_ID, REG_ID_VALUE, "ID");
   check_register(REG_BUILD, build, "BUILD");
   check_register(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
@@ -248,9 +264,15 @@ bit final_context_stores = 1'b0;
 task automatic final_checks();
   string events_path;
   if (final_packets) check_packets();
-  if (final_destination) check_destination(final_exact);
+  if (final_destination) check_destination_planes(final_exact);
   if (capture_path != "") write_captured_packets(capture_path);
-  if (destination_path != "") write_destination(destination_path);
+  if (destination_path != "") begin
+    for (int k = 0; k < components; k++) begin
+      if (components > 1) select_plane(k);
+      write_destination(k == 0 ? destination_path : $sformatf("%s_c%0d", destination_path, k));
+    end
+    if (components > 1) select_plane(0);
+  end
   if (final_encoder_latency || final_encoder_rate) measure_encoder(final_encoder_latency, final_encoder_rate);
   if (final_decoder_latency || final_decoder_rate) measure_decoder(final_decoder_latency, final_decoder_rate);
   if (final_context_stores) begin
@@ -293,7 +315,8 @@ task automatic test_encode();
   final_encoder_rate = line_period == 0;
   check_clean_counters();
   check_counter(REG_ENC_FRAMES, frames, "ENC_FRAMES");
-  check_counter(REG_ENC_LINES, frames * height * LANES, "ENC_LINES");
+  check_counter(REG_ENC_LINES, frames * height * LANES * components, "ENC_LINES");
+  check_raw_lines();
   check_irq_bit(IRQ_ENC_FRAME_BIT, "ENC_FRAME");
   report_counters();
 endtask
@@ -307,7 +330,7 @@ task automatic test_decode();
   final_exact = 1'b1;
   final_decoder_rate = 1'b1;
   check_clean_counters();
-  check_counter(REG_DEC_LINES, frames * height * LANES, "DEC_LINES");
+  check_counter(REG_DEC_LINES, frames * height * LANES * components, "DEC_LINES");
   check_irq_bit(IRQ_DEC_FRAME_BIT, "DEC_FRAME");
   report_counters();
 endtask
@@ -349,6 +372,7 @@ task automatic test_loopback();
     check_loss_counters(1'b1);
   end
   if ($test$plusargs("no_rx_stall")) check_no_rx_stall();
+  check_raw_lines();
   report_counters();
 endtask
 
@@ -644,7 +668,8 @@ task automatic test_reset_mid();
   u_source.clear();
   u_pacer.clear_log();
   u_mem.write_log.delete();
-  u_mem.clear_region(dst_base, longint'(dst_stride) * height);
+  if (components == 1) u_mem.clear_region(dst_base, longint'(dst_stride) * height);
+  else for (int k = 0; k < components; k++) u_mem.clear_region(plane_dst_base[k], longint'(dst_stride) * height);
   repeat (10) @(posedge clk);
   check_register(REG_STATUS, STATUS_IDLE_VALUE, "STATUS after reset");
   program_encoder();
@@ -779,7 +804,7 @@ task automatic test_rate();
     foreach (frame_list[i]) begin
       if (i > 0) begin
         int file_width, file_height, file_bits;
-        wait_packets(i * height * LANES, 20000);
+        wait_packets(i * height * LANES * components, 20000);
         void'(fb_tb_pkg::load_pixels(frame_list[i], source_pixels, file_width, file_height, file_bits));
         if (file_width != width || file_height != height || file_bits != bits) begin
           fb_tb_pkg::fail("rate", {"frame size differs in ", frame_list[i]});
@@ -791,7 +816,7 @@ task automatic test_rate();
   end else begin
     send_frames();
   end
-  wait_packets(frames * height * LANES, 20000);
+  wait_packets(frames * height * LANES * components, 20000);
   wait_writes_done(20000);
   final_destination = 1'b1;
   final_context_stores = 1'b1;
@@ -888,6 +913,123 @@ task automatic test_config_error();
   check_irq_bit(IRQ_CFG_ERR_BIT, "CFG_ERR");
 endtask
 
+// a build without color: a color FRAME stops the encoder before the frame, and color packets are discarded
+// as bad headers, with nothing written
+task automatic test_color_refuses();
+  logic [31:0] value;
+  int unsigned reads_before;
+  int exp_hdr = required_plusarg("exp_hdr");
+  if (mode == 0) fb_tb_pkg::fail("top", "+mode= must name a color mode in this test");
+  reg_read(REG_BUILD, value);
+  if (value[BUILD_COLOR_LSB] !== 1'(COLOR)) fb_tb_pkg::fail("registers", $sformatf("BUILD.COLOR is %0b", value[BUILD_COLOR_LSB]));
+  program_encoder();
+  program_decoder();
+  reads_before = u_mem.read_bursts;
+  set_enables(1'b1, 1'b1);
+  u_pacer.run_frame(height, 4);
+  foreach (expected_beats[i]) u_source.push_beat(expected_beats[i], expected_last[i]);
+  wait_writes_done(5000);
+  if (u_mem.read_bursts != reads_before) fb_tb_pkg::fail("config", "reads issued for a color frame");
+  if (u_sink.packets != 0) fb_tb_pkg::fail("config", "packets sent for a color frame");
+  if (u_mem.write_bursts != 0) fb_tb_pkg::fail("decode", "writes issued for color packets");
+  reg_read(REG_CTRL, value);
+  if (value[CTRL_ENC_EN_BIT]) fb_tb_pkg::fail("config", "ENC_EN still set");
+  if (!value[CTRL_DEC_EN_BIT]) fb_tb_pkg::fail("config", "DEC_EN cleared");
+  reg_read(REG_STATUS, value);
+  if (!value[STATUS_ENC_CFG_ERR_BIT]) fb_tb_pkg::fail("config", "STATUS.CFG_ERR not set");
+  check_irq_bit(IRQ_CFG_ERR_BIT, "CFG_ERR");
+  check_irq_bit(IRQ_HDR_ERR_BIT, "HDR_ERR");
+  check_counter(REG_HDR_ERRORS, exp_hdr, "HDR_ERRORS");
+  check_counter(REG_DEC_LINES, 0, "DEC_LINES");
+  check_counter(REG_LOST_LINES, 0, "LOST_LINES");
+  check_counter(REG_CONCEALED_LINES, 0, "CONCEALED_LINES");
+  check_counter(REG_CRC_ERRORS, 0, "CRC_ERRORS");
+  report_counters();
+endtask
+
+// frames of other modes back to back on both sides, in loopback. Each line of the plan names a frame's MODE,
+// its source planes and the model's reconstruction ("-" for the planes a grayscale frame has not). Each frame
+// is checked in its destination before the next one is stored and programmed
+task automatic test_mode_mix();
+  string plan_path;
+  int fd;
+  int fields;
+  int frame_mode;
+  string names[6];
+  int count = 0;
+  int unsigned packets = 0;
+  if (!$value$plusargs("mix_plan=%s", plan_path)) begin
+    fb_tb_pkg::fail("top", "+mix_plan= is needed by this test");
+    return;
+  end
+  fd = $fopen(plan_path, "r");
+  if (fd == 0) begin
+    fb_tb_pkg::fail("top", {"cannot read ", plan_path});
+    return;
+  end
+  enable_loopback();
+  forever begin
+    int file_width, file_height, file_bits;
+    fields = $fscanf(fd, "%d %s %s %s %s %s %s", frame_mode, names[0], names[1], names[2], names[3], names[4],
+                     names[5]);
+    if (fields != 7) break;
+    mode = frame_mode;
+    components = mode == 0 ? 1 : 3;
+    for (int k = 0; k < components; k++) begin
+      load_plane(names[k], plane_source[k], file_width, file_height, file_bits);
+      load_plane(names[3+k], plane_recon[k], file_width, file_height, file_bits);
+      if (file_width != width || file_height != height) fb_tb_pkg::fail("top", {"frame size differs in ", names[k]});
+      plane_line_state[k] = new[0];
+      u_mem.clear_region(plane_dst_base[k], longint'(dst_stride) * height);
+    end
+    for (int k = 0; k < components; k++) begin
+      select_plane(k);
+      store_source_frame();
+    end
+    select_plane(0);
+    program_encoder();
+    program_decoder();
+    if (count == 0) set_enables(1'b1, 1'b1);
+    packets += height * LANES * components;
+    u_pacer.run_frame(height, line_period);
+    wait_packets(packets, 20000);
+    wait_writes_done(20000);
+    fb_tb_pkg::note("frames", $sformatf("frame %0d in MODE %0d", count, mode));
+    for (int k = 0; k < components; k++) begin
+      select_plane(k);
+      check_destination(1'b1);
+    end
+    select_plane(0);
+    count++;
+  end
+  $fclose(fd);
+  if (count < 3) fb_tb_pkg::fail("top", $sformatf("%0d frames in the plan, 3 or more expected", count));
+  final_packets = 1'b1;
+  check_clean_counters();
+  check_counter(REG_ENC_FRAMES, count, "ENC_FRAMES");
+  check_counter(REG_DEC_FRAMES, count, "DEC_FRAMES");
+  report_counters();
+endtask
+
+// MODE 3 stops the encoder before the frame in every build
+task automatic test_mode_refused();
+  logic [31:0] value;
+  int unsigned reads_before;
+  program_encoder();
+  reg_write(REG_FRAME_FMT, (3 << FRAME_FMT_MODE_LSB) | (bits << FRAME_BITS_LSB));
+  reads_before = u_mem.read_bursts;
+  set_enables(1'b1, 1'b0);
+  u_pacer.run_frame(height, 4);
+  repeat (500) @(posedge clk);
+  if (u_mem.read_bursts != reads_before) fb_tb_pkg::fail("config", "reads issued with MODE 3");
+  if (u_sink.packets != 0) fb_tb_pkg::fail("config", "packets sent with MODE 3");
+  reg_read(REG_CTRL, value);
+  if (value[CTRL_ENC_EN_BIT]) fb_tb_pkg::fail("config", "ENC_EN still set");
+  reg_read(REG_STATUS, value);
+  if (!value[STATUS_ENC_CFG_ERR_BIT]) fb_tb_pkg::fail("config", "STATUS.CFG_ERR not set");
+  check_irq_bit(IRQ_CFG_ERR_BIT, "CFG_ERR");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -907,6 +1049,9 @@ task automatic run_test(input string name);
     "monitor": test_monitor();
     "axi_errors": test_axi_errors();
     "config_error": test_config_error();
+    "color_refuses": test_color_refuses();
+    "mode_mix": test_mode_mix();
+    "mode_refused": test_mode_refused();
     default: fb_tb_pkg::fail("top", {"unknown test ", name});
   endcase
 endtask

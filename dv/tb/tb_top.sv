@@ -14,6 +14,25 @@ module tb_top;
   localparam int AXI_W = 256;
   localparam int LATENCY_TARGET = 1234;
   localparam int CPP_TARGET_MILLI = 1200;
+  // color frames are measured at their own line pace, 1,851 cycles, against two line periods
+  localparam int COLOR_LATENCY_TARGET = 3702;
+`ifdef TB_COLOR
+  localparam int COLOR = `TB_COLOR;
+  localparam bit HAS_COLOR = 1'b1;
+`else
+  // a design without the COLOR parameter is of the first release, which has no color registers
+  localparam int COLOR = 0;
+  localparam bit HAS_COLOR = 1'b0;
+`endif
+
+  // registers and fields that color adds, as the interface specification places them; plane 0 keeps the
+  // grayscale bases, and each HI register follows its LO register
+  localparam logic [11:0] PLANE_SRC_BASE_LO[3] = '{12'h030, 12'h0C0, 12'h0C8};
+  localparam logic [11:0] PLANE_DST_BASE_LO[3] = '{12'h040, 12'h0D0, 12'h0D8};
+  localparam int FRAME_FMT_MODE_LSB = 8;
+  localparam int BUILD_COLOR_LSB = 4;
+  localparam int HDR_COMP_LSB = 58;
+  localparam int HDR_MODE_LSB = 60;
 
   `include "fb_defs.vh"
   `include "fb_pkt.vh"
@@ -68,6 +87,9 @@ module tb_top;
   fb_top #(
       .LANES   (LANES),
       .MAX_BITS(MAX_BITS),
+`ifdef TB_COLOR
+      .COLOR   (COLOR),
+`endif
       .ADDR_W  (ADDR_W)
   ) dut (
       .clk_i        (clk),
@@ -240,6 +262,7 @@ module tb_top;
   fb_stream_coverage #(
       .LANES   (LANES),
       .MAX_BITS(MAX_BITS),
+      .COLOR   (COLOR),
       .NAME    ("coverage")
   ) u_coverage (
       .clk_i      (clk),
@@ -434,6 +457,15 @@ module tb_top;
   bit garbage_bits;
   logic [ADDR_W-1:0] src_base;
   logic [ADDR_W-1:0] dst_base;
+  // MODE of the frames under test and their planes; the settings above hold the selected plane
+  int mode;
+  int components;
+  int plane;
+  int unsigned plane_source[3][];
+  int unsigned plane_recon[3][];
+  int plane_line_state[3][];
+  logic [ADDR_W-1:0] plane_src_base[3];
+  logic [ADDR_W-1:0] plane_dst_base[3];
   int src_stride;
   int dst_stride;
   int unsigned source_pixels[];
@@ -520,6 +552,13 @@ module tb_top;
     dst_fmt = plusarg_int("dst_fmt", -1);
     src_base = 32'h8000_0000;
     dst_base = 32'h4000_0000;
+    mode = plusarg_int("mode", 0);
+    components = mode == 0 ? 1 : 3;
+    plane = 0;
+    for (int k = 0; k < 3; k++) begin
+      plane_src_base[k] = src_base + k * 32'h0100_0000;
+      plane_dst_base[k] = dst_base + k * 32'h0100_0000;
+    end
     if ($value$plusargs("frame_list=%s", text)) split_paths(text, frame_list);
     if ($value$plusargs("drop=%s", text)) parse_list(text, drop_list);
     if ($value$plusargs("flip=%s", text)) parse_list(text, flip_list);
@@ -567,7 +606,95 @@ module tb_top;
     dst_stride = plusarg_int("dst_stride", line_bytes(dst_fmt) + 32);
     if (src_stride < line_bytes(src_fmt) || dst_stride < line_bytes(dst_fmt))
       fb_tb_pkg::fail("top", "stride below a line");
+    plane_source[0] = source_pixels;
+    plane_recon[0] = recon_pixels;
+    plane_line_state[0] = line_state;
+    if (components == 3) load_color_planes();
   endtask
+
+  // through a local array, because the second simulator takes no array element by reference here
+  task automatic load_plane(input string path, output int unsigned values[], output int file_width,
+                            output int file_height, output int file_bits);
+    int unsigned loaded[];
+    void'(fb_tb_pkg::load_pixels(path, loaded, file_width, file_height, file_bits));
+    values = loaded;
+  endtask
+
+  // components 1 and 2 of a color frame, each from files of its own
+  task automatic load_color_planes();
+    int file_width, file_height, file_bits;
+    for (int k = 1; k < 3; k++) begin
+      string path;
+      if (!$value$plusargs($sformatf("frame_c%0d=%%s", k), path)) begin
+        fb_tb_pkg::fail("top", $sformatf("+frame_c%0d= is needed by a color test", k));
+        return;
+      end
+      load_plane(path, plane_source[k], file_width, file_height, file_bits);
+      if (file_width != width || file_height != height || file_bits != bits)
+        fb_tb_pkg::fail("top", $sformatf("component %0d of the frame differs in size", k));
+      plane_recon[k] = new[0];
+      if ($value$plusargs($sformatf("recon_c%0d=%%s", k), path)) begin
+        load_plane(path, plane_recon[k], file_width, file_height, file_bits);
+        if (file_width != width || file_height != height)
+          fb_tb_pkg::fail("top", $sformatf("reconstruction of component %0d differs in size", k));
+      end
+      if (recon_path != "" && plane_recon[k].size() == 0)
+        fb_tb_pkg::fail("top", $sformatf("+recon_c%0d= is needed with +recon=", k));
+      plane_line_state[k] = new[0];
+      if (line_state_path != "") begin
+        if (!$value$plusargs($sformatf("line_state_c%0d=%%s", k), line_state_path))
+          fb_tb_pkg::fail("top", $sformatf("+line_state_c%0d= is needed with +line_state=", k));
+        load_line_state();
+        plane_line_state[k] = line_state;
+      end
+    end
+    select_plane(0);
+  endtask
+
+  // the plane that the source store and the destination checks work on
+  function automatic void select_plane(input int k);
+    plane = k;
+    source_pixels = plane_source[k];
+    recon_pixels = plane_recon[k];
+    line_state = plane_line_state[k];
+    src_base = plane_src_base[k];
+    dst_base = plane_dst_base[k];
+  endfunction
+
+  task automatic store_source_planes();
+    if (components == 1) begin
+      store_source_frame();
+      return;
+    end
+    for (int k = 0; k < components; k++) begin
+      select_plane(k);
+      store_source_frame();
+    end
+    select_plane(0);
+  endtask
+
+  function automatic void check_destination_planes(input bit exact);
+    if (components == 1) begin
+      check_destination(exact);
+      return;
+    end
+    for (int k = 0; k < components; k++) begin
+      select_plane(k);
+      fb_tb_pkg::note("decode", $sformatf("component %0d", k));
+      check_destination(exact);
+    end
+    select_plane(0);
+  endfunction
+
+  // the plane and line of a destination address, -1 outside every plane
+  function automatic int destination_plane(input longint address, output longint offset);
+    for (int k = 0; k < components; k++) begin
+      offset = address - longint'(plane_dst_base[k]);
+      if (offset >= 0 && offset < longint'(height) * dst_stride) return k;
+    end
+    offset = -1;
+    return -1;
+  endfunction
 
   // one "line stripe state" triple a line, every stripe-line of the frame exactly once
   task automatic load_line_state();
@@ -776,9 +903,16 @@ module tb_top;
   task automatic program_encoder();
     register_write_t writes[$];
     writes.push_back('{REG_FRAME_SIZE, (height << FRAME_HEIGHT_LSB) | (width << FRAME_WIDTH_LSB)});
-    writes.push_back('{REG_FRAME_FMT, bits << FRAME_BITS_LSB});
-    writes.push_back('{REG_SRC_BASE_LO, src_base});
+    writes.push_back('{REG_FRAME_FMT, (mode << FRAME_FMT_MODE_LSB) | (bits << FRAME_BITS_LSB)});
+    writes.push_back('{REG_SRC_BASE_LO, plane_src_base[0]});
     writes.push_back('{REG_SRC_BASE_HI, 32'h0});
+    // a build without color has no plane 1 and 2 registers
+    if (mode != 0 && COLOR != 0) begin
+      for (int k = 1; k < 3; k++) begin
+        writes.push_back('{PLANE_SRC_BASE_LO[k], plane_src_base[k]});
+        writes.push_back('{PLANE_SRC_BASE_LO[k] + 12'h4, 32'h0});
+      end
+    end
     writes.push_back('{REG_SRC_STRIDE, src_stride});
     writes.push_back('{REG_SRC_FMT, src_fmt << FMT_CONTAINER_LSB});
     writes.push_back('{REG_NEAR, (lock_mask << NEAR_LOCK_LSB) | (near_ceiling << NEAR_CEILING_LSB)});
@@ -793,8 +927,14 @@ module tb_top;
   task automatic program_decoder();
     register_write_t writes[$];
     writes.push_back('{REG_IRQ_ENABLE, 32'hFFFF_FFFF});
-    writes.push_back('{REG_DST_BASE_LO, dst_base});
+    writes.push_back('{REG_DST_BASE_LO, components == 3 ? plane_dst_base[0] : dst_base});
     writes.push_back('{REG_DST_BASE_HI, 32'h0});
+    if (components == 3 && COLOR != 0) begin
+      for (int k = 1; k < 3; k++) begin
+        writes.push_back('{PLANE_DST_BASE_LO[k], plane_dst_base[k]});
+        writes.push_back('{PLANE_DST_BASE_LO[k] + 12'h4, 32'h0});
+      end
+    end
     writes.push_back('{REG_DST_STRIDE, dst_stride});
     writes.push_back('{REG_DST_FMT, dst_fmt << FMT_CONTAINER_LSB});
     write_registers(writes);
@@ -851,8 +991,9 @@ module tb_top;
   // checks
   function automatic string header_text(input logic [BEAT_W-1:0] beat);
     return $sformatf(
-        "line %0d stripe %0d near %0d raw %0b length %0d",
+        "line %0d comp %0d stripe %0d near %0d raw %0b length %0d",
         beat[H0_LINE_LSB+:LINE_W],
+        beat[HDR_COMP_LSB+:2],
         beat[H0_STRIPE_LSB+:LANE_W],
         beat[H0_NEAR_LSB+:NEAR_W],
         beat[H0_RAW_BIT],
@@ -1069,7 +1210,9 @@ module tb_top;
     longint unsigned worst = 0;
     int worst_line = -1;
     int unsigned lines = 0;
-    if (u_pacer.pulse_cycle.size() < height || u_sink.packet_end_cycle.size() < height * LANES) begin
+    int target = components == 3 ? COLOR_LATENCY_TARGET : LATENCY_TARGET;
+    string unit = components == 3 ? "sample" : "pixel";
+    if (u_pacer.pulse_cycle.size() < height || u_sink.packet_end_cycle.size() < height * LANES * components) begin
       fb_tb_pkg::fail("measure", $sformatf(
                       "encoder cannot be measured: %0d pulses, %0d packets",
                       u_pacer.pulse_cycle.size(),
@@ -1080,7 +1223,7 @@ module tb_top;
     if (latency) begin
       for (int y = 0; y < height; y++) begin
         longint unsigned start = u_pacer.pulse_cycle[y];
-        longint unsigned finish = u_sink.packet_end_cycle[(y+1)*LANES-1];
+        longint unsigned finish = u_sink.packet_end_cycle[(y+1)*LANES*components-1];
         if (start == 0) continue;
         lines++;
         if (finish - start > worst) begin
@@ -1089,19 +1232,19 @@ module tb_top;
         end
       end
       $display("MEASURE encoder_latency %0d cycles (worst of %0d lines, at line %0d), target %0d, make %s", worst,
-               lines, worst_line, LATENCY_TARGET, make_target);
-      if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("measure", "encoder latency over target");
+               lines, worst_line, target, make_target);
+      if (check_targets && worst > target) fb_tb_pkg::fail("measure", "encoder latency over target");
     end
     if (rate) begin
       for (int lane = 0; lane < LANES; lane++) begin
         longint unsigned span;
         longint unsigned milli;
-        span  = u_sink.packet_end_cycle[(height-1)*LANES+lane] - u_pacer.pulse_cycle[0];
-        milli = span * 1000 / (stripe_width * height);
-        $display("MEASURE encoder_cycles_per_pixel lane %0d %0d.%03d (upper bound), target 1.200, make %s", lane,
+        span  = u_sink.packet_end_cycle[(height*components-1)*LANES+lane] - u_pacer.pulse_cycle[0];
+        milli = span * 1000 / (stripe_width * height * components);
+        $display("MEASURE encoder_cycles_per_%s lane %0d %0d.%03d (upper bound), target 1.200, make %s", unit, lane,
                  milli / 1000, milli % 1000, make_target);
         if (check_targets && milli > CPP_TARGET_MILLI) begin
-          fb_tb_pkg::fail("measure", $sformatf("encoder lane %0d over 1.2 cycles a pixel", lane));
+          fb_tb_pkg::fail("measure", $sformatf("encoder lane %0d over 1.2 cycles a %s", lane, unit));
         end
       end
     end
@@ -1113,7 +1256,9 @@ module tb_top;
     longint unsigned worst = 0;
     int worst_line = -1;
     int bits_per_pixel = container_bits(dst_fmt);
-    if (u_source.packet_end_cycle.size() < height * LANES || u_mem.write_log.size() == 0) begin
+    int target = components == 3 ? COLOR_LATENCY_TARGET : LATENCY_TARGET;
+    string unit = components == 3 ? "sample" : "pixel";
+    if (u_source.packet_end_cycle.size() < height * LANES * components || u_mem.write_log.size() == 0) begin
       fb_tb_pkg::fail("measure", $sformatf(
                       "decoder cannot be measured: %0d packets, %0d responses",
                       u_source.packet_end_cycle.size(),
@@ -1132,6 +1277,7 @@ module tb_top;
       int line;
       int lane;
       offset = longint'(u_mem.write_log[i].first_byte) - longint'(dst_base);
+      if (components == 3 && destination_plane(longint'(u_mem.write_log[i].first_byte), offset) < 0) continue;
       if (offset < 0) continue;
       line = offset / dst_stride;
       lane = ((offset % dst_stride) * 8 / bits_per_pixel) / stripe_width;
@@ -1142,7 +1288,7 @@ module tb_top;
     end
     if (latency) begin
       for (int y = 0; y < height; y++) begin
-        longint unsigned last_beat = u_source.packet_end_cycle[(y+1)*LANES-1];
+        longint unsigned last_beat = u_source.packet_end_cycle[(y+1)*LANES*components-1];
         if (line_done[y] <= last_beat) begin
           fb_tb_pkg::fail("measure", $sformatf("no write response for line %0d after its last packet", y));
           continue;
@@ -1153,8 +1299,8 @@ module tb_top;
         end
       end
       $display("MEASURE decoder_latency %0d cycles (worst of %0d lines, at line %0d), target %0d, make %s", worst,
-               height, worst_line, LATENCY_TARGET, make_target);
-      if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("measure", "decoder latency over target");
+               height, worst_line, target, make_target);
+      if (check_targets && worst > target) fb_tb_pkg::fail("measure", "decoder latency over target");
     end
     if (rate) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -1165,11 +1311,11 @@ module tb_top;
           continue;
         end
         span  = lane_done[lane] - u_source.packet_end_cycle[0];
-        milli = span * 1000 / (stripe_width * height);
-        $display("MEASURE decoder_cycles_per_pixel lane %0d %0d.%03d (upper bound), target 1.200, make %s", lane,
+        milli = span * 1000 / (stripe_width * height * components);
+        $display("MEASURE decoder_cycles_per_%s lane %0d %0d.%03d (upper bound), target 1.200, make %s", unit, lane,
                  milli / 1000, milli % 1000, make_target);
         if (check_targets && milli > CPP_TARGET_MILLI) begin
-          fb_tb_pkg::fail("measure", $sformatf("decoder lane %0d over 1.2 cycles a pixel", lane));
+          fb_tb_pkg::fail("measure", $sformatf("decoder lane %0d over 1.2 cycles a %s", lane, unit));
         end
       end
     end
@@ -1185,7 +1331,7 @@ module tb_top;
     #1 rst_n = 1'b1;
     if (frame_path != "") begin
       load_frames();
-      store_source_frame();
+      store_source_planes();
     end
     run_test(test);
     final_checks();
