@@ -35,7 +35,8 @@ ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 def chosen_tests(builds, only):
     """The quick tests whose build is one of the coverage builds."""
     tests = [entry for entry in run_tests.test_list()
-             if entry["group"] == "quick" and (entry["lanes"], entry["max_bits"]) in builds]
+             if entry["group"] == "quick" and (entry["lanes"], entry["max_bits"]) in builds and
+             (entry["color"] is None or run_tests.HAS_COLOR)]
     if only:
         tests = [entry for entry in tests if any(re.fullmatch(pattern, entry["name"]) for pattern in only)]
     return tests
@@ -78,9 +79,13 @@ def run_all(args, build, tests, units):
     frames = runs / "frames"
     setup = run_tests.build_model(model_build)
     setup += run_tests.make_frames(tests, frames)
-    configurations = sorted({(entry["lanes"], entry["max_bits"]) for entry in tests})
+    # a design with the COLOR parameter is built as each test's build names it, as the test runner does
+    configurations = sorted({(entry["lanes"], entry["max_bits"], run_tests.build_color(entry)) for entry in tests},
+                            key=str)
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configurations) or 1) as pool:
-        setup += pool.map(lambda pair: make("coverage-build", build, f"LANES={pair[0]}", f"MAX_BITS={pair[1]}"),
+        setup += pool.map(lambda build_of: make("coverage-build", build, f"LANES={build_of[0]}",
+                                                f"MAX_BITS={build_of[1]}",
+                                                *([f"COLOR={build_of[2]}"] if build_of[2] is not None else [])),
                           configurations)
     for result in setup:
         if result.returncode != 0:
@@ -447,8 +452,8 @@ def main():
     known = run_tests.known_failures()
     unexpected = 0
     for name, detail in sorted(failed):
-        if name in known and detail.startswith("fail"):
-            print(f"not counted, known failure {name}: {known[name]}")
+        if name in known and detail.startswith(("fail", "norun")):
+            print(f"not counted, known failure {name}: {known[name]} ({detail})")
         else:
             print(f"not counted, unexpected: {name} {detail}")
             unexpected += 1

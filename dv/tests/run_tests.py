@@ -23,13 +23,31 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 GENERATOR = ROOT / "dv" / "tests" / "cases" / "gen_frames.py"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 SIM_MAKEFILE = "tools/sim.mk"
+TOP = ROOT / "rtl" / "fb_top.v"
+
+
+def design_has_color():
+    """Whether fb_top has the COLOR parameter of the color release, from its parameter list."""
+    header = TOP.read_text().split(");", 1)[0] if TOP.exists() else ""
+    return re.search(r"\bCOLOR\s*=", header) is not None
+
+
+HAS_COLOR = design_has_color()
+
+
+def build_color(entry):
+    """COLOR for the build of a test: None for a design without the parameter, else the test's or the default."""
+    if not HAS_COLOR:
+        return None
+    return 1 if entry["color"] is None else entry["color"]
 
 
 def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, restart=16, plusargs=(),
          drop=(), flip=(), frames=1, second=None, group="quick", cut=(), extend=(), shorten=(), segments=None,
          stop_after=None, write_errors=None, owed_at_new_frame=None, restart_after_stop=False, drawn=None,
          thresholds=(0, 0, 0), near_must_move=True, note="",
-         sequence=None, rate=None, near_map=False, step=False, beats_cover=False, loop_targets=()):
+         sequence=None, rate=None, near_map=False, step=False, beats_cover=False, loop_targets=(), mode=0,
+         color=None, premise=None, mix=None):
     """One entry of the list.
 
     second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
@@ -49,6 +67,11 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     above the budget followed by a flat frame, and beats_cover needs decisions that the beats waiting made or let
     through. loop_targets names coding events of the decoder's loop that the model's coding of the test must
     reach (see loop_events).
+
+    mode is the MODE of FRAME_FMT: 0 grayscale, 1 three components coded independently, 2 with the transform; a
+    color test names a color frame of the generator. color is the build's COLOR parameter, the default build when
+    None. premise names a property of the model's packets that the test needs (see check_premise), and mix names
+    the MODE and frame of each frame of a mode_mix test.
     """
     if sequence:
         frame, frames = sequence[0], len(sequence)
@@ -65,7 +88,7 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
                 restart_after_stop=restart_after_stop,
                 drawn=drawn, thresholds=tuple(thresholds), near_must_move=near_must_move, note=note,
                 sequence=sequence, rate=rate, near_map=near_map, step=step, beats_cover=beats_cover,
-                loop_targets=tuple(loop_targets))
+                loop_targets=tuple(loop_targets), mode=mode, color=color, premise=premise, mix=mix)
 
 
 def load_generator():
@@ -355,6 +378,8 @@ def test_list():
     for seed in RANDOM_SEEDS:
         tests.append(draw_random(seed, "quick" if seed in RANDOM_QUICK_SEEDS else "random"))
 
+    tests += color_tests()
+
     # targets on full-width frames of each class, each at three memory seeds
     for suffix, offset in PERF_SEEDS:
         tests.append(test(f"latency_noise16{suffix}", "loopback", seed=190 + offset, frame="noise_full_full_b16",
@@ -371,6 +396,123 @@ def test_list():
             tests.append(test(f"perf_latency_{frame}{suffix}", "loopback", seed=240 + index + offset, frame=frame,
                               plusargs=PACED, group="perf"))
     return tests
+
+
+COLOR_PACED = ("+period=1851", "+check_targets=1")
+COLOR_PERF_FRAMES = ["color_overlay_full_b8", "color_overlay_black_full_b8", "color_ramp_full_b10",
+                     "color_flat_full_b8", "color_noise_low_full_b12", "color_phantom_full_b12",
+                     "color_noise_full_full_b16", "color_checker_full_b12"]
+RANDOM_COLOR_SEEDS = range(1, 41)
+RANDOM_COLOR_QUICK_SEEDS = range(1, 5)
+
+
+def color_tests():
+    """The color tests of the specification's list, all against the model."""
+    tests = []
+    lane = 8
+
+    # loopbacks of every class in both color modes at NEAR 0, every other one with backpressure, and
+    # near-lossless with two stripes locked
+    classes = [("color_overlay", 8), ("color_overlay_black", 10), ("color_ramp", 12), ("color_flat", 8),
+               ("color_noise_full", 16), ("color_noise_low", 12), ("color_phantom", 12), ("color_checker", 8)]
+    for index, (kind, bits) in enumerate(classes):
+        for mode in (1, 2):
+            stalls = STALLS if (index + mode) % 2 else ()
+            tag = "_stalls" if stalls else ""
+            tests.append(test(f"color_loopback_m{mode}_{kind[6:]}_b{bits}{tag}", "loopback", seed=400 + 2 * index + mode,
+                              frame=f"{kind}_s64_b{bits}", mode=mode, restart=8, plusargs=stalls))
+    for index, (kind, bits, near) in enumerate([("color_phantom", 12, 3), ("color_overlay", 8, 7),
+                                                ("color_noise_low", 16, 15), ("color_ramp", 10, 1)]):
+        for mode in (1, 2):
+            stalls = STALLS if (index + mode) % 2 else ()
+            tag = "_stalls" if stalls else ""
+            tests.append(test(f"color_loopback_m{mode}_{kind[6:]}_b{bits}_near{near}{tag}", "loopback",
+                              seed=420 + 2 * index + mode, frame=f"{kind}_s128_b{bits}", mode=mode, near=near,
+                              lock=0x18, restart=4, plusargs=stalls))
+    # encoder and decoder alone, two frames back to back
+    tests.append(test("color_encode_m2_phantom_b12", "encode", seed=430, frame="color_phantom_s64_b12", mode=2,
+                      frames=2))
+    tests.append(test("color_decode_m2_overlay_b8", "decode", seed=431, frame="color_overlay_s64_b8", mode=2,
+                      frames=2))
+
+    # directed cases of the design review
+    for bits in (8, 16):
+        # stripes 0 to 3 at NEAR 0, 4 to 7 at NEAR 15
+        tests.append(test(f"color_clamp_b{bits}", "loopback", seed=440 + bits, frame=f"color_clamp_s128_b{bits}_l8",
+                          mode=2, near=15, lock=0x0F, restart=8, plusargs=STALLS))
+    tests += [
+        test("color_run_edge_c2", "loopback", seed=460, frame="color_runedge_s128_b8_l8", mode=2, plusargs=STALLS),
+        test("color_edges_l1", "loopback", lanes=1, seed=461, frame="color_edges_s128_b8_l1", mode=2, near=2,
+             restart=4, plusargs=STALLS),
+        test("color_edges_l8", "loopback", seed=462, frame="color_edges_s128_b8_l8", mode=2, near=2, lock=0x55,
+             restart=4, plusargs=STALLS),
+        test("color_raw_last_code", "loopback", seed=472, frame="color_noise_low_s128_b16", mode=2, restart=8,
+             premise=("raw_last_code",), plusargs=STALLS),
+        test("color_raw_one_component", "loopback", seed=463, frame="color_rawone_s128_b8_l8", mode=2,
+             premise=("one_raw",)),
+        test("color_checker_raw", "loopback", seed=464, frame="color_checker_s64_b12", mode=2, restart=4,
+             premise=("all_raw",), plusargs=STALLS),
+        # restart_lines 4: line 3 ends the first band, line 7 the second
+        test("color_loss_c0_band_end", "loopback", seed=465, frame="color_phantom_s64_b12", mode=2, restart=4,
+             drop=(color_packet(dict(lanes=lane), 3, 0, 2),)),
+        test("color_loss_c2_band_end", "loopback", seed=466, frame="color_phantom_s64_b12", mode=2, restart=4,
+             drop=(color_packet(dict(lanes=lane), 7, 2, 5),)),
+        test("color_loss_c1", "loopback", seed=467, frame="color_overlay_s64_b8", mode=2, restart=4,
+             drop=(color_packet(dict(lanes=lane), 5, 1, 3),),
+             flip=((color_packet(dict(lanes=lane), 9, 1, 6), 2, 40),)),
+        test("color_near_change_xform", "rate", seed=468, frame="color_phantom_s64_b12", mode=2, near=7, lock=0x18,
+             restart=4, plusargs=("+budget=40", "+upper=32", "+lower=8")),
+        test("color_gray_mix", "mode_mix", seed=469, frame="color_phantom_s64_b12", restart=8, plusargs=STALLS,
+             mix=[(0, "color_phantom_s64_b12", 0), (2, "color_phantom_s64_b12", 0), (0, "color_overlay_s64_b12", 1)]),
+        test("color_mode3_refused", "mode_refused", seed=473, frame="flat_mid_s64_b8"),
+        test("color0_refuses", "color_refuses", seed=470, frame="color_overlay_s64_b8", mode=2, color=0),
+        test("color_reset_mid", "reset_mid", seed=471, frame="color_noise_low_s64_b12", mode=2,
+             plusargs=("+reset_at=2500",) + STALLS),
+    ]
+
+    # random color configurations, a group of their own so that the grayscale draws stay as they were
+    for seed in RANDOM_COLOR_SEEDS:
+        tests.append(draw_random_color(seed, "quick" if seed in RANDOM_COLOR_QUICK_SEEDS else "random"))
+
+    # targets on full-width 64-line color frames of each class under the transform, memory latency 20 to 100
+    for index, frame in enumerate(COLOR_PERF_FRAMES):
+        kind = frame.rsplit("_full_", 1)[0][6:]
+        tests.append(test(f"perf_color_{kind}_encode", "encode", seed=500 + index, frame=frame, mode=2,
+                          plusargs=UP_FRONT, group="perf"))
+        tests.append(test(f"perf_color_{kind}_decode", "decode", seed=520 + index, frame=frame, mode=2,
+                          plusargs=UP_FRONT, group="perf"))
+        tests.append(test(f"perf_color_{kind}_latency", "loopback", seed=540 + index, frame=frame, mode=2,
+                          plusargs=COLOR_PACED, group="perf"))
+    return tests
+
+
+def draw_random_color(seed, group):
+    """A color loopback with its settings drawn from the seed, as draw_random does for grayscale."""
+    rng = random.Random(10007 * seed)
+    lanes = rng.choice((1, 2, 4, 8))
+    max_bits = rng.choice((8, 10, 12, 16))
+    bits = rng.randint(8, max_bits)
+    stripe = 8 * rng.randint(1, 60)
+    width = stripe * lanes
+    height = max(8, min(rng.randint(8, 24), RANDOM_PIXELS // (3 * width)))
+    kind = rng.choice(sorted(GENERATOR_MODULE.COLOR_CLASSES))
+    mode = rng.choice((1, 2))
+    holding = [code for code, size in enumerate(CONTAINER_BITS) if size >= bits]
+    near = 0 if rng.random() < 0.3 else rng.randint(1, 15)
+    lock = rng.randint(0, (1 << lanes) - 1)
+    restart = rng.choice((0, rng.randint(1, 8), rng.randint(9, 64)))
+    thresholds = draw_thresholds(rng, bits)
+    latency_min = rng.randint(1, 100)
+    plusargs = [f"+src_fmt={rng.choice(holding)}", f"+dst_fmt={rng.choice(holding)}", f"+lat_min={latency_min}",
+                f"+lat_max={rng.randint(latency_min, 250)}", f"+ready={rng.randint(10, 100)}",
+                f"+r_gap={rng.randint(0, 50)}", f"+tx_stall={rng.randint(0, 80)}", f"+rx_gap={rng.randint(0, 80)}",
+                f"+period={0 if rng.random() < 0.5 else rng.randint(20, 1800)}"]
+    note = (f"LANES {lanes} MAX_BITS {max_bits} MODE {mode} frame {kind} {width} x {height} BITS {bits} NEAR {near} "
+            f"lock {lock:#x} RESTART_LINES {restart} T {thresholds[0]} {thresholds[1]} {thresholds[2]} " +
+            " ".join(plusargs))
+    return test(f"random_color_{seed}", "loopback", lanes=lanes, max_bits=max_bits, seed=600 + seed,
+                drawn=(kind, width, height, bits), near=near, lock=lock, restart=restart, plusargs=plusargs,
+                group=group, thresholds=thresholds, note=note, mode=mode)
 
 
 def default_thresholds(bits):
@@ -572,7 +714,8 @@ def model_encode(model, work, tag, entry, settings, width, height, bits, frames_
     config.write_text(f"width {width}\nheight {height}\nbits {bits}\nlanes {entry['lanes']}\n"
                       f"restart_lines {settings['restart']}\nnear_ceiling {settings['near']}\n"
                       f"lock_mask {settings['lock']}\nframe_number {frame_number}\n"
-                      f"t1 {entry['thresholds'][0]}\nt2 {entry['thresholds'][1]}\nt3 {entry['thresholds'][2]}\n")
+                      f"t1 {entry['thresholds'][0]}\nt2 {entry['thresholds'][1]}\nt3 {entry['thresholds'][2]}\n" +
+                      (f"mode {settings['mode']}\n" if settings.get("mode") else ""))
     packets = work / f"expected_{tag}.hex"
     recon = work / f"recon_{tag}.raw"
     command = [str(model), "encode", "--cfg", str(config), "--in", str(frames_raw), "--out", str(packets),
@@ -1006,10 +1149,316 @@ def last_frame(raw_path, width, height):
     return data[len(data) - size:]
 
 
+def color_packet(entry, line, component, stripe):
+    """Index of a color packet in the stream: line, then component, then lane."""
+    return (3 * line + component) * entry["lanes"] + stripe
+
+
+def read_color(frames, name):
+    return [read_pgm(frames / f"{name}_c{component}.pgm") for component in range(3)]
+
+
+def write_color_frames(planes, copies, path):
+    """Color frames for the model: the three planes of a frame back to back, frames back to back."""
+    one = b"".join(bytes((value & 0xFF, value >> 8)) for plane in planes for value in plane)
+    path.write_bytes(one * copies)
+
+
+def split_color(data, width, height, frame=-1):
+    """The three planes of one frame of a color raw file, the last by default, as bytes."""
+    size = width * height * 2
+    count = len(data) // (3 * size)
+    if count == 0 or len(data) % (3 * size):
+        raise RuntimeError(f"the model's color file holds {len(data)} bytes, not whole {width}x{height} frames")
+    first = (count + frame if frame < 0 else frame) * 3 * size
+    return [data[first + component * size:first + (component + 1) * size] for component in range(3)]
+
+
+def write_plane_hex(work, tag, planes, width, height, bits):
+    """One hex file a plane, as the testbench loads them; returns the paths."""
+    paths = []
+    for component, plane in enumerate(planes):
+        raw = work / f"{tag}_c{component}.raw"
+        raw.write_bytes(plane)
+        paths.append(work / f"{tag}_c{component}.hex")
+        raw_to_hex(raw, paths[-1], width, height, bits)
+    return paths
+
+
+def color_plusargs(name, paths, frames):
+    """The frame and reconstruction of a color test: component 0 by the grayscale names, 1 and 2 by their own."""
+    plusargs = [f"+frame={frames / (name + '_c0.hex')}"]
+    plusargs += [f"+frame_c{component}={frames / (name + f'_c{component}.hex')}" for component in (1, 2)]
+    if paths:
+        plusargs += [f"+recon={paths[0]}", f"+recon_c1={paths[1]}", f"+recon_c2={paths[2]}"]
+    return plusargs
+
+
+def read_color_headers(path):
+    """Header fields of every packet with its component and mode, in stream order."""
+    headers = []
+    for packet in read_packets(path):
+        word = int(packet[0][1:], 16)
+        headers.append(dict(frame=(word >> 24) & 0xFFFF, line=(word >> 40) & 0xFFF, stripe=(word >> 52) & 0x7,
+                            near=(word >> 20) & 0xF, raw=(word >> 55) & 1, band=(word >> 56) & 1,
+                            reset=(word >> 57) & 1, comp=(word >> 58) & 0x3, mode=(word >> 60) & 0x3,
+                            version=(word >> 16) & 0xF, length=(word >> 64) & 0x1FFF))
+    return headers
+
+
+def check_premise(entry, packets_path, height):
+    """The property of the model's packets that a directed color test needs; the problems found.
+
+    all_raw: every component-line raw. one_raw: exactly one raw component-line, of component 1 or 2, with the
+    components of its stripe-line coded. color: every packet of VERSION 2 with the test's MODE, in the order
+    line, component, lane. near_moves: NEAR differs between stripe-lines of one stripe.
+    """
+    headers = read_color_headers(packets_path)
+    lanes = entry["lanes"]
+    problems = []
+    for index, header in enumerate(headers):
+        line, rest = divmod(index % (3 * height * lanes), 3 * lanes)
+        component, stripe = divmod(rest, lanes)
+        if (header["version"], header["mode"], header["line"], header["comp"], header["stripe"]) != \
+                (2, entry["mode"], line, component, stripe):
+            problems.append(f"packet {index} is VERSION {header['version']} MODE {header['mode']} line "
+                            f"{header['line']} component {header['comp']} stripe {header['stripe']}")
+            break
+    raw = [index for index, header in enumerate(headers) if header["raw"]]
+    for premise in entry["premise"] or ():
+        if premise == "all_raw" and len(raw) != len(headers):
+            problems.append(f"{len(headers) - len(raw)} of {len(headers)} component-lines coded, all must be raw")
+        elif premise == "one_raw" and (len(raw) != 1 or headers[raw[0]]["comp"] == 0):
+            problems.append(f"raw component-lines {raw[:6]}, exactly one of component 1 or 2 wanted")
+        elif premise == "near_moves" and len({h["near"] for h in headers}) < 2:
+            problems.append("NEAR never changes")
+        elif premise not in ("all_raw", "one_raw", "near_moves", "raw_last_code"):
+            problems.append(f"unknown premise {premise}")
+    return problems
+
+
+def model_decode_color(model, work, entry, stream, width, height, tag, color=1):
+    """Model decode of a color stream: counters, and per decoded frame its planes and component-line states."""
+    counters = work / f"counters{tag}.txt"
+    decoded = work / f"decoded{tag}.raw"
+    lines = work / f"lines{tag}.txt"
+    command = [str(model), "decode", "--in", str(stream), "--out", str(decoded), "--lanes", str(entry["lanes"]),
+               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
+               "--ctxdump", str(work / f"ctx_dec{tag}.txt"), "--color", str(color)]
+    if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
+        raise RuntimeError("the model could not decode the color stream")
+    values = {key: int(value) for key, value in
+              (line.split() for line in counters.read_text().splitlines() if line.strip())}
+    records = []
+    last = None
+    for text in lines.read_text().splitlines():
+        fields = [int(field) for field in text.split()]
+        if len(fields) != 6:
+            raise RuntimeError(f"the model's line record '{text}' is not of a color frame")
+        frame, y, stripe, _, status, component = fields
+        if fields[0] != last:
+            records.append({})
+            last = frame
+        records[-1][(y, stripe, component)] = status
+    data = decoded.read_bytes() if decoded.exists() else b""
+    if len(data) != 3 * width * height * 2 * len(records):
+        raise RuntimeError(f"the model decoded {len(records)} frames, its output holds {len(data)} bytes")
+    frames_out = [(record, split_color(data, width, height, index)) for index, record in enumerate(records)]
+    return values, frames_out
+
+
+def expected_color_destination(model, work, entry, faulty, width, height, bits):
+    """Destination planes, component-line states and counters after a color stream with faults, as plusargs."""
+    lanes = entry["lanes"]
+    stripe_width = width // lanes
+    values, frames_out = model_decode_color(model, work, entry, faulty, width, height, "")
+    planes = [bytearray(width * height * 2) for _ in range(3)]
+    state = {(y, s, k): -1 for y in range(height) for s in range(lanes) for k in range(3)}
+    for index, (record, frame_planes) in enumerate(frames_out):
+        for (y, stripe, component), status in record.items():
+            if status < 0:
+                continue
+            first, end = 2 * (y * width + stripe * stripe_width), 2 * (y * width + (stripe + 1) * stripe_width)
+            planes[component][first:end] = frame_planes[component][first:end]
+            state[(y, stripe, component)] = status if index == len(frames_out) - 1 or status != 0 else 2
+    paths = write_plane_hex(work, "recon_expected", [bytes(plane) for plane in planes], width, height, bits)
+    plusargs = []
+    for component in range(3):
+        path = work / f"line_state_c{component}.txt"
+        path.write_text("".join(f"{y} {s} {state[(y, s, component)]}\n" for y in range(height) for s in range(lanes)))
+        plusargs.append(f"+line_state={path}" if component == 0 else f"+line_state_c{component}={path}")
+    plusargs += [f"+exp_crc={values['crc_errors']}", f"+exp_hdr={values['header_errors']}",
+                 f"+exp_lost={values['lost_lines']}", f"+exp_concealed={values['concealed_lines']}",
+                 f"+exp_dec_lines={values['lines_written']}", f"+exp_near_max={values['near_max_seen']}",
+                 f"+exp_dec_frames={color_frames_ended(frames_out, lanes, height)}"]
+    return paths, plusargs
+
+
+def color_frames_ended(frames_out, lanes, height):
+    """Decoder frames that every lane has finished, by writing its last component-line or moving on."""
+    joined = [{s for (_, s, _), state in record.items() if state >= 0} for record, _ in frames_out]
+    ended = 0
+    for index, (record, _) in enumerate(frames_out):
+        later = set().union(*joined[index + 1:]) if index + 1 < len(frames_out) else set()
+        if all(record[(height - 1, s, 2)] >= 0 or s in later for s in range(lanes)):
+            ended += 1
+    return ended
+
+
+def prepare_mix(entry, work, frames, model):
+    """A mode_mix test: each frame coded by the model alone with its frame number, the packets joined."""
+    width, height, bits = frame_geometry(dict(frame=entry["frame"]))
+    rows = []
+    stream = ""
+    for number, (frame_mode, name, source_component) in enumerate(entry["mix"]):
+        raw = work / f"mix{number}.raw"
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=frame_mode)
+        if frame_mode == 0:
+            pixels = read_color(frames, name)[source_component]
+            write_raw_frames(pixels, 1, raw)
+            sources = [frames / f"{name}_c{source_component}.hex"]
+        else:
+            write_color_frames(read_color(frames, name), 1, raw)
+            sources = [frames / f"{name}_c{component}.hex" for component in range(3)]
+        packets, recon = model_encode(model, work, f"mix{number}", entry, settings, width, height, bits, raw, number)
+        stream += packets.read_text()
+        data = recon.read_bytes()
+        planes = [data[-width * height * 2:]] if frame_mode == 0 else split_color(data, width, height)
+        recons = write_plane_hex(work, f"recon_mix{number}", planes, width, height, bits)
+        names = [str(path) for path in sources] + ["-"] * (3 - len(sources))
+        names += [str(path) for path in recons] + ["-"] * (3 - len(recons))
+        rows.append(f"{frame_mode} " + " ".join(names) + "\n")
+    (work / "expected.hex").write_text(stream)
+    (work / "mix_plan.txt").write_text("".join(rows))
+    return [f"+mix_plan={work / 'mix_plan.txt'}", f"+expect={work / 'expected.hex'}",
+            f"+frame={frames / (entry['frame'] + '_c0.hex')}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+            f"+restart={entry['restart']}"]
+
+
+RAW_LAST_LINE = 5
+
+
+def tune_raw_last_code(entry, work, frames, model):
+    """The test's color frame with component 0 of line RAW_LAST_LINE remade in every stripe so that its code
+    passes SW x BITS on its last sample, under the test's settings; returns the folder and name of the new frame.
+
+    The first SW - 1 samples are noise of one pattern a stripe, whose amplitude is searched for the largest at
+    which the line still fits when its last sample repeats the one before it. The last sample is then set to the
+    far end of the range. The samples before it code the same in both versions, so the line is raw only because
+    of its last code. The model's packets of both versions are the proof, and a stripe where it fails stops the
+    test as not reached.
+    """
+    import numpy as np
+    width, height, bits = frame_geometry(entry)
+    lanes = entry["lanes"]
+    stripe_width = width // lanes
+    maxval = (1 << bits) - 1
+    planes = np.array(read_color(frames, entry["frame"]), dtype=np.int64).reshape(3, height, width)
+    rng = np.random.default_rng(entry["seed"])
+    pattern = rng.normal(size=(lanes, stripe_width - 1))
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=entry["mode"])
+    if entry["restart"] and RAW_LAST_LINE % entry["restart"] == 0:
+        raise RuntimeError("the tuned line must not start a band")
+
+    def shape(amplitudes, spike):
+        trial = planes.copy()
+        for stripe in range(lanes):
+            left = stripe * stripe_width
+            row = np.clip(np.rint(maxval / 2 + amplitudes[stripe] * pattern[stripe]), 0, maxval)
+            trial[0, RAW_LAST_LINE, left:left + stripe_width - 1] = row
+            before = int(row[-1])
+            trial[0, RAW_LAST_LINE, left + stripe_width - 1] = (0 if before > maxval // 2 else maxval) if spike else before
+        return trial
+
+    def lines_of(trial, tag):
+        raw = work / f"tune_{tag}.raw"
+        write_color_frames([list(plane.reshape(-1)) for plane in trial], 1, raw)
+        packets, _ = model_encode(model, work, f"tune_{tag}", entry, settings, width, height, bits, raw, 0)
+        headers = read_color_headers(packets)
+        return [headers[color_packet(entry, RAW_LAST_LINE, 0, stripe)] for stripe in range(lanes)]
+
+    low = np.zeros(lanes)
+    high = np.full(lanes, maxval / 2)
+    for step in range(24):
+        middle = (low + high) / 2
+        for stripe, header in enumerate(lines_of(shape(middle, False), "search")):
+            if header["raw"]:
+                high[stripe] = middle[stripe]
+            else:
+                low[stripe] = middle[stripe]
+    tuned = shape(low, True)
+    quiet = lines_of(shape(low, False), "quiet")
+    loud = lines_of(tuned, "spike")
+    missed = [stripe for stripe in range(lanes) if quiet[stripe]["raw"] or not loud[stripe]["raw"]]
+    if missed:
+        raise RuntimeError(f"no line raw on its last code found in stripes {missed}")
+    (work / "tuned_lengths.txt").write_text("".join(
+        f"stripe {stripe} fits in {quiet[stripe]['length']} of {stripe_width * bits} bits with a quiet last sample, "
+        f"raw with the far one\n" for stripe in range(lanes)))
+    GENERATOR_MODULE.write_color_frame(work, "tuned", tuned, bits)
+    return work, "tuned"
+
+
+def prepare_color(entry, work, frames, model):
+    """Files and plusargs of a color test: the model's packets and reconstruction of the three planes, and where
+    the test has link faults, the model's decode of the faulty stream."""
+    if entry["kind"] == "mode_mix":
+        return prepare_mix(entry, work, frames, model)
+    width, height, bits = frame_geometry(entry)
+    name = entry["frame"]
+    if "raw_last_code" in (entry["premise"] or ()):
+        frames, name = tune_raw_last_code(entry, work, frames, model)
+    planes = read_color(frames, name)
+    frames_raw = work / "frames.raw"
+    write_color_frames(planes, entry["frames"], frames_raw)
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=entry["mode"])
+    packets, recon_raw = model_encode(model, work, "a", entry, settings, width, height, bits, frames_raw, 0)
+    expected = work / "expected.hex"
+    expected.write_text(packets.read_text())
+    problems = check_premise(entry, expected, height)
+    if problems:
+        raise RuntimeError("the case was not reached: " + "; ".join(problems[:4]))
+    plusargs = [f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                f"+restart={entry['restart']}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    if entry["kind"] == "color_refuses":
+        values, _ = model_decode_color(model, work, entry, expected, width, height, "", color=0)
+        if values["header_errors"] != len(read_packets(expected)):
+            raise RuntimeError(f"the model of a COLOR 0 build counts {values['header_errors']} header errors")
+        return plusargs + color_plusargs(name, [], frames) + [f"+expect={expected}",
+                                                               f"+exp_hdr={values['header_errors']}"]
+    recon_paths = write_plane_hex(work, "recon", split_color(recon_raw.read_bytes(), width, height), width, height,
+                                  bits)
+    if entry["kind"] == "rate":
+        plusargs += [f"+capture={work / 'captured.hex'}", f"+destination={work / 'destination.hex'}"]
+        return plusargs + color_plusargs(name, [], frames)
+    plusargs.append(f"+expect={expected}")
+    plusargs.append(f"+ctx_enc={work / 'ctx_enc_a.txt'}")
+    if entry["kind"] in ("loopback", "encode"):
+        plusargs.append(f"+exp_raw_lines={sum(h['raw'] for h in read_color_headers(expected))}")
+    faults = entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"]
+    if faults:
+        stream = read_packets(expected)
+        flips = resolve_flips(stream, entry["flip"])
+        faulty = work / "faulty.hex"
+        write_packets([packet for _, packet in apply_faults(stream, entry["drop"], flips, entry["cut"],
+                                                            entry["extend"])], faulty)
+        recon_paths, more = expected_color_destination(model, work, entry, faulty, width, height, bits)
+        plusargs += more
+        plusargs += [f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
+        plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
+        plusargs += ["+flip=" + ",".join(f"{p},{b},{i}" for p, b, i in flips)] if flips else []
+        plusargs += ["+cut=" + ",".join(f"{p},{b}" for p, b in entry["cut"])] if entry["cut"] else []
+        plusargs += ["+extend=" + ",".join(f"{p},{b}" for p, b in entry["extend"])] if entry["extend"] else []
+    return plusargs + color_plusargs(name, recon_paths, frames)
+
+
 def prepare(entry, work, frames, model):
     """Frame, model configuration, expected packets and reconstruction; returns the extra plusargs."""
     target = "test-perf" if entry["group"] == "perf" else "test"
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
+    if entry["mode"] or entry["kind"] == "mode_mix":
+        return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
         return plusargs
     if entry["kind"] == "decode_frames":
@@ -1298,9 +1747,60 @@ def check_rate(entry, work, frames, model):
     return "; ".join(problems[:4]), info
 
 
+def check_rate_color(entry, work, frames, model):
+    """Packets and decode of a color run under rate control against the model fed with the device's NEAR.
+
+    The three component-lines of a stripe-line carry one NEAR, which the model checks as it takes them. The rule
+    of the virtual buffer is not worked out here for color; the steps, bounds and lock are checked.
+    """
+    width, height, bits = frame_geometry(entry)
+    captured = work / "captured.hex"
+    if not captured.exists():
+        return "no captured packets", ""
+    headers = read_color_headers(captured)
+    problems = []
+    changes = 0
+    for stripe in range(entry["lanes"]):
+        previous = None
+        lines = [h for h in headers if h["stripe"] == stripe and h["comp"] == 0]
+        if len(lines) != entry["frames"] * height:
+            problems.append(f"stripe {stripe} sent {len(lines)} component-0 lines")
+        for header in lines:
+            near = header["near"]
+            if (entry["lock"] >> stripe) & 1 and near != 0:
+                problems.append(f"locked stripe {stripe} at NEAR {near}")
+            if near > entry["near"]:
+                problems.append(f"NEAR {near} above the ceiling on line {header['line']} stripe {stripe}")
+            if previous is not None and abs(near - previous) > 1:
+                problems.append(f"NEAR moved by {near - previous} on line {header['line']} stripe {stripe}")
+            changes += previous is not None and near != previous
+            previous = near
+    if changes == 0 and entry["near_must_move"]:
+        problems.append("NEAR never changed, so the case was not reached")
+    frames_raw = work / "frames.raw"
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=entry["mode"],
+                    near_from=captured)
+    try:
+        packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, frames_raw, 0)
+    except RuntimeError as error:
+        return str(error), ""
+    if packets.read_text().split() != captured.read_text().split():
+        problems.append("packets differ from the model run with the device's NEAR")
+    planes = split_color(recon.read_bytes(), width, height)
+    expected = write_plane_hex(work, "recon_rate", planes, width, height, bits)
+    for component in range(3):
+        destination = work / ("destination.hex" if component == 0 else f"destination.hex_c{component}")
+        if not destination.exists() or [int(v, 16) for v in destination.read_text().split()[3:]] != \
+                [int(v, 16) for v in expected[component].read_text().split()[3:]]:
+            problems.append(f"decoded component {component} differs from the model")
+    return "; ".join(problems[:4]), f"{changes} NEAR changes"
+
+
 def run_one(entry, args, frames, model):
     work = pathlib.Path(args.build) / "tests" / entry["name"]
     work.mkdir(parents=True, exist_ok=True)
+    if entry["color"] is not None and build_color(entry) is None:
+        return entry["name"], "FAIL", f"the design has no COLOR parameter, so no COLOR {entry['color']} build"
     try:
         plusargs = prepare(entry, work, frames, model)
     except (RuntimeError, OSError, KeyError, IndexError) as error:
@@ -1309,6 +1809,8 @@ def run_one(entry, args, frames, model):
     command = ["make", "--no-print-directory", "-f", SIM_MAKEFILE, "sim-run", f"LANES={entry['lanes']}",
                f"MAX_BITS={entry['max_bits']}", f"SEED={entry['seed']}", f"TEST={entry['kind']}",
                f"SIM_BUILD={args.build}", "PLUSARGS=" + " ".join(plusargs), f"SIM_TIMEOUT={args.timeout}"]
+    if build_color(entry) is not None:
+        command.append(f"COLOR={build_color(entry)}")
     if args.sim:
         command.append(f"SIM={args.sim}")
     if args.design_files:
@@ -1329,7 +1831,8 @@ def run_one(entry, args, frames, model):
         return entry["name"], "NORUN", f"no result line ({tail[0][:120]}), log {log}"
     if verdicts[-1][0] == "PASS" and result.returncode == 0:
         if entry["kind"] == "rate":
-            problem, info = check_rate(entry, work, frames, model)
+            check = check_rate_color if entry["mode"] else check_rate
+            problem, info = check(entry, work, frames, model)
             if problem:
                 return entry["name"], "FAIL", problem
             return entry["name"], "PASS", info
@@ -1347,7 +1850,8 @@ def make_frames(tests, frames):
         (kind, width, height, bits), lanes = drawn
         GENERATOR_MODULE.write_drawn(frames, kind, width, height, bits, lanes)
     wanted = sorted({name for entry in tests if not entry["drawn"]
-                     for name in [entry["frame"]] + (entry["sequence"] or []) if name} |
+                     for name in [entry["frame"]] + (entry["sequence"] or []) +
+                     [frame for _, frame, _ in entry["mix"] or []] if name} |
                     {segment["source"] for entry in tests for segment in entry["segments"] or []
                      if isinstance(segment.get("source"), str)})
     if not wanted:
@@ -1403,10 +1907,13 @@ def main():
     for entry in tests:
         if entry["note"]:
             print(f"NOTE {entry['name']} seed {entry['seed']}: {entry['note']}", flush=True)
-    configurations = sorted({(entry["lanes"], entry["max_bits"]) for entry in tests})
-    for lanes, max_bits in configurations:
+    configurations = sorted({(entry["lanes"], entry["max_bits"], build_color(entry) if HAS_COLOR else -1)
+                             for entry in tests if entry["color"] is None or HAS_COLOR})
+    for lanes, max_bits, color in configurations:
         command = ["make", "--no-print-directory", "-f", SIM_MAKEFILE, "sim-build", f"LANES={lanes}",
                    f"MAX_BITS={max_bits}", f"SIM_BUILD={args.build}"]
+        if color >= 0:
+            command.append(f"COLOR={color}")
         if args.sim:
             command.append(f"SIM={args.sim}")
         if args.design_files:
@@ -1435,7 +1942,10 @@ def main():
     for name, verdict, detail in sorted(results):
         if verdict == "PASS":
             continue
-        if verdict == "NORUN":
+        if verdict == "NORUN" and name in known:
+            # a listed test that could not run is still a failure, reported with its cause
+            print(f"known failure {name}: {known[name]} (could not run: {detail})")
+        elif verdict == "NORUN":
             unexpected.append(f"{name} could not run: {detail}")
         elif name in known:
             print(f"known failure {name}: {known[name]}")
