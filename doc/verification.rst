@@ -635,6 +635,93 @@ fails the receive checks. The testbench lets the old frame's writes settle befor
 so a change of geometry while the old frame still has lines to write is not sent. The decoder is stopped only
 with the link quiet, not while packets still arrive.
 
+Color
+-----
+
+Three-component frames are tested at the same ports, with the same models and checks, against the reference
+model's coding of all three modes. A color test programs FRAME_FMT.MODE and the bases of the three planes, and
+stores each source plane at its own base with the shared stride and container, with random bits above BITS and
+in the stride padding as for grayscale. The destination is read back plane by plane. Grayscale tests program no
+color register and keep their register writes, files and checks.
+
+The test script passes COLOR to the simulator only when ``fb_top`` declares the parameter, and then builds every
+test with COLOR 1 unless the test names COLOR 0. A design without the parameter is of the first release, and
+``reg_reset`` then expects the first release's register map.
+
+=====================================  ========================================================================
+Check in a color test                  Rule
+=====================================  ========================================================================
+Packets                                Bit for bit equal to the model's, VERSION 2, in the order line, component,
+                                       stripe; under rate control the model takes NEAR from each component 0
+                                       header and fails when components 1 and 2 carry another
+Destination                            Each plane equal to the model's reconstruction of its component, every
+                                       sample within the NEAR of its stripe-line of its own source value, and
+                                       zero error on locked stripes; nothing written beyond the lines
+Context stores                         Encoder, decoder and model equal at every band end, which is after
+                                       component 2 of the band's last line; a band starts only at component 0,
+                                       and the RUNindex compared is component 2's
+Counters                               ENC_LINES and DEC_LINES three a stripe-line; with link faults every
+                                       counter and IRQ bit as the model's decode of the faulty stream, which
+                                       also gives the state of every component-line in its plane
+Receive classes                        VERSION 2 is a bad header in a COLOR 0 build, and in a COLOR 1 build when
+                                       COMP is 3 or MODE is 0 or 3; the line order is counted in component-lines
+Cover points                           Component, MODE, RAW and BAND of every color packet on either port
+=====================================  ========================================================================
+
+Loss and bit flips are given by packet index, and packet (3y + k) x LANES + s is component k of line y in
+stripe s. A test whose frame must reach a case checks the model's packets first and does not run when the case
+is not reached: ``color_checker_raw`` needs every component-line raw, ``color_raw_one_component`` exactly one raw
+component-line of component 1 or 2. For ``color_raw_last_code`` the script remakes component 0 of line 5 of a
+16-bit noise frame in every stripe, searching the amplitude of its first SW - 1 samples until the line fits in
+SW x BITS with a last sample equal to the one before it and is raw with the last sample at the far end of the
+range. Since the samples before the last code the same in both frames, the line turns raw on its last code.
+
+The color classes of the frame generator, each with three planes of green, red and blue in components 0 to 2,
+are overlay text and vector graphics in colors over a scene with a sky gradient, slowly varying chroma and
+sensor noise, the same overlay on black, ramps in three directions, a flat color, full-range noise, low noise
+shared in part by the components, a phantom tinted so that the components follow one another, and a
+checkerboard of 0 and half scale in component 0 with the opposite phase in components 1 and 2. The directed
+frames, made for a lane count, are blocks of component 0 at 0 under component 1 at MAXVAL and the reverse,
+component 2 equal to component 0 plus a constant from a random column to the stripe edge or one sample before
+it, colored columns on the two first and two last samples of every stripe over a scene, and smooth planes with
+one noisy component-line.
+
+=================================  ========================================================================
+Test or group                      Purpose
+=================================  ========================================================================
+``color_loopback_*``               Every color class in MODE 1 and 2 at NEAR 0, and four classes at NEAR 1
+                                   to 15 with stripes 3 and 4 locked, every other one with backpressure
+``color_encode_*``, ``_decode_*``  Each side alone, two frames back to back
+``color_clamp_b8``, ``_b16``       Largest differences, where the transform's prediction is clamped,
+                                   stripes 0 to 3 at NEAR 0 and 4 to 7 at NEAR 15
+``color_run_edge_c2``              Runs of component 2 under the transform that end at the stripe edge or
+                                   one sample before it
+``color_edges_l1``, ``_l8``        Edge content in every stripe at LANES 1 and 8
+``color_raw_last_code``            Component 0 raw on its last code, components 1 and 2 after it
+``color_raw_one_component``        One raw component-line in a coded frame
+``color_checker_raw``              Every component-line raw
+``color_loss_c0_band_end``         Component 0 lost on the last line of a band, the next band decoded
+``color_loss_c2_band_end``         The last component-line of a band lost, the next band decoded
+``color_loss_c1``                  A lost component-1 packet, and a flipped bit in another one
+``color_near_change_xform``        Rate control moving NEAR between stripe-lines under the transform
+``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
+                                   checked in its destination before the next
+``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read
+``color0_refuses``                 COLOR 0: a color FRAME stops the encoder with CFG_ERR before any read,
+                                   and color packets are counted in HDR_ERRORS with nothing written
+``color_reset_mid``                Reset during a color frame, then a clean color frame
+``random_color_*``                 Color loopbacks with every setting drawn from the seed, MODE 1 or 2; the
+                                   first four in the quick group, forty in all
+``perf_color_*``                   Full-width 64-line color frames of each class under the transform,
+                                   memory latency 20 to 100: cycles a sample per lane with every line at
+                                   once (``_encode``, ``_decode``), and latency per line at the 1,851-cycle
+                                   pace (``_latency``) against 3,702 cycles
+=================================  ========================================================================
+
+The color tests are listed in ``dv/known_failures.txt`` until the color path is built. A listed test that
+cannot run, for example because the reference model codes no color, is reported as a known failure with its
+cause and is not counted as passed.
+
 Reference model
 ---------------
 
@@ -818,6 +905,14 @@ Before a frame is counted, its measurement is checked:
 * the JPEG-LS file has NEAR 0 in its scan header and ffmpeg decodes it to the source frame exactly.
 
 A missing model, generator or ffmpeg, a failed check or a crash fails the run with exit status 1.
+
+The full-width 8-bit color frames of every color class are reported after the grayscale table, with no
+target. Each is coded at NEAR 0 with RESTART_LINES 16 in MODE 1 and in MODE 2, every packet is checked for
+VERSION 2, its MODE and its place in the order line, component, stripe, and the model decodes both packet sets
+to the source planes exactly. ffmpeg's JPEG-LS encoder codes the same frame as rgb24 in its default settings,
+and its scan data is checked and decoded back as for grayscale. The report gives the payload bytes of both
+modes, the JPEG-LS scan bytes, and the ratios of MODE 2 to MODE 1 and to JPEG-LS. A reference model that does
+not code color leaves the report out with that reason printed, and the grayscale part keeps its exit status.
 
 The table gives payload bytes at each restart setting, the JPEG-LS scan bytes, the ratio of the two and the
 number of stripe-lines sent raw. It was measured on the model's packets.
