@@ -111,9 +111,7 @@ module fb_top #(
   wire [FRAME_W-1:0] rdma_alloc_frame;
   wire [LINE_W-1:0] rdma_alloc_line;
   // read by the encoder lanes once their line buffers take the component
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [COMP_W-1:0] rdma_alloc_comp;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire rdma_alloc_last;
   wire [LANES*BEAT_OFFSET_W-1:0] rdma_alloc_offset;
   wire [CONTAINER_W-1:0] rdma_alloc_container;
@@ -292,7 +290,8 @@ module fb_top #(
           .LANES(LANES),
           .MAX_BITS(MAX_BITS),
           .ADDR_W(ADDR_W),
-          .LANE(lane)
+          .LANE(lane),
+          .COLOR(COLOR)
       ) u_enc_lane (
           .clk_i(clk_i),
           .rst_ni(rst_n),
@@ -304,7 +303,7 @@ module fb_top #(
           .rdma_alloc_frame_i(rdma_alloc_frame),
           .rdma_alloc_line_i(rdma_alloc_line),
           .rdma_alloc_last_i(rdma_alloc_last),
-          .rdma_alloc_comp_i(2'b00),
+          .rdma_alloc_comp_i(rdma_alloc_comp),
           .rdma_alloc_offset_i(rdma_alloc_offset[lane*BEAT_OFFSET_W+:BEAT_OFFSET_W]),
           .rdma_alloc_container_i(rdma_alloc_container),
           .rdma_alloc_bits_i(rdma_alloc_bits),
