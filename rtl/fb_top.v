@@ -110,7 +110,6 @@ module fb_top #(
   wire [LANES-1:0] rdma_alloc;
   wire [FRAME_W-1:0] rdma_alloc_frame;
   wire [LINE_W-1:0] rdma_alloc_line;
-  // read by the encoder lanes once their line buffers take the component
   wire [COMP_W-1:0] rdma_alloc_comp;
   wire rdma_alloc_last;
   wire [LANES*BEAT_OFFSET_W-1:0] rdma_alloc_offset;
