@@ -644,9 +644,8 @@ stores each source plane at its own base with the shared stride and container, w
 in the stride padding as for grayscale. The destination is read back plane by plane. Grayscale tests program no
 color register and keep their register writes, files and checks.
 
-The test script passes COLOR to the simulator only when ``fb_top`` declares the parameter, and then builds every
-test with COLOR 1 unless the test names COLOR 0. A design without the parameter is of the first release, and
-``reg_reset`` then expects the first release's register map.
+Every test is built with COLOR 1 unless it names COLOR 0, and ``reg_reset`` checks BUILD.COLOR, FRAME_FMT.MODE and
+the plane base registers of the build, which a COLOR 0 build leaves unmapped.
 
 =====================================  ========================================================================
 Check in a color test                  Rule

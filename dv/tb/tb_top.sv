@@ -4,11 +4,15 @@
 `ifndef TB_MAX_BITS
 `define TB_MAX_BITS 16
 `endif
+`ifndef TB_COLOR
+`define TB_COLOR 1
+`endif
 
 module tb_top;
 
   localparam int LANES = `TB_LANES;
   localparam int MAX_BITS = `TB_MAX_BITS;
+  localparam int COLOR = `TB_COLOR;
   localparam int ADDR_W = 32;
   localparam int ID_W = 4;
   localparam int AXI_W = 256;
@@ -16,21 +20,10 @@ module tb_top;
   localparam int CPP_TARGET_MILLI = 1200;
   // color frames are measured at their own line pace, 1,851 cycles, against two line periods
   localparam int COLOR_LATENCY_TARGET = 3702;
-`ifdef TB_COLOR
-  localparam int COLOR = `TB_COLOR;
-  localparam bit HAS_COLOR = 1'b1;
-`else
-  // a design without the COLOR parameter is of the first release, which has no color registers
-  localparam int COLOR = 0;
-  localparam bit HAS_COLOR = 1'b0;
-`endif
 
-  // registers and fields that color adds, as the interface specification places them; plane 0 keeps the
-  // grayscale bases, and each HI register follows its LO register
-  localparam logic [11:0] PLANE_SRC_BASE_LO[3] = '{12'h030, 12'h0C0, 12'h0C8};
-  localparam logic [11:0] PLANE_DST_BASE_LO[3] = '{12'h040, 12'h0D0, 12'h0D8};
-  localparam int FRAME_FMT_MODE_LSB = 8;
-  localparam int BUILD_COLOR_LSB = 4;
+  // plane 0 keeps the grayscale base registers, and each HI register follows its LO register
+  localparam logic [11:0] PLANE_SRC_BASE_LO[3] = '{REG_SRC_BASE_LO, REG_SRC_BASE1_LO, REG_SRC_BASE2_LO};
+  localparam logic [11:0] PLANE_DST_BASE_LO[3] = '{REG_DST_BASE_LO, REG_DST_BASE1_LO, REG_DST_BASE2_LO};
   localparam int HDR_COMP_LSB = 58;
   localparam int HDR_MODE_LSB = 60;
 
@@ -87,10 +80,8 @@ module tb_top;
   fb_top #(
       .LANES   (LANES),
       .MAX_BITS(MAX_BITS),
-`ifdef TB_COLOR
-      .COLOR   (COLOR),
-`endif
-      .ADDR_W  (ADDR_W)
+      .ADDR_W  (ADDR_W),
+      .COLOR   (COLOR)
   ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -903,7 +894,7 @@ module tb_top;
   task automatic program_encoder();
     register_write_t writes[$];
     writes.push_back('{REG_FRAME_SIZE, (height << FRAME_HEIGHT_LSB) | (width << FRAME_WIDTH_LSB)});
-    writes.push_back('{REG_FRAME_FMT, (mode << FRAME_FMT_MODE_LSB) | (bits << FRAME_BITS_LSB)});
+    writes.push_back('{REG_FRAME_FMT, (mode << FRAME_MODE_LSB) | (bits << FRAME_BITS_LSB)});
     writes.push_back('{REG_SRC_BASE_LO, plane_src_base[0]});
     writes.push_back('{REG_SRC_BASE_HI, 32'h0});
     // a build without color has no plane 1 and 2 registers
