@@ -913,6 +913,24 @@ and its scan data is checked and decoded back as for grayscale. The report gives
 modes, the JPEG-LS scan bytes, and the ratios of MODE 2 to MODE 1 and to JPEG-LS. A reference model that does
 not code color leaves the report out with that reason printed, and the grayscale part keeps its exit status.
 
+On the model's packets, ``make compression`` gives these payload bytes for the color frames:
+
+===========================  ========  ========  ===========  ===========  =============  ===========
+Frame                        MODE 1    MODE 2    JPEG-LS RGB  MODE 2 / 1   MODE 2 / JLS   Raw 1 / 2
+===========================  ========  ========  ===========  ===========  =============  ===========
+color_overlay_full_b8        203090    215031    198906       1.059        1.081          0 / 0
+color_overlay_black_full_b8  8525      8858      9735         1.039        0.910          0 / 0
+color_ramp_full_b8           56892     59284     57473        1.042        1.032          0 / 0
+color_flat_full_b8           0         0         1580         -            0.000          0 / 0
+color_noise_full_full_b8     737280    737280    784567       1.000        0.940          1536 / 1536
+color_noise_low_full_b8      425630    382044    423741       0.898        0.902          0 / 0
+color_phantom_full_b8        295169    243551    282589       0.825        0.862          0 / 0
+color_checker_full_b8        737280    727864    824435       0.987        0.883          1536 / 1472
+===========================  ========  ========  ===========  ===========  =============  ===========
+
+The transform gains where the components follow one another (the tinted phantom, the shared noise) and costs a
+few percent where they do not (the overlays and ramps, whose components differ by design).
+
 The table gives payload bytes at each restart setting, the JPEG-LS scan bytes, the ratio of the two and the
 number of stripe-lines sent raw. It was measured on the model's packets.
 
