@@ -670,7 +670,10 @@ Cover points                           Component, MODE, RAW and BAND of every co
 Loss and bit flips are given by packet index, and packet (3y + k) x LANES + s is component k of line y in
 stripe s. A test whose frame must reach a case checks the model's packets first and does not run when the case
 is not reached: ``color_checker_raw`` needs every component-line raw, ``color_raw_one_component`` exactly one raw
-component-line of component 1 or 2. For ``color_raw_last_code`` the script remakes component 0 of line 5 of a
+component-line of component 1 or 2, ``color_run_edge_c2`` a run of component 2 that reaches the stripe edge, and
+``color_clamp_b8`` and ``_b16`` regular samples of components 1 and 2 whose prediction P'c + g(x) lies below 0 and
+others above MAXVAL. The last two are read from the model's trace of the coding, with g(x) taken from the model's
+reconstruction of component 0. For ``color_raw_last_code`` the script remakes component 0 of line 5 of a
 16-bit noise frame in every stripe, searching the amplitude of its first SW - 1 samples until the line fits in
 SW x BITS with a last sample equal to the one before it and is raw with the last sample at the far end of the
 range. Since the samples before the last code the same in both frames, the line turns raw on its last code.

@@ -439,9 +439,10 @@ def color_tests():
     for bits in (8, 16):
         # stripes 0 to 3 at NEAR 0, 4 to 7 at NEAR 15
         tests.append(test(f"color_clamp_b{bits}", "loopback", seed=440 + bits, frame=f"color_clamp_s128_b{bits}_l8",
-                          mode=2, near=15, lock=0x0F, restart=8, plusargs=STALLS))
+                          mode=2, near=15, lock=0x0F, restart=8, plusargs=STALLS, premise=("clamp",)))
     tests += [
-        test("color_run_edge_c2", "loopback", seed=460, frame="color_runedge_s128_b8_l8", mode=2, plusargs=STALLS),
+        test("color_run_edge_c2", "loopback", seed=460, frame="color_runedge_s128_b8_l8", mode=2, plusargs=STALLS,
+             premise=("run_edge_c2",)),
         test("color_edges_l1", "loopback", lanes=1, seed=461, frame="color_edges_s128_b8_l1", mode=2, near=2,
              restart=4, plusargs=STALLS),
         test("color_edges_l8", "loopback", seed=462, frame="color_edges_s128_b8_l8", mode=2, near=2, lock=0x55,
@@ -1232,8 +1233,62 @@ def check_premise(entry, packets_path, height):
             problems.append(f"raw component-lines {raw[:6]}, exactly one of component 1 or 2 wanted")
         elif premise == "near_moves" and len({h["near"] for h in headers}) < 2:
             problems.append("NEAR never changes")
-        elif premise not in ("all_raw", "one_raw", "near_moves", "raw_last_code"):
+        elif premise not in ("all_raw", "one_raw", "near_moves", "raw_last_code", "run_edge_c2", "clamp"):
             problems.append(f"unknown premise {premise}")
+    return problems
+
+
+def check_trace_premise(entry, work, model, packets_path, recon_raw, width, height, bits):
+    """Coding events under the transform that a directed color test needs, from the model's trace; the problems.
+
+    run_edge_c2: a run of component 2 that reaches the stripe edge. clamp: regular samples of components 1 and 2
+    whose prediction P'c + g(x) lies below 0 and others above MAXVAL, with g(x) component 0's reconstruction from
+    the model, so that the clamp acts at both ends.
+    """
+    wanted = [name for name in entry["premise"] or () if name in ("run_edge_c2", "clamp")]
+    if not wanted:
+        return []
+    trace = work / "trace.txt"
+    traced = work / "trace_packets.hex"
+    command = [str(model), "encode", "--cfg", str(work / "model_a.cfg"), "--in", str(work / "frames.raw"),
+               "--out", str(traced), "--trace", str(trace)]
+    if run(command, log=work / "trace.log").returncode != 0:
+        raise RuntimeError("the model could not trace the coding")
+    if traced.read_text().split() != packets_path.read_text().split():
+        raise RuntimeError("the traced coding differs from the expected packets")
+    headers = read_color_headers(packets_path)
+    steps = []
+    for text in trace.read_text().splitlines():
+        if text.startswith("x=0 ") and " interruption " not in text:
+            steps.append([])
+        if steps:
+            steps[-1].append(text)
+    if len(steps) != len(headers):
+        raise RuntimeError(f"the trace holds {len(steps)} component-lines, the packets {len(headers)}")
+    stripe_width = width // entry["lanes"]
+    maxval = (1 << bits) - 1
+    base = split_color(recon_raw.read_bytes(), width, height, 0)[0]
+    seen = collections.Counter()
+    for header, lines in zip(headers, steps):
+        if header["raw"] or header["comp"] == 0 or header["mode"] != 2:
+            continue
+        for text in lines:
+            fields = {key: int(value) for key, value in re.findall(r"(\w+)=([-+]?\d+)", text.split(" bits=")[0])}
+            if " run " in text and fields["x"] + fields["length"] == stripe_width and header["comp"] == 2:
+                seen["run_edge_c2"] += 1
+            if " regular " not in text:
+                continue
+            ra, rb, rc = fields["Ra"], fields["Rb"], fields["Rc"]
+            median = min(ra, rb) if rc >= max(ra, rb) else max(ra, rb) if rc <= min(ra, rb) else ra + rb - rc
+            offset = 2 * (header["line"] * width + header["stripe"] * stripe_width + fields["x"])
+            value = median + fields["sign"] * fields["C"] + (base[offset] | base[offset + 1] << 8)
+            seen["clamp low" if value < 0 else "clamp high" if value > maxval else "inside"] += 1
+    problems = []
+    if "run_edge_c2" in wanted and not seen["run_edge_c2"]:
+        problems.append("no run of component 2 reaches the stripe edge")
+    if "clamp" in wanted and not (seen["clamp low"] and seen["clamp high"]):
+        problems.append(f"the clamp acts {seen['clamp low']} times at 0 and {seen['clamp high']} at MAXVAL")
+    (work / "trace_events.txt").write_text("".join(f"{key} {value}\n" for key, value in sorted(seen.items())))
     return problems
 
 
@@ -1416,6 +1471,7 @@ def prepare_color(entry, work, frames, model):
     expected = work / "expected.hex"
     expected.write_text(packets.read_text())
     problems = check_premise(entry, expected, height)
+    problems += check_trace_premise(entry, work, model, expected, recon_raw, width, height, bits)
     if problems:
         raise RuntimeError("the case was not reached: " + "; ".join(problems[:4]))
     plusargs = [f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
