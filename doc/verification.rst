@@ -677,6 +677,8 @@ reconstruction of component 0. For ``color_raw_last_code`` the script remakes co
 16-bit noise frame in every stripe, searching the amplitude of its first SW - 1 samples until the line fits in
 SW x BITS with a last sample equal to the one before it and is raw with the last sample at the far end of the
 range. Since the samples before the last code the same in both frames, the line turns raw on its last code.
+Components 1 and 2 of that line keep their differences to component 0, and the model must code them, so they
+start from the contexts of the reset after the raw component-line.
 
 The color classes of the frame generator, each with three planes of green, red and blue in components 0 to 2,
 are overlay text and vector graphics in colors over a scene with a sky gradient, slowly varying chroma and

@@ -1400,8 +1400,9 @@ def tune_raw_last_code(entry, work, frames, model):
     The first SW - 1 samples are noise of one pattern a stripe, whose amplitude is searched for the largest at
     which the line still fits when its last sample repeats the one before it. The last sample is then set to the
     far end of the range. The samples before it code the same in both versions, so the line is raw only because
-    of its last code. The model's packets of both versions are the proof, and a stripe where it fails stops the
-    test as not reached.
+    of its last code. Components 1 and 2 of the line keep their differences to component 0 and must be coded,
+    so that they start from the contexts of the raw reset. The model's packets are the proof, and a stripe where
+    any of this fails stops the test as not reached.
     """
     import numpy as np
     width, height, bits = frame_geometry(entry)
@@ -1425,12 +1426,12 @@ def tune_raw_last_code(entry, work, frames, model):
             trial[0, RAW_LAST_LINE, left + stripe_width - 1] = (0 if before > maxval // 2 else maxval) if spike else before
         return trial
 
-    def lines_of(trial, tag):
+    def lines_of(trial, tag, component=0):
         raw = work / f"tune_{tag}.raw"
         write_color_frames([list(plane.reshape(-1)) for plane in trial], 1, raw)
         packets, _ = model_encode(model, work, f"tune_{tag}", entry, settings, width, height, bits, raw, 0)
         headers = read_color_headers(packets)
-        return [headers[color_packet(entry, RAW_LAST_LINE, 0, stripe)] for stripe in range(lanes)]
+        return [headers[color_packet(entry, RAW_LAST_LINE, component, stripe)] for stripe in range(lanes)]
 
     low = np.zeros(lanes)
     high = np.full(lanes, maxval / 2)
@@ -1442,11 +1443,19 @@ def tune_raw_last_code(entry, work, frames, model):
             else:
                 low[stripe] = middle[stripe]
     tuned = shape(low, True)
+    # components 1 and 2 of the line keep their differences to component 0, so that the transform codes them
+    for component in (1, 2):
+        difference = planes[component, RAW_LAST_LINE] - planes[0, RAW_LAST_LINE]
+        tuned[component, RAW_LAST_LINE] = np.clip(tuned[0, RAW_LAST_LINE] + difference, 0, maxval)
     quiet = lines_of(shape(low, False), "quiet")
     loud = lines_of(tuned, "spike")
     missed = [stripe for stripe in range(lanes) if quiet[stripe]["raw"] or not loud[stripe]["raw"]]
     if missed:
         raise RuntimeError(f"no line raw on its last code found in stripes {missed}")
+    # components 1 and 2 of the line must be coded, so that they start from the contexts of the raw reset
+    after = [header for component in (1, 2) for header in lines_of(tuned, "after", component) if header["raw"]]
+    if after:
+        raise RuntimeError(f"{len(after)} component-lines after the raw one are raw as well")
     (work / "tuned_lengths.txt").write_text("".join(
         f"stripe {stripe} fits in {quiet[stripe]['length']} of {stripe_width * bits} bits with a quiet last sample, "
         f"raw with the far one\n" for stripe in range(lanes)))
