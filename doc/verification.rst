@@ -644,9 +644,8 @@ stores each source plane at its own base with the shared stride and container, w
 in the stride padding as for grayscale. The destination is read back plane by plane. Grayscale tests program no
 color register and keep their register writes, files and checks.
 
-The test script passes COLOR to the simulator only when ``fb_top`` declares the parameter, and then builds every
-test with COLOR 1 unless the test names COLOR 0. A design without the parameter is of the first release, and
-``reg_reset`` then expects the first release's register map.
+Every test is built with COLOR 1 unless it names COLOR 0, and ``reg_reset`` checks BUILD.COLOR, FRAME_FMT.MODE and
+the plane base registers of the build, which a COLOR 0 build leaves unmapped.
 
 =====================================  ========================================================================
 Check in a color test                  Rule
@@ -671,10 +670,15 @@ Cover points                           Component, MODE, RAW and BAND of every co
 Loss and bit flips are given by packet index, and packet (3y + k) x LANES + s is component k of line y in
 stripe s. A test whose frame must reach a case checks the model's packets first and does not run when the case
 is not reached: ``color_checker_raw`` needs every component-line raw, ``color_raw_one_component`` exactly one raw
-component-line of component 1 or 2. For ``color_raw_last_code`` the script remakes component 0 of line 5 of a
+component-line of component 1 or 2, ``color_run_edge_c2`` a run of component 2 that reaches the stripe edge, and
+``color_clamp_b8`` and ``_b16`` regular samples of components 1 and 2 whose prediction P'c + g(x) lies below 0 and
+others above MAXVAL. The last two are read from the model's trace of the coding, with g(x) taken from the model's
+reconstruction of component 0. For ``color_raw_last_code`` the script remakes component 0 of line 5 of a
 16-bit noise frame in every stripe, searching the amplitude of its first SW - 1 samples until the line fits in
 SW x BITS with a last sample equal to the one before it and is raw with the last sample at the far end of the
 range. Since the samples before the last code the same in both frames, the line turns raw on its last code.
+Components 1 and 2 of that line keep their differences to component 0, and the model must code them, so they
+start from the contexts of the reset after the raw component-line.
 
 The color classes of the frame generator, each with three planes of green, red and blue in components 0 to 2,
 are overlay text and vector graphics in colors over a scene with a sky gradient, slowly varying chroma and
@@ -913,6 +917,24 @@ to the source planes exactly. ffmpeg's JPEG-LS encoder codes the same frame as r
 and its scan data is checked and decoded back as for grayscale. The report gives the payload bytes of both
 modes, the JPEG-LS scan bytes, and the ratios of MODE 2 to MODE 1 and to JPEG-LS. A reference model that does
 not code color leaves the report out with that reason printed, and the grayscale part keeps its exit status.
+
+On the model's packets, ``make compression`` gives these payload bytes for the color frames:
+
+===========================  ========  ========  ===========  ===========  =============  ===========
+Frame                        MODE 1    MODE 2    JPEG-LS RGB  MODE 2 / 1   MODE 2 / JLS   Raw 1 / 2
+===========================  ========  ========  ===========  ===========  =============  ===========
+color_overlay_full_b8        203090    215031    198906       1.059        1.081          0 / 0
+color_overlay_black_full_b8  8525      8858      9735         1.039        0.910          0 / 0
+color_ramp_full_b8           56892     59284     57473        1.042        1.032          0 / 0
+color_flat_full_b8           0         0         1580         -            0.000          0 / 0
+color_noise_full_full_b8     737280    737280    784567       1.000        0.940          1536 / 1536
+color_noise_low_full_b8      425630    382044    423741       0.898        0.902          0 / 0
+color_phantom_full_b8        295169    243551    282589       0.825        0.862          0 / 0
+color_checker_full_b8        737280    727864    824435       0.987        0.883          1536 / 1472
+===========================  ========  ========  ===========  ===========  =============  ===========
+
+The transform gains where the components follow one another (the tinted phantom, the shared noise) and costs a
+few percent where they do not (the overlays and ramps, whose components differ by design).
 
 The table gives payload bytes at each restart setting, the JPEG-LS scan bytes, the ratio of the two and the
 number of stripe-lines sent raw. It was measured on the model's packets.

@@ -166,7 +166,7 @@ task automatic check_register_table();
   table_rw.push_back('{REG_CTRL, 32'h0000_0003, "CTRL"});
   table_rw.push_back('{REG_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE"});
   table_rw.push_back('{REG_FRAME_SIZE, 32'h0FFF_1FFF, "FRAME_SIZE"});
-  table_rw.push_back('{REG_FRAME_FMT, HAS_COLOR ? 32'h0000_031F : 32'h0000_001F, "FRAME_FMT"});
+  table_rw.push_back('{REG_FRAME_FMT, 32'h0000_031F, "FRAME_FMT"});
   table_rw.push_back('{REG_SRC_BASE_LO, 32'hFFFF_FFE0, "SRC_BASE_LO"});
   table_rw.push_back('{REG_SRC_BASE_HI, 32'h0000_0000, "SRC_BASE_HI"});
   table_rw.push_back('{REG_SRC_STRIDE, 32'hFFFF_FFE0, "SRC_STRIDE"});
@@ -175,20 +175,22 @@ task automatic check_register_table();
   table_rw.push_back('{REG_DST_BASE_HI, 32'h0000_0000, "DST_BASE_HI"});
   table_rw.push_back('{REG_DST_STRIDE, 32'hFFFF_FFE0, "DST_STRIDE"});
   table_rw.push_back('{REG_DST_FMT, 32'h0000_0003, "DST_FMT"});
+  if (COLOR != 0) begin
+    table_rw.push_back('{REG_SRC_BASE1_LO, 32'hFFFF_FFE0, "SRC_BASE1_LO"});
+    table_rw.push_back('{REG_SRC_BASE1_HI, 32'h0000_0000, "SRC_BASE1_HI"});
+    table_rw.push_back('{REG_SRC_BASE2_LO, 32'hFFFF_FFE0, "SRC_BASE2_LO"});
+    table_rw.push_back('{REG_SRC_BASE2_HI, 32'h0000_0000, "SRC_BASE2_HI"});
+    table_rw.push_back('{REG_DST_BASE1_LO, 32'hFFFF_FFE0, "DST_BASE1_LO"});
+    table_rw.push_back('{REG_DST_BASE1_HI, 32'h0000_0000, "DST_BASE1_HI"});
+    table_rw.push_back('{REG_DST_BASE2_LO, 32'hFFFF_FFE0, "DST_BASE2_LO"});
+    table_rw.push_back('{REG_DST_BASE2_HI, 32'h0000_0000, "DST_BASE2_HI"});
+  end
   table_rw.push_back('{REG_NEAR, 32'h0000_000F | lock_bits, "NEAR"});
   table_rw.push_back('{REG_BUDGET, 32'h00FF_FFFF, "BUDGET"});
   table_rw.push_back('{REG_RATE, 32'h0000_FF01, "RATE"});
   table_rw.push_back('{REG_RATE_THRESH, 32'hFFFF_FFFF, "RATE_THRESH"});
   table_rw.push_back('{REG_THRESH_A, 32'hFFFF_FFFF, "THRESH_A"});
   table_rw.push_back('{REG_THRESH_B, 32'h0000_FFFF, "THRESH_B"});
-  if (COLOR != 0) begin
-    for (int k = 1; k < 3; k++) begin
-      table_rw.push_back('{PLANE_SRC_BASE_LO[k], 32'hFFFF_FFE0, $sformatf("SRC_BASE%0d_LO", k)});
-      table_rw.push_back('{PLANE_SRC_BASE_LO[k] + 12'h4, 32'h0000_0000, $sformatf("SRC_BASE%0d_HI", k)});
-      table_rw.push_back('{PLANE_DST_BASE_LO[k], 32'hFFFF_FFE0, $sformatf("DST_BASE%0d_LO", k)});
-      table_rw.push_back('{PLANE_DST_BASE_LO[k] + 12'h4, 32'h0000_0000, $sformatf("DST_BASE%0d_HI", k)});
-    end
-  end
 
   // reset values of the configuration registers, all zero
   foreach (table_rw[i]) check_register(table_rw[i].addr, 32'h0, {table_rw[i].name, " reset value"});
@@ -219,14 +221,14 @@ task automatic check_register_table();
 
   // holes in the map, with the color base registers in a build without color
   foreach (unmapped_offsets[i]) check_unmapped(unmapped_offsets[i]);
-  if (HAS_COLOR && COLOR == 0) for (logic [11:0] offset = 12'h0C0; offset <= 12'h0DC; offset += 12'h4) check_unmapped(offset);
+  if (COLOR == 0) for (logic [11:0] offset = 12'h0C0; offset <= 12'h0DC; offset += 12'h4) check_unmapped(offset);
 endtask
 
 // reset values, access types and unmapped addresses, from the register map
 task automatic test_reg_reset();
   logic [31:0] build;
   build = (32'(FORMAT_VERSION) << BUILD_VERSION_LSB) | (32'(ADDR_W) << BUILD_ADDR_W_LSB) |
-      (32'(MAX_BITS) << BUILD_MAX_BITS_LSB) | (32'(COLOR) << BUILD_COLOR_LSB) | (32'(LANES) << BUILD_LANES_LSB);
+      (32'(MAX_BITS) << BUILD_MAX_BITS_LSB) | (32'(COLOR != 0) << BUILD_COLOR_BIT) | (32'(LANES) << BUILD_LANES_LSB);
   check_register(REG_ID, REG_ID_VALUE, "ID");
   check_register(REG_BUILD, build, "BUILD");
   check_register(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
@@ -921,7 +923,7 @@ task automatic test_color_refuses();
   int exp_hdr = required_plusarg("exp_hdr");
   if (mode == 0) fb_tb_pkg::fail("top", "+mode= must name a color mode in this test");
   reg_read(REG_BUILD, value);
-  if (value[BUILD_COLOR_LSB] !== 1'(COLOR)) fb_tb_pkg::fail("registers", $sformatf("BUILD.COLOR is %0b", value[BUILD_COLOR_LSB]));
+  if (value[BUILD_COLOR_BIT] !== 1'(COLOR)) fb_tb_pkg::fail("registers", $sformatf("BUILD.COLOR is %0b", value[BUILD_COLOR_BIT]));
   program_encoder();
   program_decoder();
   reads_before = u_mem.read_bursts;
@@ -1016,7 +1018,7 @@ task automatic test_mode_refused();
   logic [31:0] value;
   int unsigned reads_before;
   program_encoder();
-  reg_write(REG_FRAME_FMT, (3 << FRAME_FMT_MODE_LSB) | (bits << FRAME_BITS_LSB));
+  reg_write(REG_FRAME_FMT, (3 << FRAME_MODE_LSB) | (bits << FRAME_BITS_LSB));
   reads_before = u_mem.read_bursts;
   set_enables(1'b1, 1'b0);
   u_pacer.run_frame(height, 4);

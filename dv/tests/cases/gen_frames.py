@@ -459,13 +459,13 @@ def color_edges(width, height, bits, lanes, rng):
 
 
 def color_raw_one(width, height, bits, lanes, rng):
-    """Smooth components with full-range noise in one component-line only (line 5, component 1, stripe
-    lanes // 2), which alone exceeds its raw size."""
+    """Smooth components with full-range noise in one component-line only, component 1 of the last line in
+    stripe lanes // 2, which alone exceeds its raw size, since no line is coded against it."""
     maxval = (1 << bits) - 1
     planes = color_ramp(width, height, bits)
     stripe = width // lanes
     left = (lanes // 2) * stripe
-    planes[1, min(5, height - 1), left:left + stripe] = rng.integers(0, maxval + 1, size=stripe)
+    planes[1, height - 1, left:left + stripe] = rng.integers(0, maxval + 1, size=stripe)
     return planes
 
 
