@@ -1,5 +1,4 @@
 +incdir+../../../rtl/include
-color_bus.svh
 ../../tb/fb_tb_pkg.sv
 fb_ctx_model.sv
 ../../../rtl/fb_range.v
