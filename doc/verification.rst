@@ -1086,7 +1086,7 @@ Not proved: the decoder lane's loop, and the update and prediction arithmetic th
 Mutants
 -------
 
-Thirty deliberate test bugs of one changed line each are listed in ``dv/mutants/mutants.tsv``, with the
+Twenty-nine deliberate test bugs of one changed line each are listed in ``dv/mutants/mutants.tsv``, with the
 line's old and new text and the test that must catch the bug. ``make mutants`` runs ``dv/mutants/run.py``,
 which applies each row, and the probe ``p1`` of ``dv/mutants/probes.tsv``, to a copy of the RTL and runs the
 row's unit or top-level test in that copy. A line that has moved is found by its text when that text is unique
@@ -1095,13 +1095,15 @@ testbench's cycle watchdog is one. A mutant that its test does not catch passes 
 equivalent by the script that ``dv/mutants/equivalent.txt`` names, or is waived in ``dv/mutants/waivers.txt``
 with its reason. At most two may be waived. The last line gives the two counts, ``N passed, N failed``.
 
-The last run, the command of ``make mutants`` with ``--jobs 3`` added, ended with ``31 passed, 0 failed`` after
-about nine minutes.
+Row 21, a fault in the context walker's left neighbour above, left the table when the color transform
+rewrote its line. Row 5 names the new line number of its line, which moved, because its text is not unique
+in its file. The last whole run of ``make mutants`` was made before these two changes and reported both rows
+as gone. Mutant 5 was then run alone on its new line and was caught.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
 ================  ============================================  ====================================
-28 of the 30      Caught by their tests                         Last column of the table
+27 of the 29      Caught by their tests                         Last column of the table
 Mutant 29         Proved equivalent to the design               ``dv/mutants/equivalence/m29.sh``
 Mutant 20         Not observable, waived                        ``dv/mutants/waivers.txt``
 Probe ``p1``      Caught, with the store checker's message      ``dv/mutants/probes.tsv``
