@@ -464,10 +464,11 @@ cannot be read.
 
 Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
 every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release's RTL of the unit: the rows
-of fb_txmux and fb_wdma on commit 69a404f, that of fb_rxparse on commit 34350b6, that of fb_dlane on commit
-0dfc93a, and the others on commit 60f363c. The lane units fb_ctx and
-fb_dlane are synthesized for layout with their registers kept as written and without the rewrites that are
-hardest to prove, so that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Cells are
+of fb_txmux and fb_wdma on commit 69a404f, that of fb_rxparse on commit 34350b6, those of fb_ctx and fb_dlane
+on commit b585307, and the others on commit 60f363c. The lane units fb_ctx and fb_dlane are synthesized for
+layout by parts, with their registers kept as written and without the rewrites that are hardest to prove, so
+that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Their synthesis cells are the
+sum over the parts and the top. Cells are
 counted after layout without fill cells, so they include the flow's port, repair, clock tree and hold
 buffers, tie cells and antenna diodes. Area is that of the cells and macros, and utilization is that area
 over the core. Slack is in nanoseconds. Time is the wall time of synthesis and layout together, taken while
@@ -487,8 +488,8 @@ fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.36
 fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    7.7
 fb_rxparse  full     19,977   46,924      32           3.688   32.5  0.973  0.303  6.207  0.113    0   10.4
 fb_run      full      7,357    8,831       0           0.097   52.6  1.236  0.260  4.780  0.175    0    2.6
-fb_ctx      full    126,600  181,173       0           2.585   58.2  0.171  0.508  6.361  0.154    0    5.5
-fb_dlane    full    214,795  280,576       0           3.647   56.1  0.085  0.565  5.271  0.150    0   10.1
+fb_ctx      full    125,280  183,245       0           2.647   59.2  0.695  0.529  6.453  0.156    0   13.3
+fb_dlane    full    204,911  271,279       0           3.625   57.2  0.601  0.812  5.901  0.173    0   25.2
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 
 The units with SRAM macros hold the least hold slack at the fast corner, because the macros' own hold times
@@ -499,10 +500,17 @@ extracted routed layout before fill, and where it is missed it is repaired there
 again (``syn/pnr/route_hold.tcl``). In the runs of the table every routed layout met hold before fill, the
 least being fb_linebuf with 0.068 ns, so the step changed nothing.
 
-The least setup slack is that of fb_dlane, 0.085 ns at the slow corner, and then that of fb_ctx, 0.17 ns.
-These two units hold the loops that set the clock. fb_dlane is synthesized for layout with the modules that
-its top instantiates kept as modules, so that it can be proved by parts (see `Proof of fb_dlane by parts`_),
-and its layout is placed and routed flat. The packet read data of fb_dlane (``rxp_rd_data_i``),
+The least setup slack is that of fb_dlane, 0.60 ns at the slow corner, and then that of fb_ctx, 0.70 ns.
+These two units hold the loops that set the clock. Each is synthesized for layout by parts, so that it can be
+proved by parts (see `Proof of the lane units by parts`_): every module that its top instantiates is
+synthesized alone, at the parameter values of its instance, and the top is synthesized with those modules as
+black boxes. The netlists are joined into one, which the layout places and routes flat. A part's ports are
+constrained as a unit's are, with a fifth of the period outside on each side, and the layout times and
+repairs the joined netlist across the parts. Alone, fb_dlane_loop misses the clock on the estimate of
+synthesis by 2.07 ns, on a path without a register from ``forward_hit_i`` to ``rx_o``. Its input comes from
+a register of fb_dlane_fwd, and laid out with the rest of the unit the path meets. The earlier synthesis of
+each whole unit, with the parts kept in place, left 0.085 ns (fb_dlane) and 0.171 ns (fb_ctx) after layout.
+The packet read data of fb_dlane (``rxp_rd_data_i``),
 which inside the block is the read data of the receive parser's SRAM macro and arrives about 7.2 ns after
 the clock, is registered before the bit fetch places it, so no path from that port runs through the fetch's
 logic.
@@ -606,9 +614,10 @@ are deliberate test changes, made to copies and never to the product:
   only loads its net.
 
 The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
-checked by one run of ``make eq-all`` on the release RTL, which failed because fb_ctx was not proved. They
-hold the buffers, hold delay cells and resized cells of layout. fb_dlane is proved by parts (see `Proof of
-fb_dlane by parts`_), and its time is the wall time of every proof of the unit, two at a time.
+checked by one run of ``make eq-all`` on the release RTL, with the lane units laid out from their earlier
+whole-unit synthesis, which failed because fb_ctx was not proved. They hold the buffers, hold delay cells and
+resized cells of layout. fb_ctx and fb_dlane are proved by parts (see `Proof of the lane units by parts`_),
+and their time is the wall time of every proof of the unit, two at a time.
 
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
@@ -633,49 +642,53 @@ bits open, and fb_dlane without a relation between the registers. ``make pnr`` t
 lane units with their registers kept as written and without the rewrites that are hardest to prove, as
 ``EQ_SYN_PROVABLE`` does. On the earlier release's RTL a routed fb_ctx of that synthesis (183,513 cells) was
 proved whole in 2,320 s, and fb_dlane (281,208 cells) was not proved, because the search found no relation
-between the registers within the budget. fb_dlane is therefore laid out from a synthesis that keeps its
-parts, and proved by parts, as described below.
+between the registers within the budget. fb_dlane was therefore laid out from a synthesis that kept its
+parts in place, and proved by parts.
 
-On the release RTL, whose fb_ctx is the same as the earlier release's, the proof of the routed fb_ctx (181,173
-cells, from a new layout of the same flow) gave no answer within its budget of 3,600 s (exit 2), so the check
-fails and ``make eq-all`` proves 11 of the 12 units. fb_ctx was then laid out once more with its parts kept,
-as fb_dlane is (``make pnr UNIT=fb_ctx PNR_PARTS_UNITS="fb_dlane fb_ctx"``). That layout passes (183,656 cells,
-0.105 ns of setup slack at the slow corner, 0.166 ns of hold slack at the fast one, no DRC violation), and
-``make eq UNIT=fb_ctx`` with the same setting and a budget of 1,800 s a proof proved the layout link, fb_ctxmem
-(57 s), fb_ctx_loop (25 s), fb_run (8 s), fb_ctx_seq (118 s) and the top (3 s), but gave no answer for
-fb_ctx_walk (22,477 cells, 1,657 registers) within its budget. The default flow was left as it is, and the
-layout of `Layout`_ is the one of the table above.
+On the release RTL, whose fb_ctx is the same as the earlier release's, the proof of a routed fb_ctx of the
+whole-unit synthesis (181,173 cells) gave no answer within its budget of 3,600 s (exit 2). fb_ctx was then laid
+out with its parts kept in place, as fb_dlane was, and the proofs of its parts ran without stages (see `Proof
+of the lane units by parts`_). All but fb_ctx_walk were proved, and fb_ctx_walk gave no answer within 1,800 s.
+Both lane units are now synthesized by parts, each part with stages of its own, and are proved by parts as
+described below.
 
 The cells are those of the routed netlist, as the layout flow reports them, and every row is from the layouts
 of `Layout`_ on the release RTL. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that
 synthesis did not place.
 
-Proof of fb_dlane by parts
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+Proof of the lane units by parts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-fb_dlane is proved in parts, because one proof of its routed netlist against its RTL found no relation
-between the registers of the two within its budget. Synthesis for layout keeps each module that the top of
-fb_dlane instantiates as a module of its own, with the ports of its RTL, and optimizes nothing across their
-borders. On the release RTL these parts are fb_dlane_seq, fb_dlane_line, fb_dlane_fetch, fb_dlane_above,
-fb_dlane_nbr, fb_dlane_fwd, fb_dlane_loop, fb_dlane_run, fb_dlane_rint and fb_dlane_ctl. The list is read
-from the RTL of fb_dlane at every run, so a part that is added or removed there is followed. Within each part
-synthesis keeps the registers as written, as for the whole unit before. The layout flow reads the netlist
-flat, so placement and routing are not bounded by the parts.
+fb_ctx and fb_dlane are proved in parts, because no proof of either whole routed unit against its RTL ended
+within its budget on the release RTL. The parts of a unit are the modules that its top instantiates. On the
+release RTL they are fb_ctx_seq, fb_ctxmem, fb_ctx_walk, fb_ctx_loop and fb_run in fb_ctx, and fb_dlane_seq,
+fb_dlane_line, fb_dlane_fetch, fb_dlane_above, fb_dlane_nbr, fb_dlane_fwd, fb_dlane_loop, fb_dlane_run,
+fb_dlane_rint and fb_dlane_ctl in fb_dlane. The list is read from the RTL of the unit at every run, so a part
+that is added or removed there is followed.
 
-``make eq UNIT=fb_dlane`` then proves two links, each by proofs of its own:
+Synthesis for layout builds each part alone, at the parameter values of its instance in the unit, and then
+the top with every part as a black box. Each of these runs keeps the registers as written and writes the
+stages of the one module that it builds. The netlists of the parts and the top are joined into the netlist
+that the layout flow reads, so every stage folder describes a module of the netlist that is laid out. The
+join fails if the top instantiates a part at other parameter values than those of its RTL instance, or a part
+other than once. The layout flow reads the netlist flat, so placement and routing are not bounded by the
+parts.
+
+``make eq UNIT=name`` then proves two links, each by proofs of its own:
 
 #. The routed netlist is proved equal to the synthesized netlist that the layout flow was given. The
    registers of the two are paired one to one, and the claim holds from any state, not only from a reset.
    This link needs no search, because layout keeps the registers (but for those whose outputs nothing
    reads) and only adds buffers, hold delay cells, tie cells and antenna diodes and resizes or copies gates.
 #. Each part of the synthesized netlist is proved equal to the RTL of its own module, at the parameter
-   values of its instance in fb_dlane, with its inputs free. A part with the reset input is proved from a
-   reset, and a part without one from any power-up state. The top of the synthesized netlist is then proved
-   equal to the RTL of fb_dlane with every part as a black box whose pins are compared, as those of an SRAM
-   macro are. A black box stands for one module at one set of parameter values, so this proof also checks
-   that every instance has the parameters of its RTL instance.
+   values of its instance in the unit, with its inputs free and with the stages of its own synthesis. A part
+   with the reset input is proved from a reset, and a part without one from any power-up state. The top of
+   the synthesized netlist is then proved equal to the RTL of the unit with every part as a black box whose
+   pins are compared, as those of an SRAM macro are, with the stages of the top's synthesis. A black box
+   stands for one module at one set of parameter values, so this proof also checks that every instance has
+   the parameters of its RTL instance.
 
-Together these prove that the routed netlist of fb_dlane, from a reset, computes what its RTL computes from
+Together these prove that the routed netlist of the unit, from a reset, computes what its RTL computes from
 a reset. The top proof shows that the logic around the parts drives every output port and every part input
 as the RTL does, given the same part outputs. Each part proof shows that a part answers the same inputs with
 the same outputs at every cycle, whatever drives them. By induction over the cycles, every part input and
@@ -688,48 +701,83 @@ with two sets of parameter values, or if the netlist holds a module that is neit
 prints one result line for the layout link, each part and the top, and passes only if every one of them
 passes. An undecided part, or one that runs out of its budget, fails the whole unit.
 
-The table gives the proof of fb_dlane within ``make eq-all`` on the routed netlist of ``make pnr
-UNIT=fb_dlane``, both on the RTL of this release (commit 0dfc93a), with the default budget of 3,600 s a
-proof and two parts proved at a time. The proof of the unit took about 470 s in all. Cells and
+Every proof against the RTL must also have read its stages. The checker leaves out stages whose ports are
+not those of the netlist, and then proves by search alone, and ``make eq`` fails such a run. Before each
+part was synthesized on its own, both units were synthesized whole with their parts kept as modules, and
+every part and top proof was given the stages of the whole unit, which name the unit's ports. The checker
+left them out, so all of these proofs ran by search alone. That proved the ten parts of fb_dlane and four of
+the five parts of fb_ctx, but fb_ctx_walk (22,477 cells, 1,657 registers) gave no answer within 1,800 s.
+With stages of its own, the routed fb_ctx_walk was proved in 33 s, and every part and top proof of both units
+read its stages. A proof of the routed fb_ctx_seq against its RTL given the stages of the fb_ctx top, as
+before, now fails (``make eq UNIT=fb_ctx_seq NETLIST=build/eq/fb_ctx/part_fb_ctx_seq.v
+STAGES=build/pnr/fb_ctx/stages/fb_ctx PARAMS=ADDR_W=32,LANES=8,MAX_BITS=16 EQ_RESET=rst_ni=0``, exit 1),
+although its search alone found the part equal in 77 s.
+
+The tables give the proofs of ``make eq UNIT=fb_ctx`` and ``make eq UNIT=fb_dlane`` on the routed netlists of
+``make pnr``, all on the release RTL (commit b585307), with the default budget of 3,600 s a proof and two
+parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s. Cells and
 registers are those of the synthesized part, and the layout row counts the routed netlist. The proof points
 of the layout link are the output ports and the register inputs, those of a part its output bits, and those
-of the top its output ports and the 2,732 input pins of the parts.
+of the top its output ports and the input pins of the parts.
 
 =================  =======  =========  ==============  ============  ========  ==========
 Proof                Cells  Registers  Start           Proof points  Time (s)  Result
 =================  =======  =========  ==============  ============  ========  ==========
-layout link        280,576     23,761  any state             71,601        11  equivalent
-fb_dlane_fwd        92,897     20,763  reset                    784       124  equivalent
-fb_dlane_loop       71,751        731  reset                    214        92  equivalent
-fb_dlane_fetch      32,210        727  reset                    178       355  equivalent
-fb_dlane_above       4,406        529  reset                     76         7  equivalent
-fb_dlane_rint        3,856        190  reset                     61       134  equivalent
-fb_dlane_ctl         3,607        203  reset                    210         4  equivalent
-fb_dlane_nbr         2,021        156  any state                152         3  equivalent
-fb_dlane_seq         1,638        275  reset                    280         4  equivalent
-fb_dlane_run         1,309         37  reset                     62         4  equivalent
-fb_dlane_line          829        158  any state                187         8  equivalent
-top                    271          0  reset                  3,026         3  equivalent
+layout link        183,245     21,308  any state             64,284        23  equivalent
+fb_ctxmem           76,456     17,542  reset                    471        92  equivalent
+fb_ctx_walk         21,505      1,657  reset                    452        33  equivalent
+fb_ctx_loop         15,437      1,220  reset                    169        47  equivalent
+fb_run               8,419        330  reset                    177        24  equivalent
+fb_ctx_seq           2,563        456  reset                    256        18  equivalent
+top                    900        106  reset                  2,533         2  equivalent
 =================  =======  =========  ==============  ============  ========  ==========
 
-The method was first run on the RTL of commit 4c654ee, before the release's decoder loop, where the same
-proofs took 1,236 s with a budget of 1,200 s each, the longest being fb_dlane_fetch with 1,006 s.
+=================  =======  =========  ==============  ============  ========  ==========
+Proof                Cells  Registers  Start           Proof points  Time (s)  Result
+=================  =======  =========  ==============  ============  ========  ==========
+layout link        271,279     23,712  any state             71,454        28  equivalent
+fb_dlane_fwd        91,413     20,714  reset                    784        99  equivalent
+fb_dlane_loop       72,154        731  reset                    214     1,672  equivalent
+fb_dlane_fetch      24,898        727  reset                    178       171  equivalent
+fb_dlane_above       4,339        529  reset                     76         6  equivalent
+fb_dlane_rint        3,573        190  reset                     61         7  equivalent
+fb_dlane_ctl         3,121        203  reset                    210         8  equivalent
+fb_dlane_nbr         1,767        156  any state                152         7  equivalent
+fb_dlane_seq         1,607        275  reset                    280         7  equivalent
+fb_dlane_run         1,151         37  reset                     62         7  equivalent
+fb_dlane_line          796        158  any state                187        36  equivalent
+top                     92          0  reset                  3,026         2  equivalent
+=================  =======  =========  ==============  ============  ========  ==========
 
-The reference of fb_dlane_ctl and of fb_dlane_seq holds an unknown value, that of a case statement when none
-of its arms matches, as the reference of the whole unit does. These two proofs therefore let the netlist put
-any value there, as for the units named above. The layout removed eight registers of fb_dlane_line
-(``maxval_o[7:0]``), whose outputs no logic of the unit reads, so the routed netlist has 23,761 registers of
-the 23,769 that synthesis wrote. The layout link pairs every other register and found no difference.
+The method was first run on fb_dlane on the RTL of commit 4c654ee, before the release's decoder loop, where
+the same proofs, then without stages, took 1,236 s with a budget of 1,200 s each, the longest being
+fb_dlane_fetch with 1,006 s. On the release RTL, with the parts kept in place and without stages, they took
+about 470 s, the longest being fb_dlane_fetch with 355 s and fb_dlane_rint with 134 s. With stages of their
+own, fb_dlane_rint and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget, where
+the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its estimate
+(see `Layout`_), and synthesis then builds it for what is in reach rather than for the clock, which gives
+another netlist than the part kept in place.
 
-Three runs on changed copies of the netlists of commit 4c654ee show that each kind of proof sees a fault. These are
-deliberate test changes, made to copies and never to the product. In each copy one two-input NAND was made a
-NOR: in the synthesized fb_dlane_run, the proof of the part found the difference at ``fill_o``; in the top, the
-proof of the top found it at the part input ``u_fetch.pair_two_i[3]``; and in the routed netlist, the layout
-link found it at the data input of the register ``u_fetch.tail_o[1]``. All three failed with exit 1 (not
-equivalent).
+The reference of fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq holds an unknown value, that of a
+case statement when none of its arms matches, as the reference of the whole unit does. These proofs therefore
+let the netlist put any value there, as for the units named above. The layout removed registers whose outputs no logic of the unit reads:
+bit 17 of ``inverse_q`` in fb_ctx_seq, of ``update_inverse_q`` in fb_ctx_loop and of ``ri_inverse_q`` in fb_run,
+and ``maxval_o[7:0]`` of fb_dlane_line. The layout links pair every other register and found no difference.
 
-``make eq-syn UNIT=fb_dlane EQ_SYN_PROVABLE=1`` keeps the same parts. On commit 4c654ee it wrote a netlist of
-215,144 cells and 23,581 registers with the ten parts as modules, whose proofs were not run.
+Two runs on changed copies of the synthesized fb_ctx netlist of the layout show that the part and top proofs
+see a fault, each copy given to ``make eq UNIT=fb_ctx`` as both netlists. These are deliberate test changes,
+made to copies and never to the product. In each copy one two-input NAND was made a NOR. In fb_ctx_walk, the
+proof of the part found the difference at ``run_src_res_o[20]`` after 107 s, and in the logic of the top
+around the parts, the proof of the top found it at ``lb_wr_mask_o[2]`` after 4 s. Both proofs ended with
+exit 1 (not equivalent), every other proof of the two runs passed, and both runs of ``make eq`` failed. Three earlier runs on copies of the
+fb_dlane netlists of commit 4c654ee had each made a NAND a NOR in the synthesized fb_dlane_run, in the top
+and in the routed netlist: the proof of the part found the difference at ``fill_o``, that of the top at the
+part input ``u_fetch.pair_two_i[3]``, and the layout link at the data input of the register
+``u_fetch.tail_o[1]``. All three failed with exit 1 (not equivalent).
+
+``make eq-syn UNIT=fb_ctx`` runs the same synthesis by parts without the layout. On the release RTL its
+netlist was proved by parts in 106 s (``make eq UNIT=fb_ctx NETLIST=N SYNTH=N STAGES=S`` with ``N`` and ``S``
+the netlist and stages of ``build/eqsyn/fb_ctx``) before fb_ctx was laid out.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -800,8 +848,11 @@ run once more on a copy of the reduced netlist of commit f2a826a in which the re
 Not run
 ~~~~~~~
 
-* A proof of fb_ctx_walk with a budget above 1,800 s, and a second proof of the whole routed fb_ctx. The
-  routed lane units were checked from a reset only.
+* A proof of a whole routed lane unit in one piece from the synthesis by parts, and a proof of the parts
+  of the lane units kept in place with a budget above 1,800 s. The routed lane units were checked from a
+  reset only.
+* A proof of a part with an unknown value in its reference that says what the netlist puts there (fb_ctx_seq,
+  fb_ctx_walk, fb_dlane_ctl and fb_dlane_seq let it put any value).
 * An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
 * Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
   synthesized netlists without delays.
