@@ -463,9 +463,9 @@ each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a r
 cannot be read.
 
 Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
-every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release's RTL of the unit: the rows
-of fb_txmux and fb_wdma on commit 69a404f, that of fb_rxparse on commit 34350b6, those of fb_ctx and fb_dlane
-on commit b585307, and the others on commit 60f363c. The lane units fb_ctx and fb_dlane are synthesized for
+every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release RTL (commit b585307), with
+the synthesis by parts of the lane units. The rows of the other ten units equal those of their earlier runs
+on the same RTL of each unit (commits 69a404f, 34350b6 and 60f363c), but for the time. The lane units fb_ctx and fb_dlane are synthesized for
 layout by parts, with their registers kept as written and without the rewrites that are hardest to prove, so
 that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Their synthesis cells are the
 sum over the parts and the top. Cells are
@@ -478,16 +478,16 @@ other heavy jobs shared the machine.
 Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
                   cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
-fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    3.0
-fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.4
-fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    1.3
-fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.258  5.441  0.202    0    1.6
-fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    1.7
-fb_wdma     full     22,212   34,327       0           0.462   61.5  3.474  0.455  5.719  0.175    0    4.6
-fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0   11.0
-fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    7.7
-fb_rxparse  full     19,977   46,924      32           3.688   32.5  0.973  0.303  6.207  0.113    0   10.4
-fb_run      full      7,357    8,831       0           0.097   52.6  1.236  0.260  4.780  0.175    0    2.6
+fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    1.8
+fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.6
+fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    2.2
+fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.258  5.441  0.202    0    2.4
+fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    2.1
+fb_wdma     full     22,212   34,327       0           0.462   61.5  3.474  0.455  5.719  0.175    0    3.2
+fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0    3.5
+fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    5.0
+fb_rxparse  full     19,977   46,924      32           3.688   32.5  0.973  0.303  6.207  0.113    0   11.7
+fb_run      full      7,357    8,831       0           0.097   52.6  1.236  0.260  4.780  0.175    0    2.1
 fb_ctx      full    125,280  183,245       0           2.647   59.2  0.695  0.529  6.453  0.156    0   13.3
 fb_dlane    full    204,911  271,279       0           3.625   57.2  0.601  0.812  5.901  0.173    0   25.2
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
