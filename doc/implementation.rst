@@ -614,26 +614,27 @@ are deliberate test changes, made to copies and never to the product:
   only loads its net.
 
 The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
-checked by one run of ``make eq-all`` on the release RTL, with the lane units laid out from their earlier
-whole-unit synthesis, which failed because fb_ctx was not proved. They hold the buffers, hold delay cells and
-resized cells of layout. fb_ctx and fb_dlane are proved by parts (see `Proof of the lane units by parts`_),
-and their time is the wall time of every proof of the unit, two at a time.
+checked by one run of ``make eq-all`` on the release RTL (commit b585307), which proved all twelve units equal
+to their RTL in 1,137 s. They hold the buffers, hold delay cells and resized cells of layout. fb_ctx and
+fb_dlane are proved by parts (see `Proof of the lane units by parts`_), and their time is the wall time of
+every proof of the unit, two at a time. Every proof read its stages. In seven units the stages left some
+proof points undecided within their share of the run, and the search decided them.
 
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 fb_txmux       2,693  none                                 141           0         1  equivalent
-fb_rate        4,478  none                                  40           0         1  equivalent
+fb_rate        4,478  none                                  40           0         2  equivalent
 fb_genc        3,898  none                                 134           0         2  equivalent
-fb_csr         8,454  none                                 614           0         4  equivalent
-fb_rdma       10,934  none                                 418           0         7  equivalent
-fb_wdma       34,327  none                                 382           0        34  equivalent
-fb_pack       18,308  4 x 2P_256x32                        160       1,232         9  equivalent
+fb_csr         8,454  none                                 614           0         3  equivalent
+fb_rdma       10,934  none                                 418           0         6  equivalent
+fb_wdma       34,327  none                                 382           0        40  equivalent
+fb_pack       18,308  4 x 2P_256x32                        160       1,232        11  equivalent
 fb_linebuf    20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         5  equivalent
-fb_rxparse    46,924  32 x 2P_256x32                     2,179       9,856        22  equivalent
-fb_run         8,831  none                                 177           0        16  equivalent
-fb_ctx       181,173  none                                 351           0     3,595  no answer
-fb_dlane     280,576  none                                 294           0       470  equivalent
+fb_rxparse    46,924  32 x 2P_256x32                     2,179       9,856        26  equivalent
+fb_run         8,831  none                                 177           0        20  equivalent
+fb_ctx       183,245  none                                 351           0        70  equivalent
+fb_dlane     271,279  none                                 294           0       934  equivalent
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
