@@ -716,7 +716,9 @@ although its search alone found the part equal in 77 s.
 
 The tables give the proofs of ``make eq UNIT=fb_ctx`` and ``make eq UNIT=fb_dlane`` on the routed netlists of
 ``make pnr``, all on the release RTL (commit b585307), with the default budget of 3,600 s a proof and two
-parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s. Cells and
+parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s, of which
+fb_dlane_loop took 1,672 s. In the later run of ``make eq-all`` on the same netlists, on a machine less
+loaded, they took 70 s and 934 s (fb_dlane_loop 913 s). Cells and
 registers are those of the synthesized part, and the layout row counts the routed netlist. The proof points
 of the layout link are the output ports and the register inputs, those of a part its output bits, and those
 of the top its output ports and the input pins of the parts.
@@ -754,8 +756,8 @@ The method was first run on fb_dlane on the RTL of commit 4c654ee, before the re
 the same proofs, then without stages, took 1,236 s with a budget of 1,200 s each, the longest being
 fb_dlane_fetch with 1,006 s. On the release RTL, with the parts kept in place and without stages, they took
 about 470 s, the longest being fb_dlane_fetch with 355 s and fb_dlane_rint with 134 s. With stages of their
-own, fb_dlane_rint and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget, where
-the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its estimate
+own, fb_dlane_rint and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget of
+3,600 s, where the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its estimate
 (see `Layout`_), and synthesis then builds it for what is in reach rather than for the clock, which gives
 another netlist than the part kept in place.
 
