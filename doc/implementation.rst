@@ -718,10 +718,10 @@ The tables give the proofs of ``make eq UNIT=fb_ctx`` and ``make eq UNIT=fb_dlan
 ``make pnr``, all on the release RTL (commit b585307), with the default budget of 3,600 s a proof and two
 parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s, of which
 fb_dlane_loop took 1,672 s. In the later run of ``make eq-all`` on the same netlists, on a machine less
-loaded, they took 70 s and 934 s (fb_dlane_loop 913 s). Cells and
-registers are those of the synthesized part, and the layout row counts the routed netlist. The proof points
-of the layout link are the output ports and the register inputs, those of a part its output bits, and those
-of the top its output ports and the input pins of the parts.
+loaded, they took 70 s and 934 s (fb_dlane_loop 913 s). Cells and registers are those of the synthesized part,
+and the layout row counts the routed netlist. The proof points of the layout link are the output ports and the
+register inputs, those of a part its output bits, and those of the top its output ports and the input pins of
+the parts. The first table is that of fb_ctx, the second that of fb_dlane.
 
 =================  =======  =========  ==============  ============  ========  ==========
 Proof                Cells  Registers  Start           Proof points  Time (s)  Result
@@ -757,26 +757,27 @@ the same proofs, then without stages, took 1,236 s with a budget of 1,200 s each
 fb_dlane_fetch with 1,006 s. On the release RTL, with the parts kept in place and without stages, they took
 about 470 s, the longest being fb_dlane_fetch with 355 s and fb_dlane_rint with 134 s. With stages of their
 own, fb_dlane_rint and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget of
-3,600 s, where the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its estimate
-(see `Layout`_), and synthesis then builds it for what is in reach rather than for the clock, which gives
-another netlist than the part kept in place.
+3,600 s, where the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its
+estimate (see `Layout`_), and synthesis then builds it for what is in reach rather than for the clock, which
+gives another netlist than the part kept in place.
 
-The reference of fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq holds an unknown value, that of a
-case statement when none of its arms matches, as the reference of the whole unit does. These proofs therefore
-let the netlist put any value there, as for the units named above. The layout removed registers whose outputs no logic of the unit reads:
-bit 17 of ``inverse_q`` in fb_ctx_seq, of ``update_inverse_q`` in fb_ctx_loop and of ``ri_inverse_q`` in fb_run,
-and ``maxval_o[7:0]`` of fb_dlane_line. The layout links pair every other register and found no difference.
+The reference of fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq holds an unknown value, that of a case
+statement when none of its arms matches, as the reference of the whole unit does. These proofs therefore let
+the netlist put any value there, as for the units named above. The layout removed registers whose outputs no
+logic of the unit reads: bit 17 of ``inverse_q`` in fb_ctx_seq, of ``update_inverse_q`` in fb_ctx_loop and of
+``ri_inverse_q`` in fb_run, and ``maxval_o[7:0]`` of fb_dlane_line. The layout links pair every other register
+and found no difference.
 
 Two runs on changed copies of the synthesized fb_ctx netlist of the layout show that the part and top proofs
 see a fault, each copy given to ``make eq UNIT=fb_ctx`` as both netlists. These are deliberate test changes,
 made to copies and never to the product. In each copy one two-input NAND was made a NOR. In fb_ctx_walk, the
 proof of the part found the difference at ``run_src_res_o[20]`` after 107 s, and in the logic of the top
-around the parts, the proof of the top found it at ``lb_wr_mask_o[2]`` after 4 s. Both proofs ended with
-exit 1 (not equivalent), every other proof of the two runs passed, and both runs of ``make eq`` failed. Three earlier runs on copies of the
-fb_dlane netlists of commit 4c654ee had each made a NAND a NOR in the synthesized fb_dlane_run, in the top
-and in the routed netlist: the proof of the part found the difference at ``fill_o``, that of the top at the
-part input ``u_fetch.pair_two_i[3]``, and the layout link at the data input of the register
-``u_fetch.tail_o[1]``. All three failed with exit 1 (not equivalent).
+around the parts, the proof of the top found it at ``lb_wr_mask_o[2]`` after 4 s. Both proofs ended with exit
+1 (not equivalent), every other proof of the two runs passed, and both runs of ``make eq`` failed. Three
+earlier runs on copies of the fb_dlane netlists of commit 4c654ee had each made a NAND a NOR in the
+synthesized fb_dlane_run, in the top and in the routed netlist: the proof of the part found the difference at
+``fill_o``, that of the top at the part input ``u_fetch.pair_two_i[3]``, and the layout link at the data input
+of the register ``u_fetch.tail_o[1]``. All three failed with exit 1 (not equivalent).
 
 ``make eq-syn UNIT=fb_ctx`` runs the same synthesis by parts without the layout. On the release RTL its
 netlist was proved by parts in 106 s (``make eq UNIT=fb_ctx NETLIST=N SYNTH=N STAGES=S`` with ``N`` and ``S``
