@@ -463,9 +463,9 @@ each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a r
 cannot be read.
 
 Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
-every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release's RTL of the unit: the rows
-of fb_txmux and fb_wdma on commit 69a404f, that of fb_rxparse on commit 34350b6, those of fb_ctx and fb_dlane
-on commit b585307, and the others on commit 60f363c. The lane units fb_ctx and fb_dlane are synthesized for
+every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release RTL (commit b585307), with
+the synthesis by parts of the lane units. The rows of the other ten units equal those of their earlier runs
+on the same RTL of each unit (commits 69a404f, 34350b6 and 60f363c), but for the time. The lane units fb_ctx and fb_dlane are synthesized for
 layout by parts, with their registers kept as written and without the rewrites that are hardest to prove, so
 that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Their synthesis cells are the
 sum over the parts and the top. Cells are
@@ -478,16 +478,16 @@ other heavy jobs shared the machine.
 Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
                   cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
-fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    3.0
-fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.4
-fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    1.3
-fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.258  5.441  0.202    0    1.6
-fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    1.7
-fb_wdma     full     22,212   34,327       0           0.462   61.5  3.474  0.455  5.719  0.175    0    4.6
-fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0   11.0
-fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    7.7
-fb_rxparse  full     19,977   46,924      32           3.688   32.5  0.973  0.303  6.207  0.113    0   10.4
-fb_run      full      7,357    8,831       0           0.097   52.6  1.236  0.260  4.780  0.175    0    2.6
+fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    1.8
+fb_rate     full      3,564    4,478       0           0.053   54.5  3.209  0.224  6.986  0.199    0    1.6
+fb_genc     full      2,709    3,898       0           0.056   59.6  6.156  0.213  8.405  0.196    0    2.2
+fb_csr      full      5,331    8,454       0           0.131   61.5  2.503  0.258  5.441  0.202    0    2.4
+fb_rdma     full      7,519   10,934       0           0.158   59.2  4.178  0.228  6.945  0.196    0    2.1
+fb_wdma     full     22,212   34,327       0           0.462   61.5  3.474  0.455  5.719  0.175    0    3.2
+fb_pack     full     12,199   18,308       4           0.635   33.5  5.156  0.362  6.792  0.102    0    3.5
+fb_linebuf  full     10,645   20,041      12           1.087   33.3  5.468  0.161  7.200  0.110    0    5.0
+fb_rxparse  full     19,977   46,924      32           3.688   32.5  0.973  0.303  6.207  0.113    0   11.7
+fb_run      full      7,357    8,831       0           0.097   52.6  1.236  0.260  4.780  0.175    0    2.1
 fb_ctx      full    125,280  183,245       0           2.647   59.2  0.695  0.529  6.453  0.156    0   13.3
 fb_dlane    full    204,911  271,279       0           3.625   57.2  0.601  0.812  5.901  0.173    0   25.2
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
@@ -614,26 +614,27 @@ are deliberate test changes, made to copies and never to the product:
   only loads its net.
 
 The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
-checked by one run of ``make eq-all`` on the release RTL, with the lane units laid out from their earlier
-whole-unit synthesis, which failed because fb_ctx was not proved. They hold the buffers, hold delay cells and
-resized cells of layout. fb_ctx and fb_dlane are proved by parts (see `Proof of the lane units by parts`_),
-and their time is the wall time of every proof of the unit, two at a time.
+checked by one run of ``make eq-all`` on the release RTL (commit b585307), which proved all twelve units equal
+to their RTL in 1,137 s. They hold the buffers, hold delay cells and resized cells of layout. fb_ctx and
+fb_dlane are proved by parts (see `Proof of the lane units by parts`_), and their time is the wall time of
+every proof of the unit, two at a time. Every proof read its stages. In seven units the stages left some
+proof points undecided within their share of the run, and the search decided them.
 
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 fb_txmux       2,693  none                                 141           0         1  equivalent
-fb_rate        4,478  none                                  40           0         1  equivalent
+fb_rate        4,478  none                                  40           0         2  equivalent
 fb_genc        3,898  none                                 134           0         2  equivalent
-fb_csr         8,454  none                                 614           0         4  equivalent
-fb_rdma       10,934  none                                 418           0         7  equivalent
-fb_wdma       34,327  none                                 382           0        34  equivalent
-fb_pack       18,308  4 x 2P_256x32                        160       1,232         9  equivalent
+fb_csr         8,454  none                                 614           0         3  equivalent
+fb_rdma       10,934  none                                 418           0         6  equivalent
+fb_wdma       34,327  none                                 382           0        40  equivalent
+fb_pack       18,308  4 x 2P_256x32                        160       1,232        11  equivalent
 fb_linebuf    20,041  4 x 2P_256x32, 8 x 2P_64x32          607       1,920         5  equivalent
-fb_rxparse    46,924  32 x 2P_256x32                     2,179       9,856        22  equivalent
-fb_run         8,831  none                                 177           0        16  equivalent
-fb_ctx       181,173  none                                 351           0     3,595  no answer
-fb_dlane     280,576  none                                 294           0       470  equivalent
+fb_rxparse    46,924  32 x 2P_256x32                     2,179       9,856        26  equivalent
+fb_run         8,831  none                                 177           0        20  equivalent
+fb_ctx       183,245  none                                 351           0        70  equivalent
+fb_dlane     271,279  none                                 294           0       934  equivalent
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
@@ -715,10 +716,12 @@ although its search alone found the part equal in 77 s.
 
 The tables give the proofs of ``make eq UNIT=fb_ctx`` and ``make eq UNIT=fb_dlane`` on the routed netlists of
 ``make pnr``, all on the release RTL (commit b585307), with the default budget of 3,600 s a proof and two
-parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s. Cells and
-registers are those of the synthesized part, and the layout row counts the routed netlist. The proof points
-of the layout link are the output ports and the register inputs, those of a part its output bits, and those
-of the top its output ports and the input pins of the parts.
+parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s, of which
+fb_dlane_loop took 1,672 s. In the later run of ``make eq-all`` on the same netlists, on a machine less
+loaded, they took 70 s and 934 s (fb_dlane_loop 913 s). Cells and registers are those of the synthesized part,
+and the layout row counts the routed netlist. The proof points of the layout link are the output ports and the
+register inputs, those of a part its output bits, and those of the top its output ports and the input pins of
+the parts. The first table is that of fb_ctx, the second that of fb_dlane.
 
 =================  =======  =========  ==============  ============  ========  ==========
 Proof                Cells  Registers  Start           Proof points  Time (s)  Result
@@ -753,27 +756,28 @@ The method was first run on fb_dlane on the RTL of commit 4c654ee, before the re
 the same proofs, then without stages, took 1,236 s with a budget of 1,200 s each, the longest being
 fb_dlane_fetch with 1,006 s. On the release RTL, with the parts kept in place and without stages, they took
 about 470 s, the longest being fb_dlane_fetch with 355 s and fb_dlane_rint with 134 s. With stages of their
-own, fb_dlane_rint and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget, where
-the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its estimate
-(see `Layout`_), and synthesis then builds it for what is in reach rather than for the clock, which gives
-another netlist than the part kept in place.
+own, fb_dlane_rint and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget of
+3,600 s, where the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its
+estimate (see `Layout`_), and synthesis then builds it for what is in reach rather than for the clock, which
+gives another netlist than the part kept in place.
 
-The reference of fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq holds an unknown value, that of a
-case statement when none of its arms matches, as the reference of the whole unit does. These proofs therefore
-let the netlist put any value there, as for the units named above. The layout removed registers whose outputs no logic of the unit reads:
-bit 17 of ``inverse_q`` in fb_ctx_seq, of ``update_inverse_q`` in fb_ctx_loop and of ``ri_inverse_q`` in fb_run,
-and ``maxval_o[7:0]`` of fb_dlane_line. The layout links pair every other register and found no difference.
+The reference of fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq holds an unknown value, that of a case
+statement when none of its arms matches, as the reference of the whole unit does. These proofs therefore let
+the netlist put any value there, as for the units named above. The layout removed registers whose outputs no
+logic of the unit reads: bit 17 of ``inverse_q`` in fb_ctx_seq, of ``update_inverse_q`` in fb_ctx_loop and of
+``ri_inverse_q`` in fb_run, and ``maxval_o[7:0]`` of fb_dlane_line. The layout links pair every other register
+and found no difference.
 
 Two runs on changed copies of the synthesized fb_ctx netlist of the layout show that the part and top proofs
 see a fault, each copy given to ``make eq UNIT=fb_ctx`` as both netlists. These are deliberate test changes,
 made to copies and never to the product. In each copy one two-input NAND was made a NOR. In fb_ctx_walk, the
 proof of the part found the difference at ``run_src_res_o[20]`` after 107 s, and in the logic of the top
-around the parts, the proof of the top found it at ``lb_wr_mask_o[2]`` after 4 s. Both proofs ended with
-exit 1 (not equivalent), every other proof of the two runs passed, and both runs of ``make eq`` failed. Three earlier runs on copies of the
-fb_dlane netlists of commit 4c654ee had each made a NAND a NOR in the synthesized fb_dlane_run, in the top
-and in the routed netlist: the proof of the part found the difference at ``fill_o``, that of the top at the
-part input ``u_fetch.pair_two_i[3]``, and the layout link at the data input of the register
-``u_fetch.tail_o[1]``. All three failed with exit 1 (not equivalent).
+around the parts, the proof of the top found it at ``lb_wr_mask_o[2]`` after 4 s. Both proofs ended with exit
+1 (not equivalent), every other proof of the two runs passed, and both runs of ``make eq`` failed. Three
+earlier runs on copies of the fb_dlane netlists of commit 4c654ee had each made a NAND a NOR in the
+synthesized fb_dlane_run, in the top and in the routed netlist: the proof of the part found the difference at
+``fill_o``, that of the top at the part input ``u_fetch.pair_two_i[3]``, and the layout link at the data input
+of the register ``u_fetch.tail_o[1]``. All three failed with exit 1 (not equivalent).
 
 ``make eq-syn UNIT=fb_ctx`` runs the same synthesis by parts without the layout. On the release RTL its
 netlist was proved by parts in 106 s (``make eq UNIT=fb_ctx NETLIST=N SYNTH=N STAGES=S`` with ``N`` and ``S``
