@@ -73,12 +73,13 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        is waived, because no test can observe it and no proof was made. The reason is in
        ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of ``conceal_meets_decode``, not
        by a data check.
-   * - Equivalence of the routed context unit
-     - ``make eq-all`` proves 11 of the 12 routed units on the release RTL. The routed netlist of ``fb_ctx``
-       gave no answer within the budget of 3,600 s, so its check fails, although the same flow's layout of the
-       same RTL was proved in 2,320 s before. Laid out with its parts kept, as ``fb_dlane`` is, its layout
-       link, top and four of its five parts were proved, and ``fb_ctx_walk`` gave no answer within 1,800 s
-       (*Frogbit-LS implementation*, section "Equivalence").
+   * - Time of the decoder loop part's proof
+     - ``make eq-all`` proves every routed unit, the lane units by parts, each part with the stages of its
+       own synthesis. The proof of ``fb_dlane_loop`` took 913 to 1,672 s of its budget of 3,600 s in the runs
+       made, where it took 92 s while the part was kept in place in a synthesis of the whole unit. Synthesized
+       alone, this part misses the clock on the estimate of synthesis by 2.07 ns, on a path from
+       ``forward_hit_i`` to ``rx_o`` without a register, which meets once the unit is laid out
+       (*Frogbit-LS implementation*, section "Layout").
    * - Sign-off checks of the layouts
      - Only the router's DRC count was checked. The PDK's own DRC and LVS decks were not run on any unit, the
        block is laid out unit by unit and never whole, and no routed netlist was simulated.
