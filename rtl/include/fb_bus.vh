@@ -5,6 +5,6 @@
 `define FB_DEC_CFG_W(addr_w) (34 + 3 * (addr_w))
 `define FB_PKT_DESC_W 146
 `define FB_SYM_W 60
-`define FB_DLINE_W 42
+`define FB_DLINE_W 45
 `define FB_WORD_W(max_bits) (8 * (max_bits))
 `endif
