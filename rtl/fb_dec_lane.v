@@ -1,7 +1,8 @@
 module fb_dec_lane #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer LANE = 0
+    parameter integer LANE = 0,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -79,8 +80,11 @@ module fb_dec_lane #(
   wire dlane_busy;
   wire owe;
   wire owe_extend;
-  wire owe_zero;
+  wire [COMPONENTS-1:0] owe_zero;
   wire [LINE_W-1:0] owe_first;
+  wire [COMP_W-1:0] owe_first_comp;
+  wire [OWE_COUNT_W-1:0] owe_first_pos;
+  wire [MODE_W-1:0] owe_mode;
   wire [OWE_COUNT_W-1:0] owe_count;
   wire [FRAME_W-1:0] owe_frame;
   wire [WIDTH_W-1:0] owe_width;
@@ -102,7 +106,8 @@ module fb_dec_lane #(
   fb_dlane #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .LANE(LANE)
+      .LANE(LANE),
+      .COLOR(COLOR)
   ) u_dlane (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -132,10 +137,13 @@ module fb_dec_lane #(
       .owe_extend_o(owe_extend),
       .owe_zero_o(owe_zero),
       .owe_first_o(owe_first),
+      .owe_first_comp_o(owe_first_comp),
+      .owe_first_pos_o(owe_first_pos),
       .owe_count_o(owe_count),
       .owe_frame_o(owe_frame),
       .owe_width_o(owe_width),
       .owe_height_o(owe_height),
+      .owe_mode_o(owe_mode),
       .owe_cancel_o(owe_cancel),
       .owe_room_i(owe_room),
       .leave_o(tail_leave),
@@ -144,21 +152,31 @@ module fb_dec_lane #(
       .dlane_busy_o(dlane_busy)
   );
 
-  fb_dlane_owe u_owe (
+  // the line buffer keeps one row above, the copy of every component
+  wire [COMPONENTS*DEC_SLOT_W-1:0] above_slots;
+
+  assign above_slots = {COMPONENTS{above_slot}};
+
+  fb_dlane_owe #(
+      .COLOR(COLOR)
+  ) u_owe (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .owe_i(owe),
       .owe_extend_i(owe_extend),
       .owe_zero_i(owe_zero),
       .owe_first_i(owe_first),
+      .owe_first_comp_i(owe_first_comp),
+      .owe_first_pos_i(owe_first_pos),
       .owe_count_i(owe_count),
       .owe_frame_i(owe_frame),
       .owe_width_i(owe_width),
       .owe_height_i(owe_height),
+      .owe_mode_i(owe_mode),
       .owe_cancel_i(owe_cancel),
       .owe_room_o(owe_room),
       .cancel_last_o(cancel_last),
-      .above_slot_i(above_slot),
+      .above_slot_i(above_slots),
       .pin_mask_o(pin_mask),
       .cw_valid_o(cw_valid),
       .cw_desc_o(cw_desc),

@@ -3,8 +3,9 @@ module fb_dlane #(
     parameter integer MAX_BITS = 16,
     // the stripe index names the instance; every lane has the same logic
     // verilator lint_off UNUSEDPARAM
-    parameter integer LANE = 0
+    parameter integer LANE = 0,
     // verilator lint_on UNUSEDPARAM
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -34,10 +35,13 @@ module fb_dlane #(
     owe_extend_o,
     owe_zero_o,
     owe_first_o,
+    owe_first_comp_o,
+    owe_first_pos_o,
     owe_count_o,
     owe_frame_o,
     owe_width_o,
     owe_height_o,
+    owe_mode_o,
     owe_cancel_o,
     owe_room_i,
     leave_o,
@@ -51,7 +55,7 @@ module fb_dlane #(
   `include "fb_pkt.vh"
   `include "fb_dec.vh"
 
-  localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
+  localparam integer DLINE_W = `FB_DLINE_W;
   localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
   localparam integer ZEROS_W = 7;
   localparam integer TAIL_W = 16;
@@ -93,12 +97,15 @@ module fb_dlane #(
   input wire rx_quiet_i;
   output wire owe_o;
   output wire owe_extend_o;
-  output wire owe_zero_o;
+  output wire [COMPONENTS-1:0] owe_zero_o;
   output wire [LINE_W-1:0] owe_first_o;
+  output wire [COMP_W-1:0] owe_first_comp_o;
+  output wire [OWE_COUNT_W-1:0] owe_first_pos_o;
   output wire [OWE_COUNT_W-1:0] owe_count_o;
   output wire [FRAME_W-1:0] owe_frame_o;
   output wire [WIDTH_W-1:0] owe_width_o;
   output wire [HEIGHT_W-1:0] owe_height_o;
+  output wire [MODE_W-1:0] owe_mode_o;
   output wire owe_cancel_o;
   input wire owe_room_i;
   output wire leave_o;
@@ -127,7 +134,8 @@ module fb_dlane #(
 
   fb_dlane_seq #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -149,10 +157,13 @@ module fb_dlane #(
       .owe_extend_o(owe_extend_o),
       .owe_zero_o(owe_zero_o),
       .owe_first_o(owe_first_o),
+      .owe_first_comp_o(owe_first_comp_o),
+      .owe_first_pos_o(owe_first_pos_o),
       .owe_count_o(owe_count_o),
       .owe_frame_o(owe_frame_o),
       .owe_width_o(owe_width_o),
       .owe_height_o(owe_height_o),
+      .owe_mode_o(owe_mode_o),
       .owe_cancel_o(owe_cancel_o),
       .owe_room_i(owe_room_i),
       .leave_o(leave_o),
@@ -183,9 +194,13 @@ module fb_dlane #(
   wire [WORD_ADDR_W:0] words_q;
   wire raw_pending;
 
+  wire [COMP_W-1:0] line_comp_q;
+  wire line_color_q;
+
   fb_dlane_line #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_line (
       .clk_i(clk_i),
       .load_i(load),
@@ -209,7 +224,9 @@ module fb_dlane #(
       .escape_zeros_o(escape_zeros_q),
       .init_a_o(line_init_a_q),
       .sw_o(sw_q),
-      .words_o(words_q)
+      .words_o(words_q),
+      .comp_o(line_comp_q),
+      .color_o(line_color_q)
   );
 
   // line start
@@ -397,6 +414,33 @@ module fb_dlane #(
   reg run_index_write;
   reg [RUN_INDEX_W-1:0] run_index_next;
 
+  // each component keeps its own run index: the store's index follows the current component, is
+  // saved on every write and is loaded with the next component's at a color line start
+  reg [RUN_INDEX_W-1:0] comp_index_q[0:COMPONENTS-1];
+  wire index_load;
+  wire index_write;
+  wire [RUN_INDEX_W-1:0] index_value;
+  integer c;
+
+  assign index_load = (COLOR != 0) && line_start && line_color_q;
+  assign index_write = run_index_write || index_load;
+  assign index_value = !index_load ? run_index_next :
+      (line_comp_q == 2'd2) ? comp_index_q[2] : ((line_comp_q == 2'd1) ? comp_index_q[1] : comp_index_q[0]);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (c = 0; c < COMPONENTS; c = c + 1) begin
+        comp_index_q[c] <= {RUN_INDEX_W{1'b0}};
+      end
+    end else if (ctx_clear) begin
+      for (c = 0; c < COMPONENTS; c = c + 1) begin
+        comp_index_q[c] <= {RUN_INDEX_W{1'b0}};
+      end
+    end else if (run_index_write) begin
+      comp_index_q[line_comp_q] <= run_index_next;
+    end
+  end
+
   fb_dlane_fwd #(
       .MAX_BITS(MAX_BITS)
   ) u_fwd (
@@ -437,8 +481,8 @@ module fb_dlane #(
       .run_index_o(run_index),
       .run_j_o(run_j_now),
       .run_j_after_o(run_j_after),
-      .run_index_wr_en_i(run_index_write),
-      .run_index_i(run_index_next)
+      .run_index_wr_en_i(index_write),
+      .run_index_i(index_value)
   );
 
   fb_dlane_loop #(

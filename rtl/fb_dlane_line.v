@@ -1,6 +1,7 @@
 module fb_dlane_line #(
     parameter integer LANES = 8,
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     load_i,
@@ -24,7 +25,9 @@ module fb_dlane_line #(
     escape_zeros_o,
     init_a_o,
     sw_o,
-    words_o
+    words_o,
+    comp_o,
+    color_o
 );
 
   `include "fb_defs.vh"
@@ -37,6 +40,7 @@ module fb_dlane_line #(
   localparam integer RANGE_W = MAX_BITS + 1;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer X_W = PX_X_W + 1;
+  localparam integer DESC_COLOR = ((COLOR != 0) && (PKT_DESC_W >= PD_MODE_LSB + MODE_W)) ? 1 : 0;
 
   input wire clk_i;
   input wire load_i;
@@ -62,6 +66,8 @@ module fb_dlane_line #(
   output reg [CTX_A_W-1:0] init_a_o;
   output reg [X_W-1:0] sw_o;
   output reg [WORD_ADDR_W:0] words_o;
+  output reg [COMP_W-1:0] comp_o;
+  output reg color_o;
 
   // packet fields of the line
   wire [NEAR_W-1:0] desc_near;
@@ -73,6 +79,19 @@ module fb_dlane_line #(
   assign desc_width = desc_i[PD_WIDTH_LSB+:WIDTH_W];
   assign desc_bits = desc_i[PD_BITS_LSB+:BITS_W];
   assign stripe_width = desc_width >> LANES_LOG2;
+
+  wire [COMP_W-1:0] desc_comp;
+  wire [MODE_W-1:0] desc_mode;
+
+  generate
+    if (DESC_COLOR != 0) begin : g_desc_color
+      assign desc_comp = desc_i[PD_COMP_LSB+:COMP_W];
+      assign desc_mode = desc_i[PD_MODE_LSB+:MODE_W];
+    end else begin : g_desc_gray
+      assign desc_comp = {COMP_W{1'b0}};
+      assign desc_mode = MODE_GRAY;
+    end
+  endgenerate
 
   // range table
   wire [PX_W-1:0] table_maxval;
@@ -125,6 +144,8 @@ module fb_dlane_line #(
       init_a_o <= table_init_a;
       sw_o <= stripe_width[X_W-1:0];
       words_o <= stripe_width[X_W-1:3];
+      comp_o <= desc_comp;
+      color_o <= desc_mode != MODE_GRAY;
     end
   end
 

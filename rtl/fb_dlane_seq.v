@@ -1,6 +1,7 @@
 module fb_dlane_seq #(
     parameter integer LANES = 8,
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -22,10 +23,13 @@ module fb_dlane_seq #(
     owe_extend_o,
     owe_zero_o,
     owe_first_o,
+    owe_first_comp_o,
+    owe_first_pos_o,
     owe_count_o,
     owe_frame_o,
     owe_width_o,
     owe_height_o,
+    owe_mode_o,
     owe_cancel_o,
     owe_room_i,
     leave_o,
@@ -39,8 +43,13 @@ module fb_dlane_seq #(
   `include "fb_pkt.vh"
   `include "fb_dec.vh"
 
-  localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
+  localparam integer DLINE_W = `FB_DLINE_W;
+  localparam integer DLINE_BASE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
   localparam integer LOST_W = OWE_COUNT_W;
+  localparam integer POS_W = OWE_COUNT_W;
+  // the component and mode fields are read once the descriptors carry them
+  localparam integer DESC_COLOR = ((COLOR != 0) && (PKT_DESC_W >= PD_MODE_LSB + MODE_W)) ? 1 : 0;
+  localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W)) ? 1 : 0;
 
   localparam [2:0] Q_IDLE = 3'd0;
   localparam [2:0] Q_CHECK = 3'd1;
@@ -72,12 +81,15 @@ module fb_dlane_seq #(
   // lines to conceal
   output wire owe_o;
   output wire owe_extend_o;
-  output wire owe_zero_o;
+  output wire [COMPONENTS-1:0] owe_zero_o;
   output wire [LINE_W-1:0] owe_first_o;
+  output wire [COMP_W-1:0] owe_first_comp_o;
+  output wire [POS_W-1:0] owe_first_pos_o;
   output wire [OWE_COUNT_W-1:0] owe_count_o;
   output wire [FRAME_W-1:0] owe_frame_o;
   output wire [WIDTH_W-1:0] owe_width_o;
   output wire [HEIGHT_W-1:0] owe_height_o;
+  output wire [MODE_W-1:0] owe_mode_o;
   output wire owe_cancel_o;
   input wire owe_room_i;
 
@@ -97,6 +109,10 @@ module fb_dlane_seq #(
   wire [WIDTH_W-1:0] desc_width;
   wire [HEIGHT_W-1:0] desc_height;
   wire [BITS_W-1:0] desc_bits;
+  wire [COMP_W-1:0] take_comp;
+  wire [MODE_W-1:0] take_mode;
+  wire [COMP_W-1:0] desc_comp;
+  wire [MODE_W-1:0] desc_mode;
 
   assign desc_frame = desc_o[PD_FRAME_LSB+:FRAME_W];
   assign desc_line = desc_o[PD_LINE_LSB+:LINE_W];
@@ -105,16 +121,36 @@ module fb_dlane_seq #(
   assign desc_height = desc_o[PD_HEIGHT_LSB+:HEIGHT_W];
   assign desc_bits = desc_o[PD_BITS_LSB+:BITS_W];
 
-  // frame and line tracking
+  generate
+    if (DESC_COLOR != 0) begin : g_desc_color
+      assign take_comp = rxp_pkt_desc_i[PD_COMP_LSB+:COMP_W];
+      assign take_mode = rxp_pkt_desc_i[PD_MODE_LSB+:MODE_W];
+      assign desc_comp = desc_o[PD_COMP_LSB+:COMP_W];
+      assign desc_mode = desc_o[PD_MODE_LSB+:MODE_W];
+    end else begin : g_desc_gray
+      assign take_comp = {COMP_W{1'b0}};
+      assign take_mode = MODE_GRAY;
+      assign desc_comp = {COMP_W{1'b0}};
+      assign desc_mode = MODE_GRAY;
+    end
+  endgenerate
+
+  // frame and component-line tracking; a position counts component-lines in coding order, which
+  // in a grayscale frame are the lines
   reg have_frame_q;
   reg [FRAME_W-1:0] frame_q;
-  reg [LINE_W:0] expect_q;
+  reg [LINE_W-1:0] expect_q;
+  reg [COMP_W-1:0] expect_comp_q;
+  reg [POS_W-1:0] expect_pos_q;
+  reg [POS_W-1:0] total_q;
   reg [HEIGHT_W-1:0] height_q;
   reg [WIDTH_W-1:0] width_q;
   reg [BITS_W-1:0] bits_q;
+  reg [MODE_W-1:0] mode_q;
   reg [LINE_W-1:0] line_num_q;
+  reg [COMP_W-1:0] comp_num_q;
   reg in_step_q;
-  reg decoded_q;
+  reg [COMPONENTS-1:0] decoded_q;
   reg last_lost_q;
   reg [LOST_W-1:0] lost_q;
   reg lost_pulse_q;
@@ -123,8 +159,11 @@ module fb_dlane_seq #(
   wire check;
   wire new_frame;
   wire [LINE_W-1:0] expect_base;
+  wire [COMP_W-1:0] expect_base_comp;
+  wire [POS_W-1:0] expect_base_pos;
   wire [LOST_W-1:0] old_rest;
   wire [LOST_W-1:0] skipped;
+  wire band_start;
   wire step_ok;
   wire [LOST_W-1:0] check_owed;
   wire [LOST_W-1:0] lost_add;
@@ -133,38 +172,53 @@ module fb_dlane_seq #(
   wire stop;
   wire [LOST_W-1:0] stop_owed;
   wire stop_go;
+  wire desc_color;
+  wire desc_last_comp;
+  wire [POS_W-1:0] desc_total;
 
-  // a packet starts a new frame on another frame number or geometry, or a line below the expected one;
-  // the tests are made on the packet as it is taken and registered for the check that follows, when
-  // none of the state they read has moved
+  // a packet starts a new frame on another frame number, geometry or mode, or a component-line before
+  // the expected one; the tests are made on the packet as it is taken and registered for the check
+  // that follows, when none of the state they read has moved
   wire [FRAME_W-1:0] take_frame;
   wire [LINE_W-1:0] take_line;
+  wire [POS_W-1:0] take_line_wide;
+  wire [POS_W-1:0] take_pos;
   wire take_new_frame;
-  wire [LINE_W:0] take_base;
+  wire [POS_W-1:0] take_base;
   wire [LOST_W-1:0] take_skipped;
   reg new_frame_q;
   reg [LINE_W-1:0] expect_base_q;
+  reg [COMP_W-1:0] expect_base_comp_q;
+  reg [POS_W-1:0] expect_base_pos_q;
+  reg [POS_W-1:0] take_pos_q;
   reg [LOST_W-1:0] old_rest_q;
   reg [LOST_W-1:0] skipped_q;
   reg old_rest_any_q;
 
   assign take_frame = rxp_pkt_desc_i[PD_FRAME_LSB+:FRAME_W];
   assign take_line = rxp_pkt_desc_i[PD_LINE_LSB+:LINE_W];
-  assign take_new_frame = !have_frame_q || (take_frame != frame_q) || ({1'b0, take_line} < expect_q) ||
+  assign take_line_wide = {{(POS_W - LINE_W) {1'b0}}, take_line};
+  assign take_pos = (take_mode != MODE_GRAY) ?
+      (take_line_wide + (take_line_wide << 1) + {{(POS_W - COMP_W) {1'b0}}, take_comp}) :
+      take_line_wide;
+  assign take_new_frame = !have_frame_q || (take_frame != frame_q) || (take_pos < expect_pos_q) ||
       (rxp_pkt_desc_i[PD_WIDTH_LSB+:WIDTH_W] != width_q) ||
       (rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W] != height_q) ||
-      (rxp_pkt_desc_i[PD_BITS_LSB+:BITS_W] != bits_q);
-  assign take_base = take_new_frame ? {(LINE_W + 1) {1'b0}} : expect_q;
-  assign take_skipped = {1'b0, {1'b0, take_line} - take_base};
+      (rxp_pkt_desc_i[PD_BITS_LSB+:BITS_W] != bits_q) || (take_mode != mode_q);
+  assign take_base = take_new_frame ? {POS_W{1'b0}} : expect_pos_q;
+  assign take_skipped = take_pos - take_base;
 
   always @(posedge clk_i) begin
     if (accept) begin
       new_frame_q <= take_new_frame;
-      expect_base_q <= take_base[LINE_W-1:0];
+      expect_base_q <= take_new_frame ? {LINE_W{1'b0}} : expect_q;
+      expect_base_comp_q <= take_new_frame ? {COMP_W{1'b0}} : expect_comp_q;
+      expect_base_pos_q <= take_base;
+      take_pos_q <= take_pos;
       skipped_q <= take_skipped;
-      old_rest_q <= (have_frame_q && take_new_frame && ({1'b0, height_q} > expect_q)) ?
-          {1'b0, {1'b0, height_q} - expect_q} : {LOST_W{1'b0}};
-      old_rest_any_q <= have_frame_q && take_new_frame && ({1'b0, height_q} > expect_q);
+      old_rest_q <= (have_frame_q && take_new_frame && (total_q > expect_pos_q)) ?
+          (total_q - expect_pos_q) : {LOST_W{1'b0}};
+      old_rest_any_q <= have_frame_q && take_new_frame && (total_q > expect_pos_q);
     end
   end
 
@@ -172,11 +226,23 @@ module fb_dlane_seq #(
   assign check = state_q == Q_CHECK;
   assign new_frame = new_frame_q;
   assign expect_base = expect_base_q;
+  assign expect_base_comp = expect_base_comp_q;
+  assign expect_base_pos = expect_base_pos_q;
   assign old_rest = old_rest_q;
   assign skipped = skipped_q;
-  assign step_ok = desc_band || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
+
+  // component 0 of a band's first line is the only band start of a color frame
+  assign band_start = desc_band && (desc_comp == {COMP_W{1'b0}});
+  assign step_ok = band_start || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
   assign check_owed = skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
   assign lost_add = old_rest + check_owed;
+
+  // component-lines of the packet's frame, and the last component of a line
+  assign desc_color = desc_mode != MODE_GRAY;
+  assign desc_total = desc_color ?
+      ({{(POS_W - HEIGHT_W) {1'b0}}, desc_height} + ({{(POS_W - HEIGHT_W) {1'b0}}, desc_height} << 1)) :
+      {{(POS_W - HEIGHT_W) {1'b0}}, desc_height};
+  assign desc_last_comp = !desc_color || (desc_comp == 2'd2);
 
   // a run of lines to conceal waits for room only when it cannot lengthen the newest run
   assign check_go = check && ((check_owed == {LOST_W{1'b0}}) || owe_room_i || new_frame ||
@@ -184,8 +250,7 @@ module fb_dlane_seq #(
 
   // decoder disabled with the link quiet: the rest of the frame is concealed
   assign stop = (state_q == Q_IDLE) && !rxp_pkt_valid_i && !dec_en_i && rx_quiet_i && have_frame_q;
-  assign stop_owed = ({1'b0, height_q} > expect_q) ? {1'b0, {1'b0, height_q} - expect_q} :
-      {LOST_W{1'b0}};
+  assign stop_owed = (total_q > expect_pos_q) ? (total_q - expect_pos_q) : {LOST_W{1'b0}};
   assign stop_go = stop && ((stop_owed == {LOST_W{1'b0}}) || owe_room_i || last_lost_q);
 
   // line hand-over; a payload that cannot be decoded ends the line as lost
@@ -196,21 +261,35 @@ module fb_dlane_seq #(
   assign malformed_go = line_close_o && line_malformed_i;
   assign lb_line_done_o = line_close_o && !line_malformed_i;
   assign lb_line_abort_o = malformed_go;
-  assign lb_done_desc_o = {1'b0, width_q, line_num_q, frame_q};
   assign dln_pkt_release_o = state_q == Q_RELEASE;
 
-  // lines to conceal
+  generate
+    if (DLINE_COLOR != 0) begin : g_dline_color
+      assign lb_done_desc_o = {
+        {(DLINE_W - DLINE_BASE_W - COMP_W) {1'b0}}, comp_num_q, 1'b0, width_q, line_num_q, frame_q
+      };
+    end else begin : g_dline_gray
+      assign lb_done_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b0, width_q, line_num_q, frame_q};
+    end
+  endgenerate
+
+  // component-lines to conceal
   assign owe_o = (check_go && (check_owed != {LOST_W{1'b0}})) || malformed_go ||
       (stop_go && (stop_owed != {LOST_W{1'b0}}));
   assign owe_extend_o = check ? (!new_frame && last_lost_q) : last_lost_q;
-  assign owe_zero_o = check ? (new_frame || !decoded_q) : !decoded_q;
+  assign owe_zero_o = (check && new_frame) ? {COMPONENTS{1'b1}} : ~decoded_q;
   assign owe_first_o = check ? expect_base[LINE_W-1:0] :
-      ((state_q == Q_LINE) ? line_num_q : expect_q[LINE_W-1:0]);
+      ((state_q == Q_LINE) ? line_num_q : expect_q);
+  assign owe_first_comp_o = check ? expect_base_comp :
+      ((state_q == Q_LINE) ? comp_num_q : expect_comp_q);
+  assign owe_first_pos_o = check ? expect_base_pos : ((state_q == Q_LINE) ? expect_pos_q - 1'b1 :
+      expect_pos_q);
   assign owe_count_o = check ? check_owed :
       ((state_q == Q_LINE) ? {{(LOST_W - 1) {1'b0}}, 1'b1} : stop_owed);
   assign owe_frame_o = check ? desc_frame : frame_q;
   assign owe_width_o = check ? desc_width : width_q;
   assign owe_height_o = check ? desc_height : height_q;
+  assign owe_mode_o = check ? desc_mode : mode_q;
   assign owe_cancel_o = check_go && new_frame && have_frame_q;
   assign leave_o = check_go && old_rest_any_q;
   assign leave_frame_o = frame_q;
@@ -220,17 +299,21 @@ module fb_dlane_seq #(
       state_q <= Q_IDLE;
       have_frame_q <= 1'b0;
       frame_q <= {FRAME_W{1'b0}};
-      expect_q <= {(LINE_W + 1) {1'b0}};
+      expect_q <= {LINE_W{1'b0}};
+      expect_comp_q <= {COMP_W{1'b0}};
+      expect_pos_q <= {POS_W{1'b0}};
+      total_q <= {POS_W{1'b0}};
       height_q <= {HEIGHT_W{1'b0}};
       width_q <= {WIDTH_W{1'b0}};
       bits_q <= {BITS_W{1'b0}};
+      mode_q <= MODE_GRAY;
       in_step_q <= 1'b0;
-      decoded_q <= 1'b0;
+      decoded_q <= {COMPONENTS{1'b0}};
       last_lost_q <= 1'b0;
       lost_q <= {LOST_W{1'b0}};
       lost_pulse_q <= 1'b0;
     end else begin
-      // lost line events, one pulse a cycle
+      // lost component-line events, one pulse a cycle
       lost_pulse_q <= lost_q != {LOST_W{1'b0}};
       lost_q <= lost_q - {{(LOST_W - 1) {1'b0}}, (lost_q != {LOST_W{1'b0}})} +
           (check_go ? lost_add : {LOST_W{1'b0}}) +
@@ -251,13 +334,17 @@ module fb_dlane_seq #(
           if (check_go) begin
             have_frame_q <= 1'b1;
             frame_q <= desc_frame;
-            expect_q <= {1'b0, desc_line} + 1'b1;
+            expect_q <= desc_line + desc_last_comp;
+            expect_comp_q <= desc_last_comp ? {COMP_W{1'b0}} : desc_comp + 1'b1;
+            expect_pos_q <= take_pos_q + 1'b1;
+            total_q <= desc_total;
             height_q <= desc_height;
             width_q <= desc_width;
             bits_q <= desc_bits;
+            mode_q <= desc_mode;
             in_step_q <= step_ok;
             if (new_frame) begin
-              decoded_q <= 1'b0;
+              decoded_q <= {COMPONENTS{1'b0}};
             end
             if (check_owed != {LOST_W{1'b0}}) begin
               last_lost_q <= 1'b1;
@@ -274,7 +361,7 @@ module fb_dlane_seq #(
               in_step_q <= 1'b0;
               last_lost_q <= 1'b1;
             end else begin
-              decoded_q <= 1'b1;
+              decoded_q[comp_num_q] <= 1'b1;
               last_lost_q <= 1'b0;
             end
             state_q <= Q_RELEASE;
@@ -298,6 +385,7 @@ module fb_dlane_seq #(
     end
     if (check_go) begin
       line_num_q <= desc_line;
+      comp_num_q <= desc_comp;
     end
   end
 

@@ -2,7 +2,9 @@ module fb_dlane_chk #(
     parameter int MAX_BITS   = 16,
     parameter int PKT_DESC_W = 175,
     parameter int PD_LEN_LSB = 35,
-    parameter int PKT_LEN_W  = 13
+    parameter int PKT_LEN_W  = 13,
+    parameter int DLINE_W    = 42,
+    parameter int CONCEALED  = 41
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,7 +26,7 @@ module fb_dlane_chk #(
     input logic [7:0] lb_wr_mask_o,
     input logic lb_line_done_o,
     input logic lb_line_abort_o,
-    input logic [41:0] lb_done_desc_o,
+    input logic [DLINE_W-1:0] lb_done_desc_o,
     input logic owe_o,
     input logic [13:0] owe_count_o,
     input logic owe_cancel_o,
@@ -90,7 +92,7 @@ module fb_dlane_chk #(
   else $error("dlane: line started without a free slot or inside a line");
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_wr_en_o |-> line_open && (lb_wr_mask_o != 8'd0))
   else $error("dlane: write outside a line or with an empty mask");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o |-> line_open && !lb_done_desc_o[41])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o |-> line_open && !lb_done_desc_o[CONCEALED])
   else $error("dlane: line done outside a line or marked concealed");
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o |=> !lb_line_done_o)
   else $error("dlane: line done longer than one cycle");
@@ -124,5 +126,7 @@ bind fb_dlane fb_dlane_chk #(
     .MAX_BITS  (MAX_BITS),
     .PKT_DESC_W(PKT_DESC_W),
     .PD_LEN_LSB(PD_LEN_LSB),
-    .PKT_LEN_W (PKT_LEN_W)
+    .PKT_LEN_W (PKT_LEN_W),
+    .DLINE_W   (DLINE_W),
+    .CONCEALED (DL_CONCEALED_BIT)
 ) u_chk (.*);

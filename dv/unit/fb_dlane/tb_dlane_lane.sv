@@ -45,7 +45,7 @@ module tb_dlane_lane #(
   logic [WORD_W-1:0] lb_wr_data;
   logic lb_line_done;
   logic lb_line_abort;
-  logic [41:0] lb_done_desc;
+  logic [`FB_DLINE_W-1:0] lb_done_desc;
   logic evt_lost;
   logic dlane_busy;
 
