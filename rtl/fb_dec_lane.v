@@ -123,6 +123,8 @@ module fb_dec_lane #(
       .lb_word_valid_i(lb_word_valid),
       .lb_word_ready_o(lb_word_ready),
       .lb_word_above_i(lb_word_above),
+      .lb_word_base_above_i({WORD_W{1'b0}}),
+      .lb_word_base_i({WORD_W{1'b0}}),
       .lb_word_last_i(lb_word_last),
       .lb_wr_en_o(lb_wr_en),
       .lb_wr_word_o(lb_wr_word),

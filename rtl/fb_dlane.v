@@ -21,6 +21,8 @@ module fb_dlane #(
     lb_word_valid_i,
     lb_word_ready_o,
     lb_word_above_i,
+    lb_word_base_above_i,
+    lb_word_base_i,
     lb_word_last_i,
     lb_wr_en_o,
     lb_wr_word_o,
@@ -56,7 +58,11 @@ module fb_dlane #(
   `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
-  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
+  localparam integer XF = (COLOR != 0) ? 1 : 0;
+  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2 + XF;
+  localparam integer NB_W = MAX_BITS + XF;
+  localparam integer EFF_W = MAX_BITS + 1 + XF;
+  localparam integer WIDE_W = MAX_BITS + 2 + 2 * XF;
   localparam integer ZEROS_W = 7;
   localparam integer TAIL_W = 16;
   localparam integer SCALED_W = MAX_BITS + 2;
@@ -83,6 +89,9 @@ module fb_dlane #(
   input wire lb_word_valid_i;
   output wire lb_word_ready_o;
   input wire [WORD_W-1:0] lb_word_above_i;
+  // component 0's row above and current row, read under the transform
+  input wire [WORD_W-1:0] lb_word_base_above_i;
+  input wire [WORD_W-1:0] lb_word_base_i;
   input wire lb_word_last_i;
   output wire lb_wr_en_o;
   output wire [WORD_ADDR_W-1:0] lb_wr_word_o;
@@ -196,6 +205,8 @@ module fb_dlane #(
 
   wire [COMP_W-1:0] line_comp_q;
   wire line_color_q;
+  wire line_xform_q;
+  wire [PX_W-1:0] line_c0_q;
 
   fb_dlane_line #(
       .LANES(LANES),
@@ -226,7 +237,9 @@ module fb_dlane #(
       .sw_o(sw_q),
       .words_o(words_q),
       .comp_o(line_comp_q),
-      .color_o(line_color_q)
+      .color_o(line_color_q),
+      .xform_o(line_xform_q),
+      .c0_o(line_c0_q)
   );
 
   // line start
@@ -313,15 +326,26 @@ module fb_dlane #(
   wire [WORD_ADDR_W:0] base_q;
   wire slot_shift;
   wire words_taken;
-  wire [PX_W-1:0] n_rb;
-  wire [PX_W-1:0] n_rc;
-  wire [PX_W-1:0] n_rd;
+  wire [NB_W-1:0] n_rb;
+  wire [NB_W-1:0] n_rc;
+  wire [NB_W-1:0] n_rd;
+  wire [PX_W-1:0] n_gp;
+  wire [PX_W-1:0] n_g;
+  wire [PX_W-1:0] n_ra0;
+  wire [PX_W-1:0] ri_g_now;
+  wire [WORD_W-1:0] fill_base;
+  wire [NB_W-1:0] run_diff;
+  wire [EFF_W-1:0] d_rb_eff;
+  wire [WIDE_W-1:0] d_rb_own;
+  wire [WIDE_W-1:0] d_step;
+  wire [PX_W-1:0] d_gp;
+  wire [PX_W-1:0] d_g;
   wire n_words_ok;
   wire [3:0] n_q1;
   wire [3:0] n_q2;
   wire [8*CMP_W-1:0] n_threshold;
   wire n_fire;
-  wire [PX_W-1:0] ri_rb_now;
+  wire [NB_W-1:0] ri_rb_now;
   wire ri_word_ok;
   wire [TARGET_W-1:0] target_q;
 
@@ -331,13 +355,16 @@ module fb_dlane #(
 
   fb_dlane_above #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_above (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(line_start),
       .band_i(line_band_q),
       .p0_i(p0_q),
+      .xform_i(line_xform_q),
+      .c0_i(line_c0_q),
       .words_i(words_q),
       .sw_i(sw_q),
       .drop_i(word_drop),
@@ -345,6 +372,8 @@ module fb_dlane #(
       .lb_word_valid_i(lb_word_valid_i),
       .lb_word_ready_o(lb_word_ready_o),
       .lb_word_above_i(lb_word_above_i),
+      .lb_word_base_above_i(lb_word_base_above_i),
+      .lb_word_base_i(lb_word_base_i),
       .low_x_i(low_x),
       .next_x_i(next_x_q),
       .target_x_i(target_q[X_W-1:0]),
@@ -354,13 +383,20 @@ module fb_dlane #(
       .n_rb_o(n_rb),
       .n_rc_o(n_rc),
       .n_rd_o(n_rd),
+      .n_gp_o(n_gp),
+      .n_g_o(n_g),
+      .n_ra0_o(n_ra0),
       .n_words_ok_o(n_words_ok),
       .ri_rb_o(ri_rb_now),
+      .ri_g_o(ri_g_now),
+      .fill_x_i(x_q),
+      .fill_base_o(fill_base),
       .ri_word_ok_o(ri_word_ok)
   );
 
   fb_dlane_nbr #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_nbr (
       .clk_i(clk_i),
       .rb_i(n_rb),
@@ -380,7 +416,7 @@ module fb_dlane #(
   wire r_move;
   wire [CTX_ROW_W-1:0] r_row;
   wire [CTX_ROW_W-1:0] d_row_q;
-  wire [PX_W-1:0] d_rb_q;
+  wire [NB_W-1:0] d_rb_q;
   wire loop_run;
   wire [PX_W-1:0] loop_rx;
   wire loop_error;
@@ -486,7 +522,8 @@ module fb_dlane #(
   );
 
   fb_dlane_loop #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_loop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -497,6 +534,8 @@ module fb_dlane #(
       .fetch_ready_i(fetch_ready),
       .n_rb_i(n_rb),
       .n_rc_i(n_rc),
+      .n_gp_i(n_gp),
+      .n_g_i(n_g),
       .n_threshold_i(n_threshold),
       .n_q1_i(n_q1),
       .n_q2_i(n_q2),
@@ -531,6 +570,11 @@ module fb_dlane #(
       .r_row_o(r_row),
       .d_row_o(d_row_q),
       .d_rb_o(d_rb_q),
+      .d_rb_eff_o(d_rb_eff),
+      .d_rb_own_o(d_rb_own),
+      .d_step_o(d_step),
+      .d_gp_o(d_gp),
+      .d_g_o(d_g),
       .run_o(loop_run),
       .rx_o(loop_rx),
       .next_pos_o(loop_next_pos),
@@ -570,6 +614,7 @@ module fb_dlane #(
       .sw_i(sw_q),
       .base_i(base_q),
       .shift_i(slot_shift),
+      .xform_i(line_xform_q),
       .code_i(window[BEAT_W-1-:32]),
       .ready_i(fetch_ready),
       .exhausted_i(exhausted),
@@ -602,7 +647,8 @@ module fb_dlane #(
   assign ri_write = ri_fire;
 
   fb_dlane_rint #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_rint (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -611,7 +657,13 @@ module fb_dlane #(
       .code_i(ri_code),
       .ra_i(ra_q),
       .d_rb_i(d_rb_q),
+      .d_rb_eff_i(d_rb_eff),
+      .d_rb_own_i(d_rb_own),
+      .d_step_i(d_step),
+      .d_gp_i(d_gp),
+      .d_g_i(d_g),
       .rb_now_i(ri_rb_now),
+      .g_now_i(ri_g_now),
       .word_ok_i(ri_word_ok),
       .x_i(x_q),
       .target_i(target_q),
@@ -632,6 +684,7 @@ module fb_dlane #(
       .window_i(window[BEAT_W-1-:64]),
       .zeros_i(zeros),
       .setup_o(ri_setup),
+      .run_diff_o(run_diff),
       .rx_o(ri_rx),
       .length_o(ri_length),
       .error_o(ri_error),
@@ -643,10 +696,15 @@ module fb_dlane #(
 
   // line state machine, Ra and the line buffer writes
   fb_dlane_ctl #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_ctl (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .xform_i(line_xform_q),
+      .maxval_i(maxval_q),
+      .run_diff_i(run_diff),
+      .fill_base_i(fill_base),
       .line_go_i(line_go),
       .line_valid_i(lb_line_valid_i),
       .raw_i(line_raw_q),
@@ -659,7 +717,7 @@ module fb_dlane #(
       .window_i(window),
       .words_taken_i(words_taken),
       .n_fire_i(n_fire),
-      .n_rb_i(n_rb),
+      .n_ra0_i(n_ra0),
       .d_fire_i(d_fire),
       .loop_run_i(loop_run),
       .loop_error_i(loop_error),
@@ -706,7 +764,9 @@ module fb_dlane #(
 
   // fields this lane has no use for
   wire unused_fields;
-  assign unused_fields = ^{lb_word_last_i, overrun, target_q[TARGET_W-1:X_W]};
+  assign unused_fields = ^{
+    lb_word_last_i, overrun, target_q[TARGET_W-1:X_W]
+  };
   assign dlane_busy_o = !line_idle || seq_busy;
 
 endmodule

@@ -1,8 +1,13 @@
 module fb_dlane_ctl #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
+    xform_i,
+    maxval_i,
+    run_diff_i,
+    fill_base_i,
     line_go_i,
     line_valid_i,
     raw_i,
@@ -15,7 +20,7 @@ module fb_dlane_ctl #(
     window_i,
     words_taken_i,
     n_fire_i,
-    n_rb_i,
+    n_ra0_i,
     d_fire_i,
     loop_run_i,
     loop_error_i,
@@ -67,6 +72,8 @@ module fb_dlane_ctl #(
   localparam integer ZEROS_W = 7;
   localparam integer POS_SUM_W = 8;
   localparam integer X_W = PX_X_W + 1;
+  localparam integer XF = (COLOR != 0) ? 1 : 0;
+  localparam integer NB_W = PX_W + XF;
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_SLOT = 4'd1;
@@ -79,6 +86,12 @@ module fb_dlane_ctl #(
 
   input wire clk_i;
   input wire rst_ni;
+
+  // run fill under the transform: the run value Ra' and component 0's word at the fill
+  input wire xform_i;
+  input wire [PX_W-1:0] maxval_i;
+  input wire [NB_W-1:0] run_diff_i;
+  input wire [WORD_W-1:0] fill_base_i;
 
   // line constants and the line's start and close
   input wire line_go_i;
@@ -97,7 +110,7 @@ module fb_dlane_ctl #(
 
   // regular pixels
   input wire n_fire_i;
-  input wire [PX_W-1:0] n_rb_i;
+  input wire [PX_W-1:0] n_ra0_i;
   input wire d_fire_i;
   input wire loop_run_i;
   input wire loop_error_i;
@@ -367,7 +380,7 @@ module fb_dlane_ctl #(
   // Ra loop register
   always @(posedge clk_i) begin
     if ((state_q == S_REG) && n_fire_i && (next_x_q == {X_W{1'b0}})) begin
-      ra_q <= n_rb_i;
+      ra_q <= n_ra0_i;
     end else if (loop_done_i) begin
       ra_q <= loop_rx_i;
     end else if (ri_fire) begin
@@ -379,19 +392,41 @@ module fb_dlane_ctl #(
   reg [PX_W-1:0] wr_pixel_q;
   reg [WORD_W-1:0] wr_raw_word_q;
   reg wr_raw_q;
+  wire fill_word;
+  wire [WORD_W-1:0] fill_value;
 
   assign lb_wr_data_o = wr_raw_q ? wr_raw_word_q : {PX_PER_WORD{wr_pixel_q}};
 
   always @(posedge clk_i) begin
-    wr_raw_q <= state_q == S_RAW;
+    wr_raw_q <= (state_q == S_RAW) || fill_word;
   end
+
+  // under the transform each run pixel is clamp(Ra' + g(x), 0, MAXVAL), a word of its own
+  genvar f;
+  generate
+    if (XF != 0) begin : g_fill
+      assign fill_word = (state_q == S_RUN) && xform_i;
+      for (f = 0; f < PX_PER_WORD; f = f + 1) begin : g_pixel
+        wire [PX_W+1:0] sum;
+        assign sum = {run_diff_i[NB_W-1], run_diff_i} + {2'b00, fill_base_i[f*PX_W+:PX_W]};
+        assign fill_value[f*PX_W+:PX_W] = sum[PX_W+1] ? {PX_W{1'b0}} :
+            ((sum[PX_W:0] > {1'b0, maxval_i}) ? maxval_i : sum[PX_W-1:0]);
+      end
+    end else begin : g_no_fill
+      assign fill_word  = 1'b0;
+      assign fill_value = {WORD_W{1'b0}};
+      wire unused_fill;
+      assign unused_fill = ^{xform_i, maxval_i, run_diff_i, fill_base_i};
+    end
+  endgenerate
 
   always @(posedge clk_i) begin
     lb_wr_word_o <= x_q[X_W-2:3];
     case (state_q)
       S_RUN: begin
-        lb_wr_mask_o <= fill_mask_i;
-        wr_pixel_q   <= ra_q;
+        lb_wr_mask_o  <= fill_mask_i;
+        wr_pixel_q    <= ra_q;
+        wr_raw_word_q <= fill_value;
       end
       S_RI_REC: begin
         lb_wr_mask_o <= 8'd1 << x_q[2:0];

@@ -27,7 +27,9 @@ module fb_dlane_line #(
     sw_o,
     words_o,
     comp_o,
-    color_o
+    color_o,
+    xform_o,
+    c0_o
 );
 
   `include "fb_defs.vh"
@@ -68,6 +70,8 @@ module fb_dlane_line #(
   output reg [WORD_ADDR_W:0] words_o;
   output reg [COMP_W-1:0] comp_o;
   output reg color_o;
+  output reg xform_o;
+  output reg [PX_W-1:0] c0_o;
 
   // packet fields of the line
   wire [NEAR_W-1:0] desc_near;
@@ -146,6 +150,11 @@ module fb_dlane_line #(
       words_o <= stripe_width[X_W-1:3];
       comp_o <= desc_comp;
       color_o <= desc_mode != MODE_GRAY;
+      xform_o <= (desc_mode == MODE_XFORM) && (desc_comp != {COMP_W{1'b0}});
+      // component 0's band constant of the same line, for components 1 and 2
+      if (desc_comp == {COMP_W{1'b0}}) begin
+        c0_o <= desc_i[PD_P0_LSB+:PX_W];
+      end
     end
   end
 

@@ -1,5 +1,6 @@
 module fb_dlane_loop #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     ra_i,
@@ -11,6 +12,8 @@ module fb_dlane_loop #(
     fetch_ready_i,
     n_rb_i,
     n_rc_i,
+    n_gp_i,
+    n_g_i,
     n_threshold_i,
     n_q1_i,
     n_q2_i,
@@ -44,6 +47,11 @@ module fb_dlane_loop #(
     r_row_o,
     d_row_o,
     d_rb_o,
+    d_rb_eff_o,
+    d_rb_own_o,
+    d_step_o,
+    d_gp_o,
+    d_g_o,
     run_o,
     rx_o,
     next_pos_o,
@@ -63,7 +71,14 @@ module fb_dlane_loop #(
   `include "fb_defs.vh"
 
   localparam integer PX_W = MAX_BITS;
-  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
+  localparam integer XF = (COLOR != 0) ? 1 : 0;
+  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2 + XF;
+  // neighbours are differences with component 0 under the transform, one bit wider and signed
+  localparam integer NB_W = PX_W + XF;
+  // neighbours moved by component 0 at x - 1, in the frame of Ra
+  localparam integer EFF_W = PX_W + 1 + XF;
+  // sums of the prediction, before its clamp
+  localparam integer WIDE_W = PX_W + 2 + 2 * XF;
   localparam integer WIN_W = 64;
   localparam integer ZEROS_W = 7;
   localparam integer SCALED_W = MAX_BITS + 2;
@@ -86,8 +101,10 @@ module fb_dlane_loop #(
   input wire fetch_ready_i;
 
   // neighbourhood of the next pixel
-  input wire [PX_W-1:0] n_rb_i;
-  input wire [PX_W-1:0] n_rc_i;
+  input wire [NB_W-1:0] n_rb_i;
+  input wire [NB_W-1:0] n_rc_i;
+  input wire [PX_W-1:0] n_gp_i;
+  input wire [PX_W-1:0] n_g_i;
   input wire [8*CMP_W-1:0] n_threshold_i;
   input wire [3:0] n_q1_i;
   input wire [3:0] n_q2_i;
@@ -121,7 +138,12 @@ module fb_dlane_loop #(
   output wire r_move_o;
   output wire [CTX_ROW_W-1:0] r_row_o;
   output wire [CTX_ROW_W-1:0] d_row_o;
-  output wire [PX_W-1:0] d_rb_o;
+  output wire [NB_W-1:0] d_rb_o;
+  output wire [EFF_W-1:0] d_rb_eff_o;
+  output wire [WIDE_W-1:0] d_rb_own_o;
+  output wire [WIDE_W-1:0] d_step_o;
+  output wire [PX_W-1:0] d_gp_o;
+  output wire [PX_W-1:0] d_g_o;
   output wire run_o;
   output reg [PX_W-1:0] rx_o;
   output reg [POS_SUM_W-1:0] next_pos_o;
@@ -141,23 +163,31 @@ module fb_dlane_loop #(
   localparam integer ESCAPE_SLOT = K_MAX + 1;
   localparam integer HALF_W = ERR_W - 1;
   localparam integer SUM_W = SCALED_W + 2;
-  localparam integer WIDE_W = PX_W + 2;
 
   // row read stage and decode stage
   reg r_valid_q;
-  reg [PX_W-1:0] r_rb_q;
-  reg [PX_W-1:0] r_rc_q;
+  reg [NB_W-1:0] r_rb_q;
+  reg [NB_W-1:0] r_rc_q;
+  reg [PX_W-1:0] r_gp_q;
+  reg [PX_W-1:0] r_g_q;
   reg [8*CMP_W-1:0] r_threshold_q;
   reg [3:0] r_q1_q;
   reg [3:0] r_q2_q;
   wire [CTX_ROW_W-1:0] r_row;
   wire r_negative;
   reg d_valid_q;
-  reg [PX_W-1:0] d_rb_q;
-  reg [PX_W-1:0] d_rc_q;
-  reg [PX_W:0] d_grad_q;
+  reg [NB_W-1:0] d_rb_q;
+  reg [EFF_W-1:0] d_rb_eff_q;
+  reg [EFF_W-1:0] d_rc_q;
+  reg d_grad_negative_q;
+  reg [PX_W-1:0] d_gp_q;
+  reg [PX_W-1:0] d_g_q;
+  reg [WIDE_W-1:0] d_rb_own_q;
+  reg [WIDE_W-1:0] d_plane_q;
+  reg [WIDE_W-1:0] d_step_q;
   reg [WIDE_W-1:0] d_rb_over_q;
   reg [WIDE_W-1:0] d_grad_over_q;
+  reg [WIDE_W-1:0] d_step_over_q;
   wire [PX_W-1:0] maxval_q;
   wire [WIDE_W-1:0] r_grad_wide;
   wire [WIDE_W-1:0] not_maxval;
@@ -187,6 +217,11 @@ module fb_dlane_loop #(
   assign r_row_o = r_row;
   assign d_row_o = d_row_q;
   assign d_rb_o = d_rb_q;
+  assign d_rb_eff_o = d_rb_eff_q;
+  assign d_rb_own_o = d_rb_own_q;
+  assign d_step_o = d_step_q;
+  assign d_gp_o = d_gp_q;
+  assign d_g_o = d_g_q;
 
   // an escape is decoded a cycle after its window is in place, once its field is registered
   always @(posedge clk_i or negedge rst_ni) begin
@@ -226,25 +261,70 @@ module fb_dlane_loop #(
       .maxval_o(maxval_q)
   );
 
-  // Rb and Rb - Rc also with MAXVAL + 1 subtracted, for the upper bound of the prediction
-  assign not_maxval = ~{2'b00, maxval_q};
-  assign r_grad_wide = {2'b00, r_rb_q} - {2'b00, r_rc_q};
+  // every sum that Ra meets in the loop is formed here: under the transform Ra' = Ra - g(x - 1), so
+  // the neighbours are moved by g(x - 1) and the prediction by g(x) - g(x - 1), and Ra enters only
+  // where it did in grayscale; Rb and the plane term also come with MAXVAL + 1 subtracted, for the
+  // upper bound of the prediction
+  wire [WIDE_W-1:0] r_rb_wide;
+  wire [WIDE_W-1:0] r_rc_wide;
+  wire [WIDE_W-1:0] r_gp_wide;
+  wire [WIDE_W-1:0] r_g_wide;
+  wire [WIDE_W-1:0] r_rb_own;
+  wire [WIDE_W-1:0] r_plane;
+  wire [WIDE_W-1:0] r_step;
+  wire [EFF_W-1:0] r_rb_eff;
+  wire [EFF_W-1:0] r_rc_eff;
+  reg [8*CMP_W-1:0] r_threshold_eff;
+  integer b;
+
+  assign not_maxval = ~{{(WIDE_W - PX_W) {1'b0}}, maxval_q};
+  assign r_rb_wide = {{(WIDE_W - NB_W) {r_rb_q[NB_W-1] & (XF != 0)}}, r_rb_q};
+  assign r_rc_wide = {{(WIDE_W - NB_W) {r_rc_q[NB_W-1] & (XF != 0)}}, r_rc_q};
+  assign r_gp_wide = {{(WIDE_W - PX_W) {1'b0}}, r_gp_q};
+  assign r_g_wide = {{(WIDE_W - PX_W) {1'b0}}, r_g_q};
+  assign r_grad_wide = r_rb_wide - r_rc_wide;
+  assign r_step = r_g_wide - r_gp_wide;
+  assign r_plane = r_grad_wide + r_step;
+  assign r_rb_own = r_rb_wide + r_g_wide;
+  assign r_rb_eff = r_rb_wide[EFF_W-1:0] + r_gp_wide[EFF_W-1:0];
+  assign r_rc_eff = r_rc_wide[EFF_W-1:0] + r_gp_wide[EFF_W-1:0];
+
+  // q3 bounds come offset by 2^B from the quantizer, which takes Rc' + 2^B as an unsigned value
+  always @(*) begin
+    for (b = 0; b < 8; b = b + 1) begin
+      if (XF != 0) begin
+        r_threshold_eff[b*CMP_W+:CMP_W] = r_threshold_q[b*CMP_W+:CMP_W] +
+            {{(CMP_W - PX_W) {1'b1}}, r_gp_q};
+      end else begin
+        r_threshold_eff[b*CMP_W+:CMP_W] = r_threshold_q[b*CMP_W+:CMP_W];
+      end
+    end
+  end
 
   always @(posedge clk_i) begin
     if (n_fire) begin
       r_rb_q <= n_rb_i;
       r_rc_q <= n_rc_i;
+      r_gp_q <= n_gp_i;
+      r_g_q <= n_g_i;
       r_threshold_q <= n_threshold_i;
       r_q1_q <= n_q1_i;
       r_q2_q <= n_q2_i;
     end
     if (r_move) begin
       d_rb_q <= r_rb_q;
-      d_rc_q <= r_rc_q;
-      d_grad_q <= r_grad_wide[PX_W:0];
-      d_rb_over_q <= {2'b00, r_rb_q} + not_maxval;
-      d_grad_over_q <= r_grad_wide + not_maxval;
-      d_threshold_q <= r_threshold_q;
+      d_rb_eff_q <= r_rb_eff;
+      d_gp_q <= r_gp_q;
+      d_g_q <= r_g_q;
+      d_rc_q <= r_rc_eff;
+      d_grad_negative_q <= r_grad_wide[WIDE_W-1];
+      d_rb_own_q <= r_rb_own;
+      d_plane_q <= r_plane;
+      d_step_q <= r_step;
+      d_rb_over_q <= r_rb_own + not_maxval;
+      d_grad_over_q <= r_plane + not_maxval;
+      d_step_over_q <= r_step + not_maxval;
+      d_threshold_q <= r_threshold_eff;
       d_row_q <= r_row;
       d_negative_q <= r_negative;
     end
@@ -517,10 +597,13 @@ module fb_dlane_loop #(
   wire use_plane;
   wire use_ra;
 
-  assign b_at_least_c = !d_grad_q[PX_W];
-  assign a_at_most_c = ra_i <= d_rc_q;
-  assign a_at_least_c = ra_i >= d_rc_q;
-  assign a_at_least_b = ra_i >= d_rb_q;
+  wire [EFF_W-1:0] ra_eff;
+
+  assign ra_eff = {{(EFF_W - PX_W) {1'b0}}, ra_i};
+  assign b_at_least_c = !d_grad_negative_q;
+  assign a_at_most_c = $signed(ra_eff) <= $signed(d_rc_q);
+  assign a_at_least_c = $signed(ra_eff) >= $signed(d_rc_q);
+  assign a_at_least_b = $signed(ra_eff) >= $signed(d_rb_eff_q);
   assign use_plane = b_at_least_c ? a_at_most_c : a_at_least_c;
   assign use_ra = !use_plane && (b_at_least_c ? a_at_least_b : !a_at_least_b);
 
@@ -564,14 +647,17 @@ module fb_dlane_loop #(
            bank_step[BANK_POSITIVE*STEPS+:STEPS]);
 
       fb_dlane_rec #(
-          .MAX_BITS(MAX_BITS)
+          .MAX_BITS(MAX_BITS),
+          .COLOR(COLOR)
       ) u_rec (
           .clk_i(clk_i),
           .ra_i(ra_i),
-          .rb_i(d_rb_q),
+          .rb_i(d_rb_own_q),
           .rb_over_i(d_rb_over_q),
-          .grad_i(d_grad_q),
+          .grad_i(d_plane_q),
           .grad_over_i(d_grad_over_q),
+          .step_i(d_step_q),
+          .step_over_i(d_step_over_q),
           .use_plane_i(use_plane),
           .use_ra_i(use_ra),
           .c_i(c),

@@ -1,5 +1,6 @@
 module fb_dlane_nbr #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rb_i,
@@ -17,14 +18,20 @@ module fb_dlane_nbr #(
   `include "fb_defs.vh"
 
   localparam integer PX_W = MAX_BITS;
-  localparam integer DIFF_W = MAX_BITS + 1;
-  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
+  localparam integer XF = (COLOR != 0) ? 1 : 0;
+  localparam integer NB_W = PX_W + XF;
+  // under the transform the neighbours are signed differences, and the quantizers are built one bit
+  // wider for them
+  localparam integer Q_BITS = MAX_BITS + XF;
+  localparam integer DIFF_W = Q_BITS + 1;
+  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2 + XF;
+  localparam integer BOUND_W = ((Q_BITS > THRESH_W) ? Q_BITS : THRESH_W) + 2;
   localparam integer Q_W = 4;
 
   input wire clk_i;
-  input wire [PX_W-1:0] rb_i;
-  input wire [PX_W-1:0] rc_i;
-  input wire [PX_W-1:0] rd_i;
+  input wire [NB_W-1:0] rb_i;
+  input wire [NB_W-1:0] rc_i;
+  input wire [NB_W-1:0] rd_i;
   input wire [THRESH_W-1:0] t1_i;
   input wire [THRESH_W-1:0] t2_i;
   input wire [THRESH_W-1:0] t3_i;
@@ -52,11 +59,42 @@ module fb_dlane_nbr #(
     end
   end
 
-  assign d1 = {1'b0, rd_i} - {1'b0, rb_i};
-  assign d2 = {1'b0, rb_i} - {1'b0, rc_i};
+  wire [DIFF_W-1:0] rb_wide;
+  wire [DIFF_W-1:0] rc_wide;
+  wire [DIFF_W-1:0] rd_wide;
+  wire [Q_BITS-1:0] bound_ref;
+  wire [8*BOUND_W-1:0] bounds;
+
+  assign rb_wide = {rb_i[NB_W-1] & (XF != 0), rb_i};
+  assign rc_wide = {rc_i[NB_W-1] & (XF != 0), rc_i};
+  assign rd_wide = {rd_i[NB_W-1] & (XF != 0), rd_i};
+  assign d1 = rd_wide - rb_wide;
+  assign d2 = rb_wide - rc_wide;
+
+  // a difference Rc' is taken as Rc' + 2^B, which the bounds carry until the loop moves them
+  generate
+    if (XF != 0) begin : g_offset
+      assign bound_ref = {~rc_i[NB_W-1], rc_i[PX_W-1:0]};
+    end else begin : g_plain
+      assign bound_ref = rc_i;
+    end
+  endgenerate
+
+  genvar b;
+  generate
+    for (b = 0; b < 8; b = b + 1) begin : g_bound
+      if (CMP_W > BOUND_W) begin : g_extend
+        assign bounds_o[b*CMP_W+:CMP_W] = {
+          {(CMP_W - BOUND_W) {bounds[b*BOUND_W+BOUND_W-1]}}, bounds[b*BOUND_W+:BOUND_W]
+        };
+      end else begin : g_same
+        assign bounds_o[b*CMP_W+:CMP_W] = bounds[b*BOUND_W+:CMP_W];
+      end
+    end
+  endgenerate
 
   fb_gradq #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(Q_BITS)
   ) u_q1 (
       .diff_i(d1),
       .near_i(near_q[0]),
@@ -67,7 +105,7 @@ module fb_dlane_nbr #(
   );
 
   fb_gradq #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(Q_BITS)
   ) u_q2 (
       .diff_i(d2),
       .near_i(near_q[1]),
@@ -79,14 +117,14 @@ module fb_dlane_nbr #(
 
   // q3 bounds against Ra, from Rc
   fb_gradq_bound #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(Q_BITS)
   ) u_bounds (
-      .ref_i(rc_i),
+      .ref_i(bound_ref),
       .near_i(near_q[2]),
       .t1_i(t1_q[2]),
       .t2_i(t2_q[2]),
       .t3_i(t3_q[2]),
-      .bounds_o(bounds_o)
+      .bounds_o(bounds)
   );
 
 endmodule

@@ -34,7 +34,7 @@ module fb_dlane_owe #(
 
   localparam integer DLINE_W = `FB_DLINE_W;
   localparam integer DLINE_BASE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
-  localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W)) ? 1 : 0;
+  localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W + 1)) ? 1 : 0;
   localparam integer POS_W = OWE_COUNT_W;
 
   input wire clk_i;
@@ -244,11 +244,26 @@ module fb_dlane_owe #(
 
   generate
     if (DLINE_COLOR != 0) begin : g_desc_color
-      assign cw_desc_o = {
-        {(DLINE_W - DLINE_BASE_W - COMP_W) {1'b0}}, comp_q[0], 1'b1, width_q, next_q[0], frame_q
+      wire [DLINE_BASE_W+COMP_W:0] color_desc;
+      assign color_desc = {
+        color_q,
+        comp_q[0],
+        1'b1,
+        width_q,
+        next_q[0],
+        frame_q
       };
+      if (DLINE_W > DLINE_BASE_W + COMP_W + 1) begin : g_pad
+        assign cw_desc_o = {{(DLINE_W - DLINE_BASE_W - COMP_W - 1) {1'b0}}, color_desc};
+      end else begin : g_exact
+        assign cw_desc_o = color_desc;
+      end
     end else begin : g_desc_gray
-      assign cw_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b1, width_q, next_q[0], frame_q};
+      if (DLINE_W > DLINE_BASE_W) begin : g_pad
+        assign cw_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b1, width_q, next_q[0], frame_q};
+      end else begin : g_exact
+        assign cw_desc_o = {1'b1, width_q, next_q[0], frame_q};
+      end
     end
   endgenerate
 

@@ -1,5 +1,6 @@
 module fb_dlane_rec #(
-    parameter integer MAX_BITS = 16
+    parameter integer MAX_BITS = 16,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     ra_i,
@@ -7,6 +8,8 @@ module fb_dlane_rec #(
     rb_over_i,
     grad_i,
     grad_over_i,
+    step_i,
+    step_over_i,
     use_plane_i,
     use_ra_i,
     c_i,
@@ -22,17 +25,20 @@ module fb_dlane_rec #(
   `include "fb_defs.vh"
 
   localparam integer PX_W = MAX_BITS;
-  localparam integer WIDE_W = PX_W + 2;
+  localparam integer XF = (COLOR != 0) ? 1 : 0;
+  localparam integer WIDE_W = PX_W + 2 + 2 * XF;
   localparam integer SCALED_W = MAX_BITS + 2;
   localparam integer SUM_W = SCALED_W + 2;
   localparam integer TERMS = 8;
 
   input wire clk_i;
   input wire [PX_W-1:0] ra_i;
-  input wire [PX_W-1:0] rb_i;
+  input wire [WIDE_W-1:0] rb_i;
   input wire [WIDE_W-1:0] rb_over_i;
-  input wire [PX_W:0] grad_i;
+  input wire [WIDE_W-1:0] grad_i;
   input wire [WIDE_W-1:0] grad_over_i;
+  input wire [WIDE_W-1:0] step_i;
+  input wire [WIDE_W-1:0] step_over_i;
   input wire use_plane_i;
   input wire use_ra_i;
   input wire [CTX_C_W-1:0] c_i;
@@ -66,7 +72,8 @@ module fb_dlane_rec #(
   // prediction: the median corrected by C with the context's sign, clamped to the range, formed for
   // each case of the median; the test against MAXVAL is a second sum beside the first, so both
   // bounds are sign bits, and each is one sum of its operands, Rb and Rb - Rc coming with MAXVAL + 1
-  // already subtracted
+  // already subtracted; under the transform Rb is Rb' + g(x), Rb - Rc has g(x) - g(x - 1) added,
+  // and the case of Ra adds g(x) - g(x - 1) as a third operand, as the plane case has one
   wire [WIDE_W-1:0] c_signed;
   wire [WIDE_W-1:0] not_maxval;
   wire [WIDE_W-1:0] grad_wide;
@@ -81,15 +88,26 @@ module fb_dlane_rec #(
 
   assign c_signed = {{(WIDE_W - CTX_C_W) {c_i[CTX_C_W-1]}}, c_i} ^ {WIDE_W{sign_i}};
   assign carry = {{(WIDE_W - 1) {1'b0}}, sign_i};
-  assign not_maxval = ~{2'b00, maxval_q};
-  assign grad_wide = {grad_i[PX_W], grad_i};
-  assign ra_wide = {2'b00, ra_i};
-  assign rb_wide = {2'b00, rb_i};
+  assign not_maxval = ~{{(WIDE_W - PX_W) {1'b0}}, maxval_q};
+  assign grad_wide = grad_i;
+  assign ra_wide = {{(WIDE_W - PX_W) {1'b0}}, ra_i};
+  assign rb_wide = rb_i;
 
   assign raw[0] = rb_wide + c_signed + carry;
   assign over[0] = rb_over_i + c_signed + carry;
-  assign raw[1] = ra_wide + c_signed + carry;
-  assign over[1] = ra_wide + not_maxval + c_signed + carry;
+  generate
+    if (XF != 0) begin : g_step
+      wire unused_maxval;
+      assign unused_maxval = ^not_maxval;
+      assign raw[1]  = ra_wide + step_i + c_signed + carry;
+      assign over[1] = ra_wide + step_over_i + c_signed + carry;
+    end else begin : g_no_step
+      wire unused_step;
+      assign unused_step = ^{step_i, step_over_i};
+      assign raw[1] = ra_wide + c_signed + carry;
+      assign over[1] = ra_wide + not_maxval + c_signed + carry;
+    end
+  endgenerate
   assign raw[2] = ra_wide + grad_wide + c_signed + carry;
   assign over[2] = ra_wide + grad_over_i + c_signed + carry;
 

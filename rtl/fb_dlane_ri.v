@@ -4,8 +4,9 @@ module fb_dlane_ri #(
     clk_i,
     setup_i,
     code_i,
-    ra_i,
-    rb_i,
+    px_ra_i,
+    px_rb_i,
+    ra_above_i,
     ritype_i,
     near_i,
     run_j_i,
@@ -40,8 +41,10 @@ module fb_dlane_ri #(
 
   input wire setup_i;
   input wire code_i;
-  input wire [PX_W-1:0] ra_i;
-  input wire [PX_W-1:0] rb_i;
+  // the prediction of either type, and Ra above Rb
+  input wire [PX_W-1:0] px_ra_i;
+  input wire [PX_W-1:0] px_rb_i;
+  input wire ra_above_i;
   input wire ritype_i;
   input wire [NEAR_W-1:0] near_i;
   input wire [RUN_J_W-1:0] run_j_i;
@@ -148,8 +151,8 @@ module fb_dlane_ri #(
   always @(posedge clk_i) begin
     if (setup_i) begin
       ritype_q <= ritype;
-      negative_q <= !ritype && (ra_i > rb_i);
-      px_q <= ritype ? ra_i : rb_i;
+      negative_q <= !ritype && ra_above_i;
+      px_q <= ritype ? px_ra_i : px_rb_i;
       k_q <= k_now;
       limit_q <= limit_ri;
       escape_zeros_q <= limit_ri - {2'b00, qbpp_q} - 1'b1;

@@ -7,6 +7,7 @@ module fb_dlane_run (
     sw_i,
     base_i,
     shift_i,
+    xform_i,
     code_i,
     ready_i,
     exhausted_i,
@@ -47,6 +48,7 @@ module fb_dlane_run (
   input wire [X_W-1:0] sw_i;
   input wire [WORD_ADDR_W:0] base_i;
   input wire shift_i;
+  input wire xform_i;
 
   input wire [CODE_W-1:0] code_i;
   input wire ready_i;
@@ -160,7 +162,8 @@ module fb_dlane_run (
   assign settle_o = consume_o && !one && !overflow && (target_next == x_wide);
 
   // the run's pixels are written up to a word boundary a cycle; the row above must keep up, except
-  // for a run to the end of the line, which no interruption pixel follows
+  // for a run to the end of the line, which no interruption pixel follows, unless the line is
+  // transformed, whose run pixels are formed from component 0's word beside the row above
   assign x_wide = {{(TARGET_W - X_W) {1'b0}}, x_i};
   assign x_word = x_i[X_W-1:3];
   assign base_word = {{(X_W - 4 - WORD_ADDR_W) {1'b0}}, base_i};
@@ -168,7 +171,7 @@ module fb_dlane_run (
   assign chunk_end_o = ({{(TARGET_W - X_W) {1'b0}}, chunk_end_word} < target_q) ? chunk_end_word :
       target_q[X_W-1:0];
   assign fill_ok = (x_word == base_word) || ((x_word == base_word + 1'b1) && shift_i);
-  assign fill_o = active_i && (x_wide < target_q) && (fill_ok || end_of_line_q);
+  assign fill_o = active_i && (x_wide < target_q) && (fill_ok || (end_of_line_q && !xform_i));
   assign line_end_o = active_i && bits_done_q && end_of_line_q && !fill_o && (x_wide == target_q);
 
   genvar m;

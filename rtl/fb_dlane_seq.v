@@ -49,7 +49,7 @@ module fb_dlane_seq #(
   localparam integer POS_W = OWE_COUNT_W;
   // the component and mode fields are read once the descriptors carry them
   localparam integer DESC_COLOR = ((COLOR != 0) && (PKT_DESC_W >= PD_MODE_LSB + MODE_W)) ? 1 : 0;
-  localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W)) ? 1 : 0;
+  localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W + 1)) ? 1 : 0;
 
   localparam [2:0] Q_IDLE = 3'd0;
   localparam [2:0] Q_CHECK = 3'd1;
@@ -265,11 +265,26 @@ module fb_dlane_seq #(
 
   generate
     if (DLINE_COLOR != 0) begin : g_dline_color
-      assign lb_done_desc_o = {
-        {(DLINE_W - DLINE_BASE_W - COMP_W) {1'b0}}, comp_num_q, 1'b0, width_q, line_num_q, frame_q
+      wire [DLINE_BASE_W+COMP_W:0] color_desc;
+      assign color_desc = {
+        mode_q != MODE_GRAY,
+        comp_num_q,
+        1'b0,
+        width_q,
+        line_num_q,
+        frame_q
       };
+      if (DLINE_W > DLINE_BASE_W + COMP_W + 1) begin : g_pad
+        assign lb_done_desc_o = {{(DLINE_W - DLINE_BASE_W - COMP_W - 1) {1'b0}}, color_desc};
+      end else begin : g_exact
+        assign lb_done_desc_o = color_desc;
+      end
     end else begin : g_dline_gray
-      assign lb_done_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b0, width_q, line_num_q, frame_q};
+      if (DLINE_W > DLINE_BASE_W) begin : g_pad
+        assign lb_done_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b0, width_q, line_num_q, frame_q};
+      end else begin : g_exact
+        assign lb_done_desc_o = {1'b0, width_q, line_num_q, frame_q};
+      end
     end
   endgenerate
 

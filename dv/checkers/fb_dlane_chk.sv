@@ -29,6 +29,7 @@ module fb_dlane_chk #(
     input logic [DLINE_W-1:0] lb_done_desc_o,
     input logic owe_o,
     input logic [13:0] owe_count_o,
+    input logic [1:0] owe_first_comp_o,
     input logic owe_cancel_o,
     input logic owe_room_i,
     input logic owe_extend_o,
@@ -103,6 +104,8 @@ module fb_dlane_chk #(
   // concealment runs: never empty, and a new run only with room for it
   assert property (@(posedge clk_i) disable iff (!rst_ni) owe_o |-> (owe_count_o != 14'd0))
   else $error("dlane: empty concealment run");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owe_o |-> (owe_first_comp_o <= 2'd2))
+  else $error("dlane: concealment run starting at a component past 2");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       owe_o |-> owe_room_i || owe_extend_o || owe_cancel_o)
   else $error("dlane: concealment run without room");

@@ -53,3 +53,29 @@ import "DPI-C" function int fbref_dpi_dec_line_status(
   input int stripe
 );
 import "DPI-C" function int fbref_dpi_counter(input int id);
+`ifdef TB_COLOR
+import "DPI-C" function int fbref_dpi_config_mode(input int mode);
+import "DPI-C" function void fbref_dpi_set_sample(
+  input int comp,
+  input int x,
+  input int y,
+  input int value
+);
+import "DPI-C" function int fbref_dpi_recon_sample(
+  input int comp,
+  input int x,
+  input int y
+);
+import "DPI-C" function int fbref_dpi_rx_decode_color(
+  input int build_lanes,
+  input int max_bits,
+  input int build_color,
+  input string ctxdump_path
+);
+import "DPI-C" function int fbref_dpi_dec_comp_line_status(
+  input int frame,
+  input int line,
+  input int comp,
+  input int stripe
+);
+`endif

@@ -38,6 +38,8 @@ module tb_dlane_lane #(
   logic lb_word_valid;
   logic lb_word_ready;
   logic [WORD_W-1:0] lb_word_above;
+  logic [WORD_W-1:0] lb_word_base_above;
+  logic [WORD_W-1:0] lb_word_base;
   logic lb_word_last;
   logic lb_wr_en;
   logic [WORD_ADDR_W-1:0] lb_wr_word;
@@ -68,6 +70,8 @@ module tb_dlane_lane #(
       .lb_word_valid_i(lb_word_valid),
       .lb_word_ready_o(lb_word_ready),
       .lb_word_above_i(lb_word_above),
+      .lb_word_base_above_i(lb_word_base_above),
+      .lb_word_base_i(lb_word_base),
       .lb_word_last_i(lb_word_last),
       .lb_wr_en_o(lb_wr_en),
       .lb_wr_word_o(lb_wr_word),
@@ -115,6 +119,12 @@ module tb_dlane_lane #(
     d[PD_T2_LSB+:THRESH_W] = beat1[H1_T2_LSB+:THRESH_W];
     d[PD_T3_LSB+:THRESH_W] = beat1[H1_T3_LSB+:THRESH_W];
     d[PD_P0_LSB+:H1_P0_W] = beat1[H1_P0_LSB+:H1_P0_W];
+`ifdef TB_COLOR
+    if (beat0[H0_VERSION_LSB+:H0_VERSION_W] == PKT_VERSION_COLOR) begin
+      d[PD_COMP_LSB+:COMP_W] = beat0[H0_COMP_LSB+:H0_COMP_W];
+      d[PD_MODE_LSB+:MODE_W] = beat0[H0_MODE_LSB+:H0_MODE_W];
+    end
+`endif
     return d;
   endfunction
 
@@ -188,9 +198,13 @@ module tb_dlane_lane #(
     end
   end
 
-  // line buffer: two reconstructed slots, the row above is the last finished line
-  logic [PX_W-1:0] above_line[480];
+  // line buffer: two reconstructed slots, the row above is the last finished line of the same
+  // component; under the transform component 0's row above and current row go beside it
+  logic [PX_W-1:0] above_line[3][480];
+  logic [PX_W-1:0] base_above_line[480];
   logic [PX_W-1:0] current_line[480];
+  int line_comp;
+  bit line_xform;
   int write_count[480];
   int slots_free;
   int release_at[$];
@@ -199,6 +213,15 @@ module tb_dlane_lane #(
   bit line_open;
 
   assign lb_line_valid = slots_free > 0;
+
+  // one word of the rows the line reads; rows a line does not read are left random
+  task automatic put_word(input int index);
+    for (int p = 0; p < 8; p++) begin
+      lb_word_above[p*PX_W+:PX_W] <= above_line[line_comp][index*8+p];
+      lb_word_base_above[p*PX_W+:PX_W] <= line_xform ? base_above_line[index*8+p] : PX_W'($urandom);
+      lb_word_base[p*PX_W+:PX_W] <= line_xform ? above_line[0][index*8+p] : PX_W'($urandom);
+    end
+  endtask
   assign lb_word_last  = lb_word_valid && (word_index == words - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,7 +232,10 @@ module tb_dlane_lane #(
       line_open <= 1'b0;
       word_index <= 0;
       words <= 0;
-      foreach (above_line[x]) above_line[x] <= $urandom;
+      foreach (above_line[c, x]) above_line[c][x] <= $urandom;
+      foreach (base_above_line[x]) base_above_line[x] <= $urandom;
+      line_comp <= 0;
+      line_xform <= 1'b0;
     end else begin
       int freed;
       freed = 0;
@@ -226,18 +252,23 @@ module tb_dlane_lane #(
         lb_word_valid <= 1'b0;
         foreach (write_count[x]) write_count[x] = 0;
         foreach (current_line[x]) current_line[x] = 'x;
+        line_comp <= 0;
+        line_xform <= 1'b0;
+`ifdef TB_COLOR
+        line_comp <= int'(desc[PD_COMP_LSB+:COMP_W]);
+        line_xform <= (desc[PD_MODE_LSB+:MODE_W] == MODE_XFORM) && (desc[PD_COMP_LSB+:COMP_W] != 0);
+`endif
       end else if (line_open && word_index < words) begin
         if (lb_word_valid && lb_word_ready) begin
           word_index <= word_index + 1;
           lb_word_valid <= 1'b0;
           if (word_index + 1 < words && !chance(word_gap_percent)) begin
             lb_word_valid <= 1'b1;
-            for (int p = 0; p < 8; p++)
-            lb_word_above[p*PX_W+:PX_W] <= above_line[(word_index+1)*8+p];
+            put_word(word_index + 1);
           end
         end else if (!lb_word_valid && !chance(word_gap_percent)) begin
           lb_word_valid <= 1'b1;
-          for (int p = 0; p < 8; p++) lb_word_above[p*PX_W+:PX_W] <= above_line[word_index*8+p];
+          put_word(word_index);
         end
       end
 
@@ -280,7 +311,8 @@ module tb_dlane_lane #(
           // a malformed line has no expected pixels
           if (line < LINES_MAX && frame_index < FRAMES_MAX &&
               line_malformed[frame_index][line][LANE]) begin
-            above_line[x] <= current_line[x];
+            above_line[line_comp][x] <= current_line[x];
+            if (line_comp == 0) base_above_line[x] <= above_line[0][x];
             continue;
           end
           if (write_count[x] != 1) begin
@@ -288,22 +320,32 @@ module tb_dlane_lane #(
                  "line %0d pixel %0d written %0d times", line, x, write_count[x]));
           end
           expected = fbref_dpi_recon_pixel(LANE * sw + x, line);
+`ifdef TB_COLOR
+          if (color_mode != 0) expected = fbref_dpi_recon_sample(line_comp, LANE * sw + x, line);
+`endif
           if (current_line[x] !== PX_W'(expected)) begin
             fail($sformatf("lane %0d", LANE), $sformatf(
-                 "frame %0d line %0d x %0d: got %0d, model %0d",
+                 "frame %0d line %0d component %0d x %0d: got %0d, model %0d",
                  frame,
                  line,
+                 line_comp,
                  x,
                  current_line[x],
                  expected
                  ));
           end
           pixels_checked[LANE]++;
-          above_line[x] <= current_line[x];
+          above_line[line_comp][x] <= current_line[x];
+          if (line_comp == 0) base_above_line[x] <= above_line[0][x];
         end
         lines_checked[LANE]++;
         line_decoded = 1'b1;
-        if (line < LINES_MAX && frame_index < FRAMES_MAX) line_done[frame_index][line][LANE] = 1'b1;
+        if (line < LINES_MAX && frame_index < FRAMES_MAX && line_comp == 0) begin
+          line_done[frame_index][line][LANE] = 1'b1;
+        end
+        if (line < COLOR_LINES_MAX && frame_index < FRAMES_MAX) begin
+          comp_line_done[frame_index][line][line_comp][LANE] = 1'b1;
+        end
         release_at.push_back(cycle + 1 + rand_range(0, slot_delay_max));
       end
 

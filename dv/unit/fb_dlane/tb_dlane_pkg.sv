@@ -12,9 +12,15 @@ package tb_dlane_pkg;
   int unsigned word_gap_percent = 0;
   int unsigned slot_delay_max = 0;
 
+  // mode of the frames of the running test: 0 grayscale, 1 and 2 color
+  int color_mode = 0;
+
   // results of the running test
   int frame_index = 0;
   bit line_done[FRAMES_MAX][LINES_MAX][LANES_MAX];
+  // component-lines decoded in color tests
+  localparam int COLOR_LINES_MAX = 64;
+  bit comp_line_done[FRAMES_MAX][COLOR_LINES_MAX][3][LANES_MAX];
   // lines whose packet was made malformed on purpose
   bit line_malformed[FRAMES_MAX][LINES_MAX][LANES_MAX];
   // counters kept per lane, so every lane writes only its own
@@ -27,6 +33,7 @@ package tb_dlane_pkg;
   function automatic void clear_results();
     foreach (line_done[f, l, s]) line_done[f][l][s] = 1'b0;
     foreach (line_malformed[f, l, s]) line_malformed[f][l][s] = 1'b0;
+    foreach (comp_line_done[f, l, c, s]) comp_line_done[f][l][c][s] = 1'b0;
     frame_index = 0;
     for (int l = 0; l < LANES_MAX; l++) begin
       lost_events[l] = 0;

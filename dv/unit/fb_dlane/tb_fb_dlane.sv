@@ -54,6 +54,8 @@ module tb_fb_dlane;
     OVERLAY_RAMP
   } pattern_t;
 
+  localparam int SOURCE_LINES = 64;
+  int source_value[SOURCE_LINES][3840];
   int width;
   int height;
   int bits;
@@ -130,6 +132,7 @@ module tb_fb_dlane;
           end
         endcase
         fbref_dpi_set_pixel(x, y, value);
+        if (y < SOURCE_LINES) source_value[y][x] = value;
       end
     end
   endtask
@@ -332,6 +335,147 @@ module tb_fb_dlane;
   int tests_run = 0;
   int verbose;
 
+`ifdef TB_COLOR
+  // a color frame: component 0 is one class, components 1 and 2 follow it with an offset, the
+  // clamp cases of the transform (component 0 at 0 under MAXVAL and the reverse) and noise
+  task automatic color_test(input string name, input pattern_t pattern, input int mode,
+                            input int sw, input int h, input int b, input int near,
+                            input int restart_lines, input int near_per_line);
+    color_loss_test(name, pattern, mode, sw, h, b, near, restart_lines, near_per_line, -1, 0, 0);
+  endtask
+
+  // drop_line >= 0 drops the packets of lane 0 with that line and a component in drop_comps (a mask),
+  // then compares the component-lines decoded and the lost count with the model decoder
+  task automatic color_loss_test(input string name, input pattern_t pattern, input int mode,
+                                 input int sw, input int h, input int b, input int near,
+                                 input int restart_lines, input int near_per_line,
+                                 input int drop_line, input int drop_comps, input int drop_every);
+    int packets;
+    int status;
+    int decoded;
+    int lost;
+    if (b > MAX_BITS) begin
+      note(name, $sformatf("skipped: B %0d above MAX_BITS %0d", b, MAX_BITS));
+      return;
+    end
+    width  = sw * LANES;
+    height = h;
+    bits   = b;
+    maxval = (1 << b) - 1;
+    start_test();
+    color_mode = mode;
+    status = fbref_dpi_config(width, height, bits, LANES, 0, 0, 0, restart_lines, near, 0,
+                              tests_run);
+    if (status != 0) begin
+      fail(name, $sformatf("model refused W %0d H %0d B %0d", width, height, bits));
+      return;
+    end
+    // component 0 is drawn as a grayscale frame first, which the mode setter clears
+    fill_frame(pattern, 40 + tests_run);
+    if (fbref_dpi_config_mode(mode) != 0) begin
+      fail(name, $sformatf("model refused mode %0d", mode));
+      return;
+    end
+    fill_color_from(pattern, 40 + tests_run);
+    if (near_per_line != 0) begin
+      for (int y = 0; y < height; y++) begin
+        for (int s = 0; s < LANES; s++) fbref_dpi_set_near(y, s, int'($urandom % (near + 1)));
+      end
+    end
+    packets = fbref_dpi_encode_frame();
+    if (packets != 3 * height * LANES) begin
+      fail(name, $sformatf("model made %0d packets", packets));
+      return;
+    end
+    for (int p = 0; p < packets; p++) begin
+      int beats;
+      int stripe;
+      int line;
+      int comp;
+      bit drop;
+      logic [127:0] beat;
+      beats  = fbref_dpi_packet_beats(p);
+      stripe = (fbref_dpi_beat_word(p, 0, 1) >> 20) & 7;
+      line   = (fbref_dpi_beat_word(p, 0, 1) >> 8) & 12'hfff;
+      comp   = (fbref_dpi_beat_word(p, 0, 1) >> 26) & 3;
+      drop   = (stripe == 0) && ((drop_comps >> comp) & 1) &&
+          ((line == drop_line) || ((drop_every != 0) && (line % drop_every == drop_line)));
+      for (int b = 0; b < beats; b++) begin
+        for (int w = 0; w < 4; w++) beat[w*32+:32] = fbref_dpi_beat_word(p, b, w);
+        if (!drop) begin
+          lane_beats[stripe].push_back({(b == beats - 1), beat});
+          fbref_dpi_rx_beat(beat[31:0], beat[63:32], beat[95:64], beat[127:96], b == beats - 1);
+        end
+      end
+    end
+    wait_idle();
+    frame_index++;
+    decoded = fbref_dpi_rx_decode_color(LANES, MAX_BITS, 1, "");
+    if (decoded != 1) fail(name, $sformatf("model decoded %0d frames", decoded));
+    lost = 0;
+    for (int y = 0; y < height && y < COLOR_LINES_MAX; y++) begin
+      for (int c = 0; c < 3; c++) begin
+        for (int s = 0; s < LANES; s++) begin
+          int model_status;
+          model_status = fbref_dpi_dec_comp_line_status(0, y, c, s);
+          if ((model_status == 0) != comp_line_done[0][y][c][s]) begin
+            lost++;
+            if (lost < 10) begin
+              fail(name, $sformatf("line %0d component %0d stripe %0d: model status %0d, lane %0d",
+                                   y, c, s, model_status, comp_line_done[0][y][c][s]));
+            end
+          end
+        end
+      end
+    end
+    if (drop_line < 0 && total(1) != 3 * height * LANES) begin
+      fail(name, $sformatf("%0d component-lines checked of %0d", total(1), 3 * height * LANES));
+    end
+    if (total(0) != fbref_dpi_counter(5)) begin
+      fail(name, $sformatf("lost events %0d, model %0d", total(0), fbref_dpi_counter(5)));
+    end
+    note(name, $sformatf(
+         "mode %0d W %0d H %0d B %0d NEAR %0d: %0d component-lines, %0d samples, %0.3f cycles a sample",
+         mode, width, height, bits, near, total(1), total(2),
+         (total(4) == 0) ? 0.0 : real'(total(3)) / real'(total(4))));
+    color_mode = 0;
+    tests_run++;
+  endtask
+
+  task automatic fill_color_from(input pattern_t pattern, input int seed);
+    void'($urandom(seed));
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        int g;
+        int v1;
+        int v2;
+        g = source_value[y][x];
+        case ((pattern == RAMP_SLOW) ? 0 : (x / 24 + y / 3 + seed) % 4)
+          0: begin
+            v1 = clip(g + maxval / 5);
+            v2 = clip(g - maxval / 7 + ((x * 3) % 11));
+          end
+          1: begin
+            v1 = (g < maxval / 2) ? maxval : 0;
+            v2 = (g < maxval / 2) ? maxval - (x % 3) : (y % 2);
+          end
+          2: begin
+            v1 = clip(maxval / 2 + int'($urandom % 33) - 16);
+            v2 = g;
+          end
+          default: begin
+            v1 = clip(g + ((x + y) % 5) - 2);
+            v2 = maxval - g;
+          end
+        endcase
+        fbref_dpi_set_sample(0, x, y, g);
+        fbref_dpi_set_sample(1, x, y, v1);
+        fbref_dpi_set_sample(2, x, y, v2);
+      end
+    end
+  endtask
+`endif
+
   task automatic start_test();
     clear_results();
     fbref_dpi_rx_clear();
@@ -532,6 +676,34 @@ module tb_fb_dlane;
       coding_test("perf_ramp_slow_b10", RAMP_SLOW, 480, 8, 10, 0, 0, 16, 0);
       coding_test("perf_overlay_ramp_b12", OVERLAY_RAMP, 480, 8, 12, 0, 0, 16, 0);
     end
+
+`ifdef TB_COLOR
+    // color frames of both modes against the model, transform clamps and edges included
+    if (only == "" || only == "color") begin
+      color_test("color1_overlay_b8", OVERLAY, 1, 64, 8, 8, 0, 16, 0);
+      color_test("color2_overlay_b8", OVERLAY, 2, 64, 8, 8, 0, 16, 0);
+      color_test("color2_phantom_b12", PHANTOM, 2, 64, 10, 12, 0, 4, 0);
+      color_test("color2_flat_b16", FLAT, 2, 32, 8, 16, 0, 16, 0);
+      color_test("color2_run_edge_b8", RUN_EDGE, 2, 64, 9, 8, 0, 3, 0);
+      color_test("color2_noise_b8_near3", NOISE_FULL, 2, 64, 8, 8, 3, 16, 0);
+      color_test("color2_phantom_b16_near_per_line", PHANTOM, 2, 64, 12, 16, 7, 0, 1);
+      color_test("color2_checker_b8", CHECKER, 2, 64, 8, 8, 0, 2, 0);
+      color_test("color2_escape_b16", ESCAPE, 2, 64, 8, 16, 0, 16, 0);
+    end
+    if (only == "" || only == "color_full") begin
+      color_test("color2_full_overlay_b8", OVERLAY, 2, 480, 8, 8, 0, 16, 0);
+      color_test("color2_full_run_edge_b12", RUN_EDGE, 2, 480, 9, 12, 0, 3, 0);
+      color_test("color2_full_flat_b8", FLAT, 2, 480, 8, 8, 0, 2, 0);
+      color_test("color2_full_ramp_offset_b8", RAMP_SLOW, 2, 480, 8, 8, 0, 2, 0);
+    end
+    if (only == "" || only == "color_loss") begin
+      // a component-1 packet, the last component-line of a band, component 0 of a band's last line
+      color_loss_test("color2_loss_c1", OVERLAY, 2, 64, 12, 8, 0, 4, 0, 5, 3'b010, 0);
+      color_loss_test("color2_loss_c2_band_end", PHANTOM, 2, 64, 12, 8, 0, 4, 0, 3, 3'b100, 0);
+      color_loss_test("color2_loss_c0_band_end", OVERLAY, 2, 64, 12, 8, 0, 4, 0, 7, 3'b001, 0);
+      color_loss_test("color1_loss_every", OVERLAY, 1, 64, 16, 8, 0, 4, 0, 2, 3'b110, 5);
+    end
+`endif
 
     report_result($sformatf("%0d tests", tests_run));
     if (error_count != 0) $error("fb_dlane: %0d errors", error_count);
