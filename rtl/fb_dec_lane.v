@@ -94,12 +94,21 @@ module fb_dec_lane #(
   wire owe_busy;
   wire tail_leave;
   wire cancel_last;
-  wire [DEC_SLOT_W-1:0] above_slot;
-  wire [DEC_SLOTS-1:0] pin_mask;
+  // the line buffer names slots by component and index in a color build; grayscale uses component
+  // 0's group
+  localparam integer LB_SLOT_W = DEC_SLOT_W + ((COLOR != 0) ? COMP_W : 0);
+  localparam integer LB_SLOTS = 1 << LB_SLOT_W;
+
+  wire [COMP_W-1:0] lb_line_comp;
+  wire lb_line_xform;
+  wire [WORD_W-1:0] lb_word_cur0;
+  wire [WORD_W-1:0] lb_word_above0;
+  wire [COMPONENTS*LB_SLOT_W-1:0] above_slots;
+  wire [LB_SLOTS-1:0] pin_mask;
   wire cw_valid;
   wire [DLINE_W-1:0] cw_desc;
   wire [HEIGHT_W-1:0] cw_height;
-  wire [DEC_SLOT_W-1:0] cw_slot;
+  wire [LB_SLOT_W-1:0] cw_slot;
   wire cw_zero;
   wire cw_take;
 
@@ -120,11 +129,13 @@ module fb_dec_lane #(
       .lb_line_valid_i(lb_line_valid),
       .lb_line_start_o(lb_line_start),
       .lb_line_words_o(lb_line_words),
+      .lb_line_comp_o(lb_line_comp),
+      .lb_line_xform_o(lb_line_xform),
       .lb_word_valid_i(lb_word_valid),
       .lb_word_ready_o(lb_word_ready),
       .lb_word_above_i(lb_word_above),
-      .lb_word_base_above_i({WORD_W{1'b0}}),
-      .lb_word_base_i({WORD_W{1'b0}}),
+      .lb_word_base_above_i(lb_word_above0),
+      .lb_word_base_i(lb_word_cur0),
       .lb_word_last_i(lb_word_last),
       .lb_wr_en_o(lb_wr_en),
       .lb_wr_word_o(lb_wr_word),
@@ -154,13 +165,9 @@ module fb_dec_lane #(
       .dlane_busy_o(dlane_busy)
   );
 
-  // the line buffer keeps one row above, the copy of every component
-  wire [COMPONENTS*DEC_SLOT_W-1:0] above_slots;
-
-  assign above_slots = {COMPONENTS{above_slot}};
-
   fb_dlane_owe #(
-      .COLOR(COLOR)
+      .COLOR (COLOR),
+      .SLOT_W(LB_SLOT_W)
   ) u_owe (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -192,7 +199,8 @@ module fb_dec_lane #(
   fb_linebuf #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .DECODER(1)
+      .DECODER(1),
+      .COLOR(COLOR)
   ) u_linebuf (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -200,12 +208,17 @@ module fb_dec_lane #(
       .lb_line_frame_o(),
       .lb_line_num_o(),
       .lb_line_last_o(),
+      .lb_line_comp_o(),
       .lb_line_start_i(lb_line_start),
       .lb_line_words_i(lb_line_words),
+      .lb_line_comp_i(lb_line_comp),
+      .lb_line_xform_i(lb_line_xform),
       .lb_word_valid_o(lb_word_valid),
       .lb_word_ready_i(lb_word_ready),
       .lb_word_src_o(),
       .lb_word_above_o(lb_word_above),
+      .lb_word_cur0_o(lb_word_cur0),
+      .lb_word_above0_o(lb_word_above0),
       .lb_word_last_o(lb_word_last),
       .lb_wr_en_i(lb_wr_en),
       .lb_wr_word_i(lb_wr_word),
@@ -215,7 +228,7 @@ module fb_dec_lane #(
       .lb_line_abort_i(lb_line_abort),
       .lb_done_desc_i(lb_done_desc),
       .lb_done_height_i(rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W]),
-      .lb_above_slot_o(above_slot),
+      .lb_above_slot_o(above_slots),
       .pin_mask_i(pin_mask),
       .cw_valid_i(cw_valid),
       .cw_desc_i(cw_desc),
@@ -230,6 +243,7 @@ module fb_dec_lane #(
       .rdma_alloc_frame_i({FRAME_W{1'b0}}),
       .rdma_alloc_line_i({LINE_W{1'b0}}),
       .rdma_alloc_last_i(1'b0),
+      .rdma_alloc_comp_i(2'b00),
       .rdma_alloc_offset_i(5'd0),
       .rdma_alloc_container_i({CONTAINER_W{1'b0}}),
       .rdma_alloc_bits_i({BITS_W{1'b0}}),

@@ -18,6 +18,8 @@ module fb_dlane #(
     lb_line_valid_i,
     lb_line_start_o,
     lb_line_words_o,
+    lb_line_comp_o,
+    lb_line_xform_o,
     lb_word_valid_i,
     lb_word_ready_o,
     lb_word_above_i,
@@ -86,6 +88,8 @@ module fb_dlane #(
   input wire lb_line_valid_i;
   output wire lb_line_start_o;
   output wire [WORD_ADDR_W:0] lb_line_words_o;
+  output wire [COMP_W-1:0] lb_line_comp_o;
+  output wire lb_line_xform_o;
   input wire lb_word_valid_i;
   output wire lb_word_ready_o;
   input wire [WORD_W-1:0] lb_word_above_i;
@@ -248,6 +252,8 @@ module fb_dlane #(
 
   assign lb_line_start_o = line_start;
   assign lb_line_words_o = words_q;
+  assign lb_line_comp_o = line_comp_q;
+  assign lb_line_xform_o = line_xform_q;
 
   // bit fetch
   wire fetch_ready;

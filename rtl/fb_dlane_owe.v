@@ -1,5 +1,7 @@
 module fb_dlane_owe #(
-    parameter integer COLOR = 1
+    parameter integer COLOR = 1,
+    // slots of the line buffer, named by component and index in a color build
+    parameter integer SLOT_W = 2
 ) (
     clk_i,
     rst_ni,
@@ -36,6 +38,7 @@ module fb_dlane_owe #(
   localparam integer DLINE_BASE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
   localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W + 1)) ? 1 : 0;
   localparam integer POS_W = OWE_COUNT_W;
+  localparam integer SLOTS = 1 << SLOT_W;
 
   input wire clk_i;
   input wire rst_ni;
@@ -57,19 +60,19 @@ module fb_dlane_owe #(
   output wire cancel_last_o;
 
   // copies held in the line buffer, one row above for each component
-  input wire [COMPONENTS*DEC_SLOT_W-1:0] above_slot_i;
-  output reg [DEC_SLOTS-1:0] pin_mask_o;
+  input wire [COMPONENTS*SLOT_W-1:0] above_slot_i;
+  output reg [SLOTS-1:0] pin_mask_o;
 
   // next concealed component-line for the write dma
   output wire cw_valid_o;
   output wire [DLINE_W-1:0] cw_desc_o;
   output wire [HEIGHT_W-1:0] cw_height_o;
-  output wire [DEC_SLOT_W-1:0] cw_slot_o;
+  output wire [SLOT_W-1:0] cw_slot_o;
   output wire cw_zero_o;
   input wire cw_take_i;
   output wire owe_busy_o;
 
-  localparam integer COPY_W = COMPONENTS * DEC_SLOT_W;
+  localparam integer COPY_W = COMPONENTS * SLOT_W;
 
   integer r;
   integer k;
@@ -220,11 +223,11 @@ module fb_dlane_owe #(
 
   // slots held as copies
   always @* begin
-    pin_mask_o = {DEC_SLOTS{1'b0}};
+    pin_mask_o = {SLOTS{1'b0}};
     for (r = 0; r < OWE_RUNS; r = r + 1) begin
       for (k = 0; k < COMPONENTS; k = k + 1) begin
         if (valid_q[r] && !zero_q[r][k]) begin
-          pin_mask_o[slot_q[r][k*DEC_SLOT_W+:DEC_SLOT_W]] = 1'b1;
+          pin_mask_o[slot_q[r][k*SLOT_W+:SLOT_W]] = 1'b1;
         end
       end
     end
@@ -270,8 +273,8 @@ module fb_dlane_owe #(
   assign owe_room_o  = !valid_q[1];
   assign cw_valid_o  = valid_q[0];
   assign cw_height_o = height_q;
-  assign cw_slot_o = (comp_q[0] == 2'd2) ? slot_q[0][2*DEC_SLOT_W+:DEC_SLOT_W] :
-      ((comp_q[0] == 2'd1) ? slot_q[0][DEC_SLOT_W+:DEC_SLOT_W] : slot_q[0][0+:DEC_SLOT_W]);
+  assign cw_slot_o = (comp_q[0] == 2'd2) ? slot_q[0][2*SLOT_W+:SLOT_W] :
+      ((comp_q[0] == 2'd1) ? slot_q[0][SLOT_W+:SLOT_W] : slot_q[0][0+:SLOT_W]);
   assign cw_zero_o = (comp_q[0] == 2'd2) ? zero_q[0][2] : ((comp_q[0] == 2'd1) ? zero_q[0][1] : zero_q[0][0]);
   assign owe_busy_o  = |valid_q;
 
