@@ -210,6 +210,7 @@ module fb_dlane #(
   wire [COMP_W-1:0] line_comp_q;
   wire line_color_q;
   wire line_xform_q;
+  wire line_xform_frame_q;
   wire [PX_W-1:0] line_c0_q;
 
   fb_dlane_line #(
@@ -243,6 +244,7 @@ module fb_dlane #(
       .comp_o(line_comp_q),
       .color_o(line_color_q),
       .xform_o(line_xform_q),
+      .xform_frame_o(line_xform_frame_q),
       .c0_o(line_c0_q)
   );
 
@@ -253,7 +255,8 @@ module fb_dlane #(
   assign lb_line_start_o = line_start;
   assign lb_line_words_o = words_q;
   assign lb_line_comp_o = line_comp_q;
-  assign lb_line_xform_o = line_xform_q;
+  // the line buffer keeps component 0's rows apart for every line of a transformed frame
+  assign lb_line_xform_o = line_xform_frame_q;
 
   // bit fetch
   wire fetch_ready;
@@ -457,14 +460,16 @@ module fb_dlane #(
   reg [RUN_INDEX_W-1:0] run_index_next;
 
   // each component keeps its own run index: the store's index follows the current component, is
-  // saved on every write and is loaded with the next component's at a color line start
+  // saved on every write and is loaded with the next component's at the start of a coded color
+  // line; a line that begins with a reset or is raw leaves the store alone, so that the store is
+  // written only by lines that decode
   reg [RUN_INDEX_W-1:0] comp_index_q[0:COMPONENTS-1];
   wire index_load;
   wire index_write;
   wire [RUN_INDEX_W-1:0] index_value;
   integer c;
 
-  assign index_load = (COLOR != 0) && line_start && line_color_q;
+  assign index_load = (COLOR != 0) && line_start && line_color_q && !line_raw_q && !line_reset_q;
   assign index_write = run_index_write || index_load;
   assign index_value = !index_load ? run_index_next :
       (line_comp_q == 2'd2) ? comp_index_q[2] : ((line_comp_q == 2'd1) ? comp_index_q[1] : comp_index_q[0]);

@@ -29,6 +29,7 @@ module fb_dlane_line #(
     comp_o,
     color_o,
     xform_o,
+    xform_frame_o,
     c0_o
 );
 
@@ -71,6 +72,7 @@ module fb_dlane_line #(
   output reg [COMP_W-1:0] comp_o;
   output reg color_o;
   output reg xform_o;
+  output reg xform_frame_o;
   output reg [PX_W-1:0] c0_o;
 
   // packet fields of the line
@@ -151,6 +153,7 @@ module fb_dlane_line #(
       comp_o <= desc_comp;
       color_o <= desc_mode != MODE_GRAY;
       xform_o <= (desc_mode == MODE_XFORM) && (desc_comp != {COMP_W{1'b0}});
+      xform_frame_o <= desc_mode == MODE_XFORM;
       // component 0's band constant of the same line, for components 1 and 2
       if (desc_comp == {COMP_W{1'b0}}) begin
         c0_o <= desc_i[PD_P0_LSB+:PX_W];
