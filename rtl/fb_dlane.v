@@ -451,14 +451,16 @@ module fb_dlane #(
   reg [RUN_INDEX_W-1:0] run_index_next;
 
   // each component keeps its own run index: the store's index follows the current component, is
-  // saved on every write and is loaded with the next component's at a color line start
+  // saved on every write and is loaded with the next component's at the start of a coded color
+  // line; a line that begins with a reset or is raw leaves the store alone, so that the store is
+  // written only by lines that decode
   reg [RUN_INDEX_W-1:0] comp_index_q[0:COMPONENTS-1];
   wire index_load;
   wire index_write;
   wire [RUN_INDEX_W-1:0] index_value;
   integer c;
 
-  assign index_load = (COLOR != 0) && line_start && line_color_q;
+  assign index_load = (COLOR != 0) && line_start && line_color_q && !line_raw_q && !line_reset_q;
   assign index_write = run_index_write || index_load;
   assign index_value = !index_load ? run_index_next :
       (line_comp_q == 2'd2) ? comp_index_q[2] : ((line_comp_q == 2'd1) ? comp_index_q[1] : comp_index_q[0]);
