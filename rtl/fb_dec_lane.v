@@ -1,7 +1,8 @@
 module fb_dec_lane #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer LANE = 0
+    parameter integer LANE = 0,
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -79,8 +80,11 @@ module fb_dec_lane #(
   wire dlane_busy;
   wire owe;
   wire owe_extend;
-  wire owe_zero;
+  wire [COMPONENTS-1:0] owe_zero;
   wire [LINE_W-1:0] owe_first;
+  wire [COMP_W-1:0] owe_first_comp;
+  wire [OWE_COUNT_W-1:0] owe_first_pos;
+  wire [MODE_W-1:0] owe_mode;
   wire [OWE_COUNT_W-1:0] owe_count;
   wire [FRAME_W-1:0] owe_frame;
   wire [WIDTH_W-1:0] owe_width;
@@ -90,26 +94,29 @@ module fb_dec_lane #(
   wire owe_busy;
   wire tail_leave;
   wire cancel_last;
-  wire [DEC_SLOT_W-1:0] above_slot;
-  wire [DEC_SLOTS-1:0] pin_mask;
+  // the line buffer names slots by component and index in a color build; grayscale uses component
+  // 0's group
+  localparam integer LB_SLOT_W = DEC_SLOT_W + ((COLOR != 0) ? COMP_W : 0);
+  localparam integer LB_SLOTS = 1 << LB_SLOT_W;
+
+  wire [COMP_W-1:0] lb_line_comp;
+  wire lb_line_xform;
+  wire [WORD_W-1:0] lb_word_cur0;
+  wire [WORD_W-1:0] lb_word_above0;
+  wire [COMPONENTS*LB_SLOT_W-1:0] above_slots;
+  wire [LB_SLOTS-1:0] pin_mask;
   wire cw_valid;
   wire [DLINE_W-1:0] cw_desc;
   wire [HEIGHT_W-1:0] cw_height;
-  wire [DEC_SLOT_W-1:0] cw_slot;
-  // the line buffer names slots by component; grayscale uses component 0's group
-  localparam integer LB_SLOT_W = DEC_SLOT_W + COMP_W;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [COMPONENTS*LB_SLOT_W-1:0] lb_above_slots;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign above_slot = lb_above_slots[DEC_SLOT_W-1:0];
+  wire [LB_SLOT_W-1:0] cw_slot;
   wire cw_zero;
   wire cw_take;
 
   fb_dlane #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .LANE(LANE)
+      .LANE(LANE),
+      .COLOR(COLOR)
   ) u_dlane (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -122,9 +129,13 @@ module fb_dec_lane #(
       .lb_line_valid_i(lb_line_valid),
       .lb_line_start_o(lb_line_start),
       .lb_line_words_o(lb_line_words),
+      .lb_line_comp_o(lb_line_comp),
+      .lb_line_xform_o(lb_line_xform),
       .lb_word_valid_i(lb_word_valid),
       .lb_word_ready_o(lb_word_ready),
       .lb_word_above_i(lb_word_above),
+      .lb_word_base_above_i(lb_word_above0),
+      .lb_word_base_i(lb_word_cur0),
       .lb_word_last_i(lb_word_last),
       .lb_wr_en_o(lb_wr_en),
       .lb_wr_word_o(lb_wr_word),
@@ -139,10 +150,13 @@ module fb_dec_lane #(
       .owe_extend_o(owe_extend),
       .owe_zero_o(owe_zero),
       .owe_first_o(owe_first),
+      .owe_first_comp_o(owe_first_comp),
+      .owe_first_pos_o(owe_first_pos),
       .owe_count_o(owe_count),
       .owe_frame_o(owe_frame),
       .owe_width_o(owe_width),
       .owe_height_o(owe_height),
+      .owe_mode_o(owe_mode),
       .owe_cancel_o(owe_cancel),
       .owe_room_i(owe_room),
       .leave_o(tail_leave),
@@ -151,21 +165,27 @@ module fb_dec_lane #(
       .dlane_busy_o(dlane_busy)
   );
 
-  fb_dlane_owe u_owe (
+  fb_dlane_owe #(
+      .COLOR (COLOR),
+      .SLOT_W(LB_SLOT_W)
+  ) u_owe (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .owe_i(owe),
       .owe_extend_i(owe_extend),
       .owe_zero_i(owe_zero),
       .owe_first_i(owe_first),
+      .owe_first_comp_i(owe_first_comp),
+      .owe_first_pos_i(owe_first_pos),
       .owe_count_i(owe_count),
       .owe_frame_i(owe_frame),
       .owe_width_i(owe_width),
       .owe_height_i(owe_height),
+      .owe_mode_i(owe_mode),
       .owe_cancel_i(owe_cancel),
       .owe_room_o(owe_room),
       .cancel_last_o(cancel_last),
-      .above_slot_i(above_slot),
+      .above_slot_i(above_slots),
       .pin_mask_o(pin_mask),
       .cw_valid_o(cw_valid),
       .cw_desc_o(cw_desc),
@@ -179,7 +199,8 @@ module fb_dec_lane #(
   fb_linebuf #(
       .LANES(LANES),
       .MAX_BITS(MAX_BITS),
-      .DECODER(1)
+      .DECODER(1),
+      .COLOR(COLOR)
   ) u_linebuf (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -190,14 +211,14 @@ module fb_dec_lane #(
       .lb_line_comp_o(),
       .lb_line_start_i(lb_line_start),
       .lb_line_words_i(lb_line_words),
-      .lb_line_comp_i(2'b00),
-      .lb_line_xform_i(1'b0),
+      .lb_line_comp_i(lb_line_comp),
+      .lb_line_xform_i(lb_line_xform),
       .lb_word_valid_o(lb_word_valid),
       .lb_word_ready_i(lb_word_ready),
       .lb_word_src_o(),
       .lb_word_above_o(lb_word_above),
-      .lb_word_cur0_o(),
-      .lb_word_above0_o(),
+      .lb_word_cur0_o(lb_word_cur0),
+      .lb_word_above0_o(lb_word_above0),
       .lb_word_last_o(lb_word_last),
       .lb_wr_en_i(lb_wr_en),
       .lb_wr_word_i(lb_wr_word),
@@ -207,12 +228,12 @@ module fb_dec_lane #(
       .lb_line_abort_i(lb_line_abort),
       .lb_done_desc_i(lb_done_desc),
       .lb_done_height_i(rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W]),
-      .lb_above_slot_o(lb_above_slots),
-      .pin_mask_i({{((1 << LB_SLOT_W) - DEC_SLOTS) {1'b0}}, pin_mask}),
+      .lb_above_slot_o(above_slots),
+      .pin_mask_i(pin_mask),
       .cw_valid_i(cw_valid),
       .cw_desc_i(cw_desc),
       .cw_height_i(cw_height),
-      .cw_slot_i({{COMP_W{1'b0}}, cw_slot}),
+      .cw_slot_i(cw_slot),
       .cw_zero_i(cw_zero),
       .cw_take_o(cw_take),
       .lb_src_free_o(),

@@ -3,8 +3,9 @@ module fb_dlane #(
     parameter integer MAX_BITS = 16,
     // the stripe index names the instance; every lane has the same logic
     // verilator lint_off UNUSEDPARAM
-    parameter integer LANE = 0
+    parameter integer LANE = 0,
     // verilator lint_on UNUSEDPARAM
+    parameter integer COLOR = 1
 ) (
     clk_i,
     rst_ni,
@@ -17,9 +18,13 @@ module fb_dlane #(
     lb_line_valid_i,
     lb_line_start_o,
     lb_line_words_o,
+    lb_line_comp_o,
+    lb_line_xform_o,
     lb_word_valid_i,
     lb_word_ready_o,
     lb_word_above_i,
+    lb_word_base_above_i,
+    lb_word_base_i,
     lb_word_last_i,
     lb_wr_en_o,
     lb_wr_word_o,
@@ -34,10 +39,13 @@ module fb_dlane #(
     owe_extend_o,
     owe_zero_o,
     owe_first_o,
+    owe_first_comp_o,
+    owe_first_pos_o,
     owe_count_o,
     owe_frame_o,
     owe_width_o,
     owe_height_o,
+    owe_mode_o,
     owe_cancel_o,
     owe_room_i,
     leave_o,
@@ -51,8 +59,12 @@ module fb_dlane #(
   `include "fb_pkt.vh"
   `include "fb_dec.vh"
 
-  localparam integer DLINE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
-  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2;
+  localparam integer DLINE_W = `FB_DLINE_W;
+  localparam integer XF = (COLOR != 0) ? 1 : 0;
+  localparam integer CMP_W = ((MAX_BITS > THRESH_W) ? MAX_BITS : THRESH_W) + 2 + XF;
+  localparam integer NB_W = MAX_BITS + XF;
+  localparam integer EFF_W = MAX_BITS + 1 + XF;
+  localparam integer WIDE_W = MAX_BITS + 2 + 2 * XF;
   localparam integer ZEROS_W = 7;
   localparam integer TAIL_W = 16;
   localparam integer SCALED_W = MAX_BITS + 2;
@@ -76,9 +88,14 @@ module fb_dlane #(
   input wire lb_line_valid_i;
   output wire lb_line_start_o;
   output wire [WORD_ADDR_W:0] lb_line_words_o;
+  output wire [COMP_W-1:0] lb_line_comp_o;
+  output wire lb_line_xform_o;
   input wire lb_word_valid_i;
   output wire lb_word_ready_o;
   input wire [WORD_W-1:0] lb_word_above_i;
+  // component 0's row above and current row, read under the transform
+  input wire [WORD_W-1:0] lb_word_base_above_i;
+  input wire [WORD_W-1:0] lb_word_base_i;
   input wire lb_word_last_i;
   output wire lb_wr_en_o;
   output wire [WORD_ADDR_W-1:0] lb_wr_word_o;
@@ -93,12 +110,15 @@ module fb_dlane #(
   input wire rx_quiet_i;
   output wire owe_o;
   output wire owe_extend_o;
-  output wire owe_zero_o;
+  output wire [COMPONENTS-1:0] owe_zero_o;
   output wire [LINE_W-1:0] owe_first_o;
+  output wire [COMP_W-1:0] owe_first_comp_o;
+  output wire [OWE_COUNT_W-1:0] owe_first_pos_o;
   output wire [OWE_COUNT_W-1:0] owe_count_o;
   output wire [FRAME_W-1:0] owe_frame_o;
   output wire [WIDTH_W-1:0] owe_width_o;
   output wire [HEIGHT_W-1:0] owe_height_o;
+  output wire [MODE_W-1:0] owe_mode_o;
   output wire owe_cancel_o;
   input wire owe_room_i;
   output wire leave_o;
@@ -127,7 +147,8 @@ module fb_dlane #(
 
   fb_dlane_seq #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -149,10 +170,13 @@ module fb_dlane #(
       .owe_extend_o(owe_extend_o),
       .owe_zero_o(owe_zero_o),
       .owe_first_o(owe_first_o),
+      .owe_first_comp_o(owe_first_comp_o),
+      .owe_first_pos_o(owe_first_pos_o),
       .owe_count_o(owe_count_o),
       .owe_frame_o(owe_frame_o),
       .owe_width_o(owe_width_o),
       .owe_height_o(owe_height_o),
+      .owe_mode_o(owe_mode_o),
       .owe_cancel_o(owe_cancel_o),
       .owe_room_i(owe_room_i),
       .leave_o(leave_o),
@@ -183,9 +207,16 @@ module fb_dlane #(
   wire [WORD_ADDR_W:0] words_q;
   wire raw_pending;
 
+  wire [COMP_W-1:0] line_comp_q;
+  wire line_color_q;
+  wire line_xform_q;
+  wire line_xform_frame_q;
+  wire [PX_W-1:0] line_c0_q;
+
   fb_dlane_line #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_line (
       .clk_i(clk_i),
       .load_i(load),
@@ -209,7 +240,12 @@ module fb_dlane #(
       .escape_zeros_o(escape_zeros_q),
       .init_a_o(line_init_a_q),
       .sw_o(sw_q),
-      .words_o(words_q)
+      .words_o(words_q),
+      .comp_o(line_comp_q),
+      .color_o(line_color_q),
+      .xform_o(line_xform_q),
+      .xform_frame_o(line_xform_frame_q),
+      .c0_o(line_c0_q)
   );
 
   // line start
@@ -218,6 +254,9 @@ module fb_dlane #(
 
   assign lb_line_start_o = line_start;
   assign lb_line_words_o = words_q;
+  assign lb_line_comp_o = line_comp_q;
+  // the line buffer keeps component 0's rows apart for every line of a transformed frame
+  assign lb_line_xform_o = line_xform_frame_q;
 
   // bit fetch
   wire fetch_ready;
@@ -296,15 +335,26 @@ module fb_dlane #(
   wire [WORD_ADDR_W:0] base_q;
   wire slot_shift;
   wire words_taken;
-  wire [PX_W-1:0] n_rb;
-  wire [PX_W-1:0] n_rc;
-  wire [PX_W-1:0] n_rd;
+  wire [NB_W-1:0] n_rb;
+  wire [NB_W-1:0] n_rc;
+  wire [NB_W-1:0] n_rd;
+  wire [PX_W-1:0] n_gp;
+  wire [PX_W-1:0] n_g;
+  wire [PX_W-1:0] n_ra0;
+  wire [PX_W-1:0] ri_g_now;
+  wire [WORD_W-1:0] fill_base;
+  wire [NB_W-1:0] run_diff;
+  wire [EFF_W-1:0] d_rb_eff;
+  wire [WIDE_W-1:0] d_rb_own;
+  wire [WIDE_W-1:0] d_step;
+  wire [PX_W-1:0] d_gp;
+  wire [PX_W-1:0] d_g;
   wire n_words_ok;
   wire [3:0] n_q1;
   wire [3:0] n_q2;
   wire [8*CMP_W-1:0] n_threshold;
   wire n_fire;
-  wire [PX_W-1:0] ri_rb_now;
+  wire [NB_W-1:0] ri_rb_now;
   wire ri_word_ok;
   wire [TARGET_W-1:0] target_q;
 
@@ -314,13 +364,16 @@ module fb_dlane #(
 
   fb_dlane_above #(
       .LANES(LANES),
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_above (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(line_start),
       .band_i(line_band_q),
       .p0_i(p0_q),
+      .xform_i(line_xform_q),
+      .c0_i(line_c0_q),
       .words_i(words_q),
       .sw_i(sw_q),
       .drop_i(word_drop),
@@ -328,6 +381,8 @@ module fb_dlane #(
       .lb_word_valid_i(lb_word_valid_i),
       .lb_word_ready_o(lb_word_ready_o),
       .lb_word_above_i(lb_word_above_i),
+      .lb_word_base_above_i(lb_word_base_above_i),
+      .lb_word_base_i(lb_word_base_i),
       .low_x_i(low_x),
       .next_x_i(next_x_q),
       .target_x_i(target_q[X_W-1:0]),
@@ -337,13 +392,20 @@ module fb_dlane #(
       .n_rb_o(n_rb),
       .n_rc_o(n_rc),
       .n_rd_o(n_rd),
+      .n_gp_o(n_gp),
+      .n_g_o(n_g),
+      .n_ra0_o(n_ra0),
       .n_words_ok_o(n_words_ok),
       .ri_rb_o(ri_rb_now),
+      .ri_g_o(ri_g_now),
+      .fill_x_i(x_q),
+      .fill_base_o(fill_base),
       .ri_word_ok_o(ri_word_ok)
   );
 
   fb_dlane_nbr #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_nbr (
       .clk_i(clk_i),
       .rb_i(n_rb),
@@ -363,7 +425,7 @@ module fb_dlane #(
   wire r_move;
   wire [CTX_ROW_W-1:0] r_row;
   wire [CTX_ROW_W-1:0] d_row_q;
-  wire [PX_W-1:0] d_rb_q;
+  wire [NB_W-1:0] d_rb_q;
   wire loop_run;
   wire [PX_W-1:0] loop_rx;
   wire loop_error;
@@ -396,6 +458,35 @@ module fb_dlane #(
   wire [RUN_INDEX_W-1:0] run_index;
   reg run_index_write;
   reg [RUN_INDEX_W-1:0] run_index_next;
+
+  // each component keeps its own run index: the store's index follows the current component, is
+  // saved on every write and is loaded with the next component's at the start of a coded color
+  // line; a line that begins with a reset or is raw leaves the store alone, so that the store is
+  // written only by lines that decode
+  reg [RUN_INDEX_W-1:0] comp_index_q[0:COMPONENTS-1];
+  wire index_load;
+  wire index_write;
+  wire [RUN_INDEX_W-1:0] index_value;
+  integer c;
+
+  assign index_load = (COLOR != 0) && line_start && line_color_q && !line_raw_q && !line_reset_q;
+  assign index_write = run_index_write || index_load;
+  assign index_value = !index_load ? run_index_next :
+      (line_comp_q == 2'd2) ? comp_index_q[2] : ((line_comp_q == 2'd1) ? comp_index_q[1] : comp_index_q[0]);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (c = 0; c < COMPONENTS; c = c + 1) begin
+        comp_index_q[c] <= {RUN_INDEX_W{1'b0}};
+      end
+    end else if (ctx_clear) begin
+      for (c = 0; c < COMPONENTS; c = c + 1) begin
+        comp_index_q[c] <= {RUN_INDEX_W{1'b0}};
+      end
+    end else if (run_index_write) begin
+      comp_index_q[line_comp_q] <= run_index_next;
+    end
+  end
 
   fb_dlane_fwd #(
       .MAX_BITS(MAX_BITS)
@@ -437,12 +528,13 @@ module fb_dlane #(
       .run_index_o(run_index),
       .run_j_o(run_j_now),
       .run_j_after_o(run_j_after),
-      .run_index_wr_en_i(run_index_write),
-      .run_index_i(run_index_next)
+      .run_index_wr_en_i(index_write),
+      .run_index_i(index_value)
   );
 
   fb_dlane_loop #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_loop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -453,6 +545,8 @@ module fb_dlane #(
       .fetch_ready_i(fetch_ready),
       .n_rb_i(n_rb),
       .n_rc_i(n_rc),
+      .n_gp_i(n_gp),
+      .n_g_i(n_g),
       .n_threshold_i(n_threshold),
       .n_q1_i(n_q1),
       .n_q2_i(n_q2),
@@ -487,6 +581,11 @@ module fb_dlane #(
       .r_row_o(r_row),
       .d_row_o(d_row_q),
       .d_rb_o(d_rb_q),
+      .d_rb_eff_o(d_rb_eff),
+      .d_rb_own_o(d_rb_own),
+      .d_step_o(d_step),
+      .d_gp_o(d_gp),
+      .d_g_o(d_g),
       .run_o(loop_run),
       .rx_o(loop_rx),
       .next_pos_o(loop_next_pos),
@@ -526,6 +625,7 @@ module fb_dlane #(
       .sw_i(sw_q),
       .base_i(base_q),
       .shift_i(slot_shift),
+      .xform_i(line_xform_q),
       .code_i(window[BEAT_W-1-:32]),
       .ready_i(fetch_ready),
       .exhausted_i(exhausted),
@@ -558,7 +658,8 @@ module fb_dlane #(
   assign ri_write = ri_fire;
 
   fb_dlane_rint #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_rint (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -567,7 +668,13 @@ module fb_dlane #(
       .code_i(ri_code),
       .ra_i(ra_q),
       .d_rb_i(d_rb_q),
+      .d_rb_eff_i(d_rb_eff),
+      .d_rb_own_i(d_rb_own),
+      .d_step_i(d_step),
+      .d_gp_i(d_gp),
+      .d_g_i(d_g),
       .rb_now_i(ri_rb_now),
+      .g_now_i(ri_g_now),
       .word_ok_i(ri_word_ok),
       .x_i(x_q),
       .target_i(target_q),
@@ -588,6 +695,7 @@ module fb_dlane #(
       .window_i(window[BEAT_W-1-:64]),
       .zeros_i(zeros),
       .setup_o(ri_setup),
+      .run_diff_o(run_diff),
       .rx_o(ri_rx),
       .length_o(ri_length),
       .error_o(ri_error),
@@ -599,10 +707,15 @@ module fb_dlane #(
 
   // line state machine, Ra and the line buffer writes
   fb_dlane_ctl #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .COLOR(COLOR)
   ) u_ctl (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .xform_i(line_xform_q),
+      .maxval_i(maxval_q),
+      .run_diff_i(run_diff),
+      .fill_base_i(fill_base),
       .line_go_i(line_go),
       .line_valid_i(lb_line_valid_i),
       .raw_i(line_raw_q),
@@ -615,7 +728,7 @@ module fb_dlane #(
       .window_i(window),
       .words_taken_i(words_taken),
       .n_fire_i(n_fire),
-      .n_rb_i(n_rb),
+      .n_ra0_i(n_ra0),
       .d_fire_i(d_fire),
       .loop_run_i(loop_run),
       .loop_error_i(loop_error),
@@ -662,7 +775,9 @@ module fb_dlane #(
 
   // fields this lane has no use for
   wire unused_fields;
-  assign unused_fields = ^{lb_word_last_i, overrun, target_q[TARGET_W-1:X_W]};
+  assign unused_fields = ^{
+    lb_word_last_i, overrun, target_q[TARGET_W-1:X_W]
+  };
   assign dlane_busy_o = !line_idle || seq_busy;
 
 endmodule
