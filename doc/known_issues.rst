@@ -11,9 +11,25 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - Reason
    * - Three-component color
      - Specified in *Frogbit-LS interface specification*, section "Three-component color", and *Frogbit-LS
-       bitstream specification*, but not yet built in the RTL. Until the whole color path passes its
-       top-level tests, the encoder refuses FRAME_FMT.MODE 1 and 2 as an invalid configuration in every build,
-       and the decoder takes color packets as bad headers.
+       bitstream specification*, and built in every unit, but not yet enabled. Until the whole color path
+       passes its top-level tests, the encoder refuses FRAME_FMT.MODE 1 and 2 as an invalid configuration in
+       every build (``color_refused`` in ``fb_csr``). In a copy with that refusal removed, the encoder's color
+       packets were bit-exact against the model (``color_encode_m2_phantom_b12``), and the decoder tests
+       ``color_decode_m2_overlay_b8``, ``color_clamp_b8``, ``color_clamp_b16``, ``color_run_edge_c2``,
+       ``color_edges_l1``, ``color_raw_one_component`` and ``color_gray_mix`` passed. The color loopbacks
+       still fail in the context store check of the encoder lanes, which count more context resets than the
+       lines sent imply: the encoder lane writes the run index of the next component into the store just
+       before a reset. ``color_reset_mid`` fails because the receive parser is still busy after the reset and
+       the next frame loses lines 0 and 1 in every lane. The color targets of ``make test-perf`` were not
+       measured, and neither loop's timing was probed at 10.5 ns after the color change.
+   * - Color tests
+     - The 104 color tests that ``dv/known_failures.txt`` lists (``color_*``, ``random_color_*`` and
+       ``perf_color_*``) fail on this build because the encoder refuses the color modes (see the item
+       above). ``color0_refuses`` and ``color_mode3_refused`` pass.
+   * - Mutant table
+     - 29 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
+       row was drawn in its place, since the draw script adds rows only for units that have none. The eight
+       rows of the color lines are still to be drawn.
    * - Margin of the whole-block timing
      - ``make synth`` meets 80 MHz at the slow corner with 0.03 ns to spare on the release RTL (run H of
        *Frogbit-LS implementation*, section "Full design"), on the decoder loop. Synthesis spends time it does
