@@ -95,6 +95,16 @@ instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up t
 synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
 paths of runs E to H are listed under `Worst paths`_.
 
+Run I read the RTL of commit 0c7672c, the first with three-component color built in every unit (COLOR 1,
+the default), whose encoder still refuses the color modes at a frame start. It met the clock with 0.02 ns to
+spare on the estimate of the layout, with 3,550,120 cells, 477,914 registers and 98.18 mm\ :sup:`2` of cells
+and macros, of which 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) are SRAM
+macros, for the rows of three components in the line buffers of both lanes. It took 37 minutes of processor
+time, 35 minutes of wall time on a shared machine and 10.8 GB. The latest path is again the decoder loop, of
+lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the reconstructed pixel
+(``u_ctl.wr_pixel_q``). Neither loop was probed at 10.5 ns on this RTL, so its margin is not known, and the
+units were not laid out again.
+
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
 ``fb_pack``, ``fb_ctx`` and ``fb_dlane``) stay modules of their own. Nothing is moved across their borders,
