@@ -23,9 +23,13 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        the next frame loses lines 0 and 1 in every lane. The color targets of ``make test-perf`` were not
        measured, and neither loop's timing was probed at 10.5 ns after the color change.
    * - Color tests
-     - The 104 color tests that ``dv/known_failures.txt`` lists (``color_*``, ``random_color_*`` and
+     - The 95 color tests that ``dv/known_failures.txt`` lists (``color_*``, ``random_color_*`` and
        ``perf_color_*``) fail on this build because the encoder refuses the color modes (see the item
-       above). ``color0_refuses`` and ``color_mode3_refused`` pass.
+       above). The tests that feed the model's color packets to the decoder alone pass
+       (``color_decode_m2_overlay_b8`` and the eight ``perf_color_*_decode``), and so do ``color0_refuses``
+       and ``color_mode3_refused``. In a copy with the refusal removed, 25 of the 45 color tests of the quick
+       group passed. The others fail in the context store check described above, or in ``color_reset_mid``,
+       whose STATUS read after the reset shows the decoder busy.
    * - Mutant table
      - 29 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place, since the draw script adds rows only for units that have none. The eight
