@@ -1096,9 +1096,11 @@ equivalent by the script that ``dv/mutants/equivalent.txt`` names, or is waived 
 with its reason. At most two may be waived. The last line gives the two counts, ``N passed, N failed``.
 
 Row 21, a fault in the context walker's left neighbour above, left the table when the color transform
-rewrote its line. Row 5 names the new line number of its line, which moved, because its text is not unique
-in its file. The last whole run of ``make mutants`` was made before these two changes and reported both rows
-as gone. Mutant 5 was then run alone on its new line and was caught.
+rewrote its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color
+changes, because their text is not unique in its file. The last whole run of ``make mutants`` was made before
+these changes and reported those four rows as gone, and the other 26 rows and the probe as they are listed
+below. Mutants 5, 29 and 30 were then run alone on their new lines: 5 and 30 were caught, and 29 was proved
+equivalent again.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
