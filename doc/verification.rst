@@ -1097,10 +1097,10 @@ with its reason. At most two may be waived. The last line gives the two counts, 
 
 Row 21, a fault in the context walker's left neighbour above, left the table when the color transform
 rewrote its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color
-changes, because their text is not unique in its file. The last whole run of ``make mutants`` was made before
-these changes and reported those four rows as gone, and the other 26 rows and the probe as they are listed
-below. Mutants 5, 29 and 30 were then run alone on their new lines: 5 and 30 were caught, and 29 was proved
-equivalent again.
+changes, because their text is not unique in its file. The last whole run of ``make mutants``, within ``.ci/run``, was
+made after rows 5 and 21 were changed and before rows 29 and 30 were. It reported rows 29 and 30 as gone and
+passed the other 27 rows and the probe. Mutants 5, 29 and 30 were then run alone on their new lines: 5 and 30
+were caught, and 29 was proved equivalent again.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
