@@ -1099,8 +1099,8 @@ Row 21, a fault in the context walker's left neighbour above, left the table whe
 rewrote its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color
 changes, because their text is not unique in its file. The last whole run of ``make mutants``, within ``.ci/run``, was
 made after rows 5 and 21 were changed and before rows 29 and 30 were. It reported rows 29 and 30 as gone and
-passed the other 27 rows and the probe. Mutants 5, 29 and 30 were then run alone on their new lines: 5 and 30
-were caught, and 29 was proved equivalent again.
+passed the other 27 rows and the probe, mutant 5 caught on its new line among them. Mutants 29 and 30 were
+then run alone on their new lines: 30 was caught, and 29 was proved equivalent again.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
