@@ -29,7 +29,9 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        (``color_decode_m2_overlay_b8`` and the eight ``perf_color_*_decode``), and so do ``color0_refuses``
        and ``color_mode3_refused``. In a copy with the refusal removed, 25 of the 45 color tests of the quick
        group passed. The others fail in the context store check described above, or in ``color_reset_mid``,
-       whose STATUS read after the reset shows the decoder busy.
+       whose STATUS read after the reset shows the decoder busy. Three cover points and the seven
+       bins of the color covergroup are waived in ``dv/coverage/exclusions.txt`` until the color modes are
+       enabled.
    * - Mutant table
      - 29 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place, since the draw script adds rows only for units that have none. The eight
