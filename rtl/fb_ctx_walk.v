@@ -218,27 +218,14 @@ module fb_ctx_walk #(
 
   assign modulus = {shift_near_q, 1'b1};
 
-  function [MOD_W-1:0] mod_add;
-    input [MOD_W-1:0] left;
-    input [MOD_W-1:0] right;
-    input [MOD_W-1:0] base;
-    reg [  MOD_W:0] sum;
-    reg [MOD_W-1:0] wrapped;
-    begin
-      sum = {1'b0, left} + {1'b0, right};
-      wrapped = sum[MOD_W-1:0] - base;
-      mod_add = (sum >= {1'b0, base}) ? wrapped : sum[MOD_W-1:0];
-    end
-  endfunction
+  `include "fb_mod.vh"
 
   function [MOD_W-1:0] mod_sub;
     input [MOD_W-1:0] left;
     input [MOD_W-1:0] right;
     input [MOD_W-1:0] base;
-    reg [MOD_W-1:0] negated;
     begin
-      negated = (right == {MOD_W{1'b0}}) ? {MOD_W{1'b0}} : (base - right);
-      mod_sub = mod_add(left, negated, base);
+      mod_sub = mod_add(left, mod_neg(right, base), base);
     end
   endfunction
 

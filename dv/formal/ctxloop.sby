@@ -24,6 +24,7 @@ setundef -anyseq
 rtl/include/fb_bus.vh ../../rtl/include/fb_bus.vh
 rtl/include/fb_cfg.vh ../../rtl/include/fb_cfg.vh
 rtl/include/fb_defs.vh ../../rtl/include/fb_defs.vh
+rtl/include/fb_mod.vh ../../rtl/include/fb_mod.vh
 rtl/include/fb_pkt.vh ../../rtl/include/fb_pkt.vh
 rtl/include/fb_regs.vh ../../rtl/include/fb_regs.vh
 rtl/include/fb_sym.vh ../../rtl/include/fb_sym.vh
