@@ -405,10 +405,7 @@ module fb_csr #(
   wire mode_ok = (frame_mode_d == MODE_GRAY) ||
                  (BUILD_COLOR && ((frame_mode_d == MODE_COMP3) || (frame_mode_d == MODE_XFORM)));
 
-  // color not yet enabled
-  wire color_refused = (frame_mode_d != MODE_GRAY);
-
-  assign enc_cfg_ok_o = width_ok && height_ok && bits_ok && container_ok && mode_ok && !color_refused;
+  assign enc_cfg_ok_o = width_ok && height_ok && bits_ok && container_ok && mode_ok;
 
   // applied copies
   wire [ENC_CFG_W-1:0] enc_next;

@@ -159,8 +159,9 @@ module fb_ctxstore_probe #(
   bit written;
 
   // A write in the reset cycle still belongs to the old contents, so it is part of the state taken. A reset
-  // with no write since the last one finds the store already reset and is not recorded, because the two ends
-  // may reset once or twice between a raw line and a band start.
+  // that finds the store in its reset state is not recorded, because the two ends may reset once or twice
+  // between a raw line and a band start, and a color encoder writes the next component's RUNindex, zero after
+  // a reset, into the store between two such resets.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live.reset();
@@ -205,7 +206,7 @@ module fb_ctxstore_probe #(
         live.ri_nn[ri_wr_type_i] = ri_wr_nn_i;
       end
       if (run_index_wr_en_i) live.run_index = run_index_i;
-      if (wr_en_i || ri_wr_en_i || run_index_wr_en_i) written = 1'b1;
+      written = live.valid != '0 || live.ri_valid[0] || live.ri_valid[1] || live.run_index != '0;
       if (clear_i) begin
         if (wr_en_i || ri_wr_en_i || run_index_wr_en_i) writes_in_reset++;
         if (written) resets.push_back(live.copy());

@@ -38,7 +38,6 @@ module fb_stream_source #(
   int unsigned beat_index = 0;
   int unsigned packets_sent = 0;
   int unsigned packets_dropped = 0;
-  bit drop_partial = 1'b0;
   int unsigned beats_sent = 0;
   longint unsigned cycle = 0;
   longint unsigned packet_end_cycle[$];
@@ -183,15 +182,22 @@ module fb_stream_source #(
       tvalid_o <= 1'b0;
       tdata_o  <= '0;
       tlast_o  <= 1'b0;
-      // a reset of the link ends the packet in flight, so its other beats are never sent
-      if (beat_index != 0) drop_partial = 1'b1;
-    end else begin
-      while (drop_partial && data_queue.size() != 0) begin
-        bit last;
-        last = last_queue[0];
-        advance(last);
-        if (last) drop_partial = 1'b0;
+      // A reset of the link ends the packet in flight, so its other beats are never sent. They leave the
+      // queue at once: a looped-back packet cut by the reset never gets its last beat, and the beats that
+      // follow belong to the next packet.
+      while (beat_index != 0 && data_queue.size() != 0 && !last_queue[0]) advance(1'b0);
+      if (beat_index != 0 && data_queue.size() != 0) advance(1'b1);
+      else if (beat_index != 0) begin
+        packet_index++;
+        beat_index = 0;
       end
+      // so do the first beats of a looped-back packet whose transmitter the reset cut
+      while (data_queue.size() != 0 && !last_queue[$]) begin
+        void'(data_queue.pop_back());
+        void'(last_queue.pop_back());
+        push_beat_index = 0;
+      end
+    end else begin
       if (tvalid_o && tready_i) begin
         beats_sent++;
         if (tlast_o) begin
