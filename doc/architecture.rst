@@ -3,8 +3,9 @@ Frogbit-LS design
 
 Frogbit-LS is built as LANES independent encoder lanes and LANES independent decoder lanes between shared
 memory and stream units. Every unit runs on ``clk_i`` and on the synchronized reset. This document describes
-the units and the interfaces between them. What is seen at the block's ports is specified in *Frogbit-LS
-interface specification*, and the coding in *Frogbit-LS bitstream specification*.
+the units and the interfaces between them. A build with COLOR 1 codes frames of three components as well as
+grayscale frames, with the additions described in `Three-component color`_. What is seen at the block's ports
+is specified in *Frogbit-LS interface specification*, and the coding in *Frogbit-LS bitstream specification*.
 
 Hierarchy
 ---------
@@ -42,7 +43,9 @@ fb_csr holds the APB registers. At an encoder frame start fb_rdma pulses ``rdma_
 frame parity, and fb_csr copies the encoder fields into applied copy 0 or 1. The copies are flat buses laid
 out by ``fb_cfg.vh``, and every line carries its frame number, so each unit selects the copy of the line it
 is working on. The decoder copies work the same way, started by fb_rxparse. Effective gradient thresholds are
-computed into the copy when it is applied.
+computed into the copy when it is applied. The encoder copy also holds FRAME_FMT.MODE and the bases of source
+planes 1 and 2, and the decoder copy the bases of destination planes 1 and 2. The decoder takes the mode of
+each frame from its packets.
 
 Encoder lane
 ------------
@@ -144,9 +147,10 @@ beats are written last, once both paths have drained.
 Transmit mux
 ~~~~~~~~~~~~
 
-fb_txmux takes the packets of line n from lanes 0 to LANES-1 in turn, then those of line n+1, and passes
-each at one beat a cycle. Every lane codes every line, and each lane's next packet uses its other half, so a
-slow lane only delays the stream and the mux cannot deadlock.
+fb_txmux takes one packet from each lane in turn, from lane 0 to LANES-1, and passes each at one beat a
+cycle. For grayscale frames this sends line n of every lane, then line n+1. Every lane codes every line, and
+each lane's next packet uses its other half, so a slow lane only delays the stream and the mux cannot
+deadlock.
 
 Decoder lane
 ------------
@@ -238,6 +242,177 @@ Its packer takes 16 pixels a cycle, one 32-byte beat in the 16-bit container, so
 cycles at 4K60 and an outage of half a frame on every lane is written within the next frame. *Frogbit-LS
 interface specification*, section "Write-back order", gives the figures.
 
+Three-component color
+---------------------
+
+A build with COLOR 1 also codes frames of three components. The encoder takes the mode from FRAME_FMT.MODE at
+each frame start, and the decoder takes it from the header of each packet. A lane codes a color stripe-line as
+three component-lines in turn, component 0, then 1, then 2, and each unit handles a component-line as it
+handles a grayscale stripe-line, with the additions below. The coding of both color modes is defined in
+*Frogbit-LS bitstream specification*, section "Three-component color".
+
+Source fetch
+~~~~~~~~~~~~
+
+fb_rdma_seq serves one ``lines_ready_i`` credit as three component-lines. It starts component 0 of line y in
+every lane, then component 1, then component 2, and counts the line after component 2, so that only component 2
+of a frame's last line is marked last. fb_rdma_burst keeps a line address for each plane. The three are loaded
+from SRC_BASE_*, SRC_BASE1_* and SRC_BASE2_* at the frame start, and each is stepped by the stride after a
+component-line of its plane. The first beat addresses of the next component-line are formed from its plane's
+address while the current one is read, as in grayscale. Each allocation to a lane carries the component index
+(``rdma_alloc_comp``) beside the frame and line number. The two source slots of a lane hold component-lines, so
+the source storage keeps its grayscale size. Component 2 of a line is fetched once every lane has finished
+component 0 and freed its slot.
+
+Encoder line buffer
+~~~~~~~~~~~~~~~~~~~
+
+The encoder line buffer keeps two reconstructed rows of each component. Component 0 has one memory for each of
+its two rows, and components 1 and 2 have one memory of two rows each. Under the transform a line of component
+1 or 2 needs three words for each word it codes: the row above of that component, component 0's current row and
+component 0's row above. They lie in three different memories and are read in the same cycle. The two words of
+component 0 travel with the source and row-above words through the output queue, whose entries are four words
+wide in a build with COLOR 1. For component 0, for MODE 1 and for grayscale they are zero.
+
+Shared contexts and RUNindex
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three components share the lane's fb_ctxmem, the regular contexts and the two run-interruption contexts
+alike. fb_ctx_seq starts a component-line under the grayscale conditions. Components 1 and 2 take the NEAR and
+the band flag of component 0 of their stripe-line, and no request is made to fb_rate for them. A band's first
+line therefore clears the store before each of its three component-lines, and all three packets carry CTXRST.
+
+As for grayscale lines, the next component-line may start, claim its packet half and read from the line buffer
+while fb_pack still decides whether the previous one is raw. Only its line symbol and its first context read
+wait for the decision. A raw result clears the store, with the NEAR of the new component-line, before that
+read. No sample of the next component-line is therefore coded with contexts that the decoder has reset.
+
+Each component has its own RUNindex. The store holds that of the component being coded, and fb_ctx keeps the
+other two in registers. One cycle after a component-line of another component starts, the store's value is
+saved for its previous owner and the new component's value is written into the store, several cycles before the
+first pixel is issued. A clear of the store also clears the saved values.
+
+The transform in the encoder loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under the transform components 1 and 2 are coded on differences with g, the reconstruction of component 0. Ra
+stays a sample value inside the loop, and each term that the difference Ra' = Ra - g(x - 1) would add is folded
+into the operands ahead of it, so the loop compares and adds Ra as it does in grayscale.
+
+fb_ctx_walk forms the differences as a word enters the window. The row above becomes b' = above_k - above_0,
+one bit wider than a sample and signed, and its residue modulo 2 x NEAR + 1 is formed beside it. Component 0's
+current word and the differences of the source with it are kept in the window as well. On a band's first line
+the row above is the single value c(k) - c(0), formed as the component-line's first source sample less
+component 0's first reconstructed sample, which equals c(0). For the pixel issued, the walker then forms
+Rb' + g(x - 1), Rc' + g(x - 1), Rb' + g(x) and g(x) - g(x - 1) with their residues. At x = 0 the value taken
+for g(x - 1) is component 0's sample above (its constant on a band's first line). Ra is then the sample above
+of the component itself, and Ra' comes out equal to Rb', as the stripe-edge rule requires. These operands are
+two bits wider than a sample, and the gradient quantizers take differences one bit wider than in a grayscale
+build.
+
+fb_ctx_loop compares Ra with the shifted operands. An operand below zero or above the sample range decides its
+compare from its top bits, which are known before Ra. The prediction is formed directly in sample values as
+P' + g(x), the bias is added, and the result is clamped once, to 0 and MAXVAL. Under the transform the sum
+before the clamp can lie anywhere from -MAXVAL to 2 x MAXVAL, so the clamp is decided from the high bits of the
+prediction and the low sum together. From there the error, its quantization, the reconstruction and the context
+update are those of a grayscale pixel.
+
+Runs under the transform
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run value is Ra' of the run's first sample, and each run sample is clamp(RUNval' + g(x), 0, MAXVAL), which
+differs from pixel to pixel. fb_run takes component 0's words and the source differences from the walker. A
+pixel continues the run when its source lies within NEAR of its clamped run sample. The first step of a run
+compares the loop's Ra with a word shifted ahead by g(x - 1), so that Ra stays the last operand, and the later
+steps compare the run value with the word's differences. The interruption sample takes the clamped run sample
+at its position as the prediction of RItype 1, and Rb' + g(x), clamped, as that of RItype 0, both picked from
+values formed ahead. Because the run samples of one word differ, fb_ctx sends the run fill to the line buffer
+and to the packer as a whole word, where a grayscale run repeats one value.
+
+Packets, rate control and transmit order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every component-line is one packet, with a packet half, LENGTH, raw decision and CRC. The raw decision is the
+grayscale test against SW x B, made for each component-line separately. The line symbol carries the component
+and the mode, and fb_pack_header writes VERSION 2, COMP and MODE into header beat 0 of a color packet. A
+grayscale packet keeps VERSION 1 with those bits zero. P0 of each component-line of a band's first line is the
+first source sample of that component-line.
+
+fb_rate is the grayscale controller. It is asked for a NEAR only at component 0, and it updates V at the end of
+every packet, so that a stripe-line adds three payloads and drains three budgets.
+
+fb_txmux is also unchanged. Each lane emits its packets in coding order and the mux takes one packet from each
+lane in turn, so a color line leaves as component 0 of lanes 0 to LANES-1, then component 1, then component 2.
+The frame-end flag is carried by component 2 of the last line, and ENC_FRAME follows the frame's last packet.
+
+Receive parser
+~~~~~~~~~~~~~~
+
+In a build with COLOR 1, fb_rxparse accepts VERSION 1 and VERSION 2 headers. A VERSION 2 header passes only
+with COMP at most 2 and MODE 1 or 2, and the grayscale checks apply to it as well. COMP and MODE are appended
+to the packet descriptor. A VERSION 1 packet is given COMP 0 and MODE 0 whatever its reserved bits hold. The
+decoder frame start that applies the destination copy also follows a change of mode, and it compares LINE and
+COMP together with the last component-line committed to the lane, where grayscale compares LINE alone. In a
+build with COLOR 0 a VERSION 2 header fails the version check and counts in HDR_ERRORS.
+
+Decoding a component-line
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+fb_dlane_seq tracks a lane's position in coding order, 3 x LINE + COMP for a color frame and LINE for a
+grayscale frame, and applies the grayscale frame and loss rules to it. A packet whose position comes before the
+expected one, or whose mode differs from that of the lane's frame, starts a new frame. A packet further on
+counts every component-line between as lost. Only component 0 with BAND set is a band start at which decoding
+resumes after a loss. The sequencer records for each component whether the frame has a row of it, so that a
+concealed component-line is written as zeros only when its component has none.
+
+fb_dlane keeps the RUNindex of each component in a register. At the start of a coded color component-line the
+component's value is written into the store, and each later write of the store's index is copied to the
+component's register. A component-line that begins with a reset, or is raw, leaves the store alone, so the
+store is written only by component-lines that are decoded. fb_dlane_line keeps c(0) from the header of
+component 0 for components 1 and 2 of the same band-start line.
+
+Under the transform fb_dlane_above turns the row above into differences with component 0's row above as words
+are placed, and keeps a second set of slots for component 0's current row. It gives the loop Rb', Rc' and Rd'
+together with g(x) and g(x - 1), and at x = 0 it takes component 0's sample above for g(x - 1), as the encoder
+does. fb_dlane_loop moves the neighbours by g(x - 1) and the prediction by g(x) - g(x - 1) ahead of the loop.
+In fb_dlane_rec the Ra case of the median gains g(x) - g(x - 1) as a third operand, as the plane case already
+has one, so Ra enters each sum as it does in grayscale. fb_dlane_ctl fills a run with words of distinct
+samples, each clamp(Ra' + g(x), 0, MAXVAL) from component 0's word at that position. A run that reaches the end
+of the line is therefore filled only as component 0's words arrive, where grayscale fills it without waiting
+for words.
+
+Decoder line buffer and concealment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a build with COLOR 1 a decoder slot is named by its component and an index, and each component has four
+slots, twelve in all. A component-line is written to a free slot of its component. The slots sit in four groups
+of an even and an odd word bank: component 0's slots of even index, component 0's slots of odd index, component
+1's and component 2's. Under the transform a new row of component 0 takes a slot whose index parity differs
+from that of its row above, so that a line of component 1 or 2 reads its own row above and both rows of
+component 0 from three groups in the same cycle. A slot stays busy while it is the row above of any component,
+and component 0's previous row is also held until component 2 of the line has been decoded.
+
+fb_dlane_owe keeps two runs of owed component-lines, as it keeps two runs of lines in grayscale. Each run holds
+a copy slot and a zero flag for every component, and the owed component-line at its head is written from the
+copy of the same component. A packet that would start a third run waits until the oldest run has been written.
+
+Write master
+~~~~~~~~~~~~
+
+The decoded line descriptor carries the component and a color flag. fb_wdma_setup takes the base of the
+component's plane (DST_BASE_*, DST_BASE1_* or DST_BASE2_*) from the destination copy of the line's frame
+parity. Only component 2 of a frame's last line finishes the lane's frame, so DEC_FRAME follows the last write
+of the frame.
+
+Builds without color
+~~~~~~~~~~~~~~~~~~~~
+
+A build with COLOR 0 is the grayscale design. fb_csr has no plane base registers and takes MODE 1 and 2 as an
+invalid configuration, fb_rdma keeps one line address, and fb_rxparse rejects VERSION 2 headers. The encoder
+line buffer keeps two rows and the decoder line buffer four slots, the output queue carries two words, fb_ctx
+keeps no RUNindex registers, and the datapaths of both loops, the run units and the gradient quantizers keep
+their grayscale widths.
+
 Internal interfaces
 -------------------
 
@@ -248,13 +423,15 @@ interface below.
 ===================  ==========================  =============================================================
 Interface            Between                     Contents
 ===================  ==========================  =============================================================
-Line                 fb_linebuf, fb_ctx or       A line to start with its frame and line number, a stream of
-                     fb_dlane                    8-pixel source and row-above words, masked writes of
-                                                 reconstructed pixels, and line done
+Line                 fb_linebuf, fb_ctx or       A line to start with its frame, line number and component, a
+                     fb_dlane                    stream of 8-pixel source and row-above words, with component
+                                                 0's current and above words beside them in a build with
+                                                 COLOR 1, masked writes of reconstructed pixels, and line done
 Symbol               fb_ctx, fb_genc             One symbol a cycle in pixel order: line start, regular pixel
                                                  (error, A, B, N), run segments, run end, interruption pixel,
-                                                 run end merged with its interruption pixel, end of line.
-                                                 Layout in ``fb_sym.vh``
+                                                 run end merged with its interruption pixel, end of line. The
+                                                 line start carries the component and the mode. Layout in
+                                                 ``fb_sym.vh``
 Pixel                fb_ctx, fb_pack             Up to 8 reconstructed pixels a cycle for the raw payload
 Half                 fb_pack, fb_ctx             A free packet half, its claim at line start, and the line's
                                                  raw decision
@@ -262,10 +439,10 @@ NEAR                 fb_ctx, fb_rate             Request with the line's frame p
                                                  cycles
 Token                fb_genc, fb_pack            Up to 64 right-aligned bits and their length
 Packet               fb_pack, fb_txmux           One beat stream per lane with ``tlast``
-Receive              fb_rxparse, fb_dlane        The head packet's parsed header, a one-cycle payload read port
-                                                 and release
-Write-back           fb_linebuf, fb_wdma         A finished or concealed line's descriptor, its take, a
-                                                 16-pixel read port and slot release
+Receive              fb_rxparse, fb_dlane        The head packet's parsed header with its component and mode,
+                                                 a one-cycle payload read port and release
+Write-back           fb_linebuf, fb_wdma         A finished or concealed line's descriptor with its component,
+                                                 its take, a 16-pixel read port and slot release
 ===================  ==========================  =============================================================
 
 Memories
@@ -276,6 +453,8 @@ Store                  Size a lane                            Built from
 =====================  =====================================  ==========================================
 Source slots           2 slots of up to 31 x 256 bits         SRAM macros, two half-beat banks
 Reconstructed slots    2 x 60 x 128 bits, decoder 4           SRAM macros, decoder in two word banks
+                       With COLOR 1: 6, decoder 12            Encoder in four memories, decoder in four
+                                                              groups of two word banks
 Context store          9 banks x 41 rows x 44 bits            Flops, one bank a q3 value
 Packet store           2 halves x 128 x 128 bits              SRAM macros
 Receive store          2 halves x 64 x 128 bits               SRAM macros
