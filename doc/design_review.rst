@@ -111,9 +111,10 @@ test or run that covers it. Tests are named as ``make test`` runs them (see *Fro
        sample, component 1 starts a cycle later with contexts not yet reset by the raw component-line, and the
        decoder, which resets before component 1, misparses the rest of the band.
      - high
-     - A component-line starts only when the previous one's payload count is final and the reset of a raw
-       component-line has been applied. The wait costs about 10 cycles a component-line, 1,758 cycles a line
-       within 1,851.
+     - A component-line is coded only when the previous one's payload count is final and the reset of a raw
+       component-line has been applied. The line may already claim its packet half and read source words, but
+       its line symbol and its first context read wait. The architecture estimated the wait at about 10 cycles
+       a component-line, 1,758 cycles a line within 1,851.
      - ``color_raw_last_code`` (components 1 and 2 bit-exact against the model), ``color_checker_raw``,
        ``perf_color_*``
    * - DR13
