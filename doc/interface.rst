@@ -633,7 +633,7 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
        only
      - ``owed_at_new_frame``
    * - A component-line turns raw on its last code, and the lane's next component-line is ready to start
-     - The next component-line starts only after the reset that the raw component-line causes, and its CTXRST
+     - The next component-line is coded only after the reset that the raw component-line causes, and its CTXRST
        is set
      - ``color_raw_last_code``
    * - One component-line of a stripe-line is raw and the other two are coded
