@@ -6,7 +6,8 @@ the side's logic reads. The miter feeds the registers of the gold side to the lo
 mutant side computes its outputs and next state from the same state. It asserts that every output and every
 register of the two sides agree in every cycle from reset, which makes equal states an induction invariant.
 One register is named loose: each side keeps its own, and it may differ while reset is asserted and in the
-first cycle after it. Registers without a reset start equal.
+first cycle after it. With a pair of values, it may instead differ at any time, but only with the gold side
+holding the first value and the mutant side the second. Registers without a reset start equal.
 """
 import argparse
 import json
@@ -86,6 +87,8 @@ def miter(args):
     def vector(width):
         return "" if width == 1 else "[%d:0] " % (width - 1)
 
+    if args.pair:
+        gold_value, gate_value = (int(value, 0) for value in args.pair.split(":"))
     index = {name: number for number, name in enumerate(outputs)}
     out = []
     out.append("module miter (")
@@ -120,7 +123,13 @@ def miter(args):
     out.append("  always @(*) begin")
     for name in outputs:
         number = index[name]
-        if name == args.loose:
+        if name == args.loose and args.pair:
+            width = gold[name][1]
+            relation = "(gold_%d == gate_%d) || ((gold_%d == %d'd%d) && (gate_%d == %d'd%d))" % (
+                number, number, number, width, gold_value, number, width, gate_value)
+            out.append("    if (start_q) assume (%s);" % relation)
+            out.append("    assert (%s);" % relation)
+        elif name == args.loose:
             out.append("    if (%s && !first_q) assert (gold_%d == gate_%d);" % (escape(args.reset), number, number))
         else:
             if name in registers:
@@ -147,6 +156,7 @@ def main():
     build.add_argument("--clock", default="clk_i")
     build.add_argument("--reset", default="rst_ni")
     build.add_argument("--loose", required=True, help="the exposed register allowed to differ after reset")
+    build.add_argument("--pair", default="", help="GOLD:GATE, the only values in which the loose register may differ")
     build.add_argument("--out", required=True)
     args = parser.parse_args()
     (mutate if args.command == "mutate" else miter)(args)
