@@ -461,6 +461,21 @@ def color_tests():
         test("color_loss_c1", "loopback", seed=467, frame="color_overlay_s64_b8", mode=2, restart=4,
              drop=(color_packet(dict(lanes=lane), 5, 1, 3),),
              flip=((color_packet(dict(lanes=lane), 9, 1, 6), 2, 40),)),
+        # LANES 4: a component-line of each component cut short or overrun, which the receive checks discard
+        test("color_packet_cut_extend", "loopback", lanes=4, seed=474, drawn=("color_overlay", 128, 16, 8), mode=1,
+             restart=4, cut=((color_packet(dict(lanes=4), 4, 1, 2), 2), (color_packet(dict(lanes=4), 11, 0, 3), 3)),
+             extend=((color_packet(dict(lanes=4), 9, 2, 1), 1),), plusargs=("+rx_gap=20",)),
+        # payloads of each component cut short in mid-band, with LENGTH and CRC to match, so the lane finds them
+        # malformed while it decodes them
+        test("color_malformed_payload", "decode_loss", lanes=4, seed=475, drawn=("color_noise_low", 128, 16, 12),
+             mode=2, restart=4,
+             shorten=((color_packet(dict(lanes=4), 5, 1, 2), 128), (color_packet(dict(lanes=4), 10, 2, 0), 128),
+                      (color_packet(dict(lanes=4), 13, 0, 3), 256))),
+        # the link ends inside component 1 of line 6, so lanes 0 and 1 owe component 2 of that line and lanes 2
+        # and 3 owe components 1 and 2, then the rest of the frame; lane 1 also lost component 2 of line 3
+        test("color_stop_mid_frame", "decode_loss", lanes=4, seed=476, drawn=("color_phantom", 128, 16, 12),
+             mode=2, restart=4, drop=(color_packet(dict(lanes=4), 3, 2, 1),),
+             stop_after=color_packet(dict(lanes=4), 6, 1, 2)),
         test("color_near_change_xform", "rate", seed=468, frame="color_phantom_s64_b12", mode=2, near=7, lock=0x18,
              restart=4, plusargs=("+budget=40", "+upper=32", "+lower=8")),
         test("color_gray_mix", "mode_mix", seed=469, frame="color_phantom_s64_b12", restart=8, plusargs=STALLS,
@@ -1292,14 +1307,17 @@ def check_trace_premise(entry, work, model, packets_path, recon_raw, width, heig
     return problems
 
 
-def model_decode_color(model, work, entry, stream, width, height, tag, color=1):
-    """Model decode of a color stream: counters, and per decoded frame its planes and component-line states."""
+def model_decode_color(model, work, entry, stream, width, height, tag, color=1, stop=False):
+    """Model decode of a color stream: counters, and per decoded frame its planes and component-line states.
+    With stop, the decoder is disabled after the stream, so the rest of every lane's frame is concealed."""
     counters = work / f"counters{tag}.txt"
     decoded = work / f"decoded{tag}.raw"
     lines = work / f"lines{tag}.txt"
     command = [str(model), "decode", "--in", str(stream), "--out", str(decoded), "--lanes", str(entry["lanes"]),
                "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
                "--ctxdump", str(work / f"ctx_dec{tag}.txt"), "--color", str(color)]
+    if stop:
+        command.append("--stop")
     if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
         raise RuntimeError("the model could not decode the color stream")
     values = {key: int(value) for key, value in
@@ -1322,11 +1340,11 @@ def model_decode_color(model, work, entry, stream, width, height, tag, color=1):
     return values, frames_out
 
 
-def expected_color_destination(model, work, entry, faulty, width, height, bits):
+def expected_color_destination(model, work, entry, faulty, width, height, bits, stop=False):
     """Destination planes, component-line states and counters after a color stream with faults, as plusargs."""
     lanes = entry["lanes"]
     stripe_width = width // lanes
-    values, frames_out = model_decode_color(model, work, entry, faulty, width, height, "")
+    values, frames_out = model_decode_color(model, work, entry, faulty, width, height, "", stop=stop)
     planes = [bytearray(width * height * 2) for _ in range(3)]
     state = {(y, s, k): -1 for y in range(height) for s in range(lanes) for k in range(3)}
     for index, (record, frame_planes) in enumerate(frames_out):
@@ -1502,13 +1520,31 @@ def prepare_color(entry, work, frames, model):
     if entry["kind"] in ("loopback", "encode"):
         plusargs.append(f"+exp_raw_lines={sum(h['raw'] for h in read_color_headers(expected))}")
     faults = entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"]
-    if faults:
+    if faults or entry["kind"] == "decode_loss":
         stream = read_packets(expected)
+        stop = None
+        if entry["kind"] == "decode_loss":
+            # the testbench sends the stream from a file, with payloads shortened and the link ended at the stop
+            if entry["segments"] or entry["restart_after_stop"] or entry["write_errors"]:
+                raise RuntimeError("a color decode_loss test takes no segments, restart or write errors")
+            stream = shorten_packets(stream, entry["shorten"])
+            stop = entry["stop_after"]
+            if stop is not None:
+                plusargs.append("+stop_delay=50")
+                write_packets(stream[stop:], work / "after.hex")
+                plusargs.append(f"+after={work / 'after.hex'}")
+                stream = stream[:stop]
+            clean = work / "stream.hex"
+            write_packets(stream, clean)
+            plusargs.append(f"+input={clean}")
+        elif entry["shorten"] or entry["stop_after"] is not None:
+            raise RuntimeError("shorten and stop_after need a decode_loss test")
         flips = resolve_flips(stream, entry["flip"])
         faulty = work / "faulty.hex"
         write_packets([packet for _, packet in apply_faults(stream, entry["drop"], flips, entry["cut"],
                                                             entry["extend"])], faulty)
-        recon_paths, more = expected_color_destination(model, work, entry, faulty, width, height, bits)
+        recon_paths, more = expected_color_destination(model, work, entry, faulty, width, height, bits,
+                                                       stop=stop is not None)
         plusargs += more
         plusargs += [f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
         plusargs += ["+drop=" + ",".join(str(value) for value in entry["drop"])] if entry["drop"] else []
