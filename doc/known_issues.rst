@@ -88,7 +88,7 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        against a shadow of the rule in the controller's bound checker, the packet stream against the step,
        ceiling and lock rules, and every rate run is recoded by the model with the NEAR of its headers.
    * - Mutants
-     - 33 of the 37 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's
+     - 34 of the 37 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's
        run unit) is proved equivalent by an unbounded induction proof over two whole decoder lanes from reset
        (*Frogbit-LS verification*, section "Mutants"), written for SymbiYosys directly, because the
        equivalence front end eqy compares without a reset and reports the register as different. Mutant 37
@@ -96,14 +96,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        proved equivalent by the same method. eqy was not run on it. Mutant 20 is waived, because no test can observe it and no proof was made. The
        reason is in ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of
        ``conceal_meets_decode``, not by a data check.
-   * - Mutant 33 survives
-     - The mutant swaps the first component-line that the decoder lane conceals for a malformed color packet
-       and for the rest of a color frame after a decoder stop (``owe_first_comp_o`` of ``fb_dlane_seq``). Its
-       test ``dlane_color_loss`` passes, and so would every existing test, because none decodes a malformed
-       color packet or stops the decoder in a color frame with component-lines owed. The decoder lane
-       testbench runs its malformed tests in grayscale only, and the top-level color tests lose packets only
-       by drops and CRC errors. A color test of either case is needed. The mutant is counted as failed in
-       ``make mutants`` and listed in ``dv/mutants/known_survivors.txt``.
    * - Time of the decoder loop part's proof
      - ``make eq-all`` proves every routed unit, the lane units by parts, each part with the stages of its
        own synthesis. The proof of ``fb_dlane_loop`` took 913 to 1,672 s of its budget of 3,600 s in the runs

@@ -79,7 +79,9 @@ earlier one line by line, and the state of each stripe-line in it: decoded in th
 from an earlier frame, or never written. It passes the model's counters on as the expected register values. A
 ``decode_loss`` test sends a packet file to the receive port instead of running the encoder. Its stream can be
 built from pieces of frames that the model codes with chosen frame numbers, and it can end early, after which the
-decoder is disabled and the model conceals the rest of each lane's frame (``fbref decode --stop``). A
+decoder is disabled and the model conceals the rest of each lane's frame (``fbref decode --stop``). A color
+``decode_loss`` test takes the model's packets of one color frame, with losses, shortened payloads and an early
+end, but no pieces of other frames. A
 ``decode_frames`` test sends a stream of frames that may differ in WIDTH, HEIGHT and BITS, each with destination
 settings of its own. Before each frame's packets the testbench waits until the writes have settled, reads
 DEC_LINES, LOST_LINES, CONCEALED_LINES and DEC_FRAMES against the model's decode of the packets sent so far,
@@ -707,6 +709,13 @@ Test or group                      Purpose
 ``color_loss_c0_band_end``         Component 0 lost on the last line of a band, the next band decoded
 ``color_loss_c2_band_end``         The last component-line of a band lost, the next band decoded
 ``color_loss_c1``                  A lost component-1 packet, and a flipped bit in another one
+``color_packet_cut_extend``        MODE 1 at LANES 4: a component-0 and a component-1 packet cut short and
+                                   a component-2 packet overrun, each discarded as a bad header
+``color_malformed_payload``        MODE 2 at LANES 4: a payload of each component cut short in mid-band
+                                   with LENGTH and the CRC to match, so the lane finds it malformed
+``color_stop_mid_frame``           MODE 2 at LANES 4: the link ends inside component 1 of line 6 and the
+                                   decoder is stopped, so the lanes owe components 1 and 2 of that line, or
+                                   component 2 alone, and the rest of the frame
 ``color_near_change_xform``        Rate control moving NEAR between stripe-lines under the transform
 ``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
                                    checked in its destination before the next
@@ -1135,10 +1144,9 @@ mutants`` was made with them.
 ================  ============================================  ====================================
 Mutants           Result                                        Record
 ================  ============================================  ====================================
-33 of the 37      Caught by their tests                         Last column of the table
+34 of the 37      Caught by their tests                         Last column of the table
 Mutants 29, 37    Proved equivalent to the design               ``dv/mutants/equivalence/``
 Mutant 20         Not observable, waived                        ``dv/mutants/waivers.txt``
-Mutant 33         Survives, no test reaches its case            ``dv/mutants/known_survivors.txt``
 Probe ``p1``      Caught, with the store checker's message      ``dv/mutants/probes.tsv``
 ================  ============================================  ====================================
 
@@ -1146,20 +1154,23 @@ The eight rows drawn on the color lines gave these results. The time is the wall
 ``run.py --only`` with one job for that row alone, including the copy of the tree and, for mutant 37, its
 proof.
 
-====  =======  ========================  =======  ====================  ===========================  ========
-Id    Unit     Line                      Kind     Test                  Result                       Time (s)
-====  =======  ========================  =======  ====================  ===========================  ========
-31    ctx      ``fb_ctx_seq.v`` 231      control  ``ctx_color0``        Caught                       19.3
-32    run      ``fb_run.v`` 463          control  ``ctx_color_m2``      Caught                       8.5
-33    dlane    ``fb_dlane_seq.v`` 299    control  ``dlane_color_loss``  Survives                     9.4
-34    dlane    ``fb_dlane_rec.v`` 102    data     ``dlane_color_loss``  Caught                       7.9
-35    linebuf  ``fb_linebuf.v`` 402      data     ``linebuf_rows``      Caught                       1.4
-36    rdma     ``fb_rdma_burst.v`` 206   control  ``rdma_color0``       Caught                       6.6
-37    wdma     ``fb_wdma_setup.v`` 259   data     ``wdma``              Survives, proved equivalent  14.5
-38    rxparse  ``fb_rxparse.v`` 122      data     ``rxparse_color0``    Caught                       1.5
-====  =======  ========================  =======  ====================  ===========================  ========
+====  =======  ========================  =======  ===============================  ===========================  ========
+Id    Unit     Line                      Kind     Test                             Result                       Time (s)
+====  =======  ========================  =======  ===============================  ===========================  ========
+31    ctx      ``fb_ctx_seq.v`` 231      control  ``ctx_color0``                   Caught                       19.3
+32    run      ``fb_run.v`` 463          control  ``ctx_color_m2``                 Caught                       8.5
+33    dlane    ``fb_dlane_seq.v`` 299    control  ``top:color_malformed_payload``  Caught                       25.5
+34    dlane    ``fb_dlane_rec.v`` 102    data     ``dlane_color_loss``             Caught                       7.9
+35    linebuf  ``fb_linebuf.v`` 402      data     ``linebuf_rows``                 Caught                       1.4
+36    rdma     ``fb_rdma_burst.v`` 206   control  ``rdma_color0``                  Caught                       6.6
+37    wdma     ``fb_wdma_setup.v`` 259   data     ``wdma``                         Survives, proved equivalent  14.5
+38    rxparse  ``fb_rxparse.v`` 122      data     ``rxparse_color0``               Caught                       1.5
+====  =======  ========================  =======  ===============================  ===========================  ========
 
-Together the eight rows add 69 s of simulation to ``make mutants`` when they run one after another, and less
+Row 33 first named ``dlane_color_loss``, which did not catch it (9.4 s). Its test was then changed to a
+top-level test written for its case, and the row's line and text were left as drawn.
+
+Together the eight rows add 85 s of simulation to ``make mutants`` when they run one after another, and less
 with the target's parallel jobs. Every catch is a data or protocol check of its testbench, and none is a
 watchdog.
 
@@ -1202,11 +1213,14 @@ Mutant 33 swaps the two choices of the first component-line to conceal outside t
 (``owe_first_comp_o`` of ``fb_dlane_seq``). A malformed component-line then conceals the next expected
 component in place of its own, and the rest of a frame concealed after the decoder is disabled with the link
 quiet starts at the last decoded component in place of the next expected one. Both are component 0 in
-grayscale. No test reaches either case in a color frame. The decoder lane testbench runs its malformed tests
-in grayscale and never disables the lane, and the top-level color tests lose packets only by drops and CRC
-errors, which the lane handles in its packet check. The mutant is listed in ``dv/mutants/known_survivors.txt``
-and in the known issues, and a color test with a shortened packet or a decoder stop in mid-frame is needed to
-catch it.
+grayscale. The decoder lane testbench runs its malformed tests in grayscale and never disables the lane, so
+``dlane_color_loss`` reaches neither case. ``color_malformed_payload`` catches the mutant: the three payloads
+cut short in mid-band are found malformed while the lane decodes them, and with the mutant none of the three
+component-lines is written, which the destination check reports. ``color_stop_mid_frame`` catches it too,
+when it is named in the row in place of that test. There the owed component-lines after the stop start one
+component early, so component 2 of the last line is never written in any lane and DEC_FRAMES stays 0.
+``color_packet_cut_extend`` does not catch it, because the receive checks discard a packet that is cut short
+or overrun, and the lane finds the gap at its next packet, in the packet check.
 
 Mutant 20 widens the enable of the interruption pixel's x register (``ri_x_q`` of ``fb_ctx``) from an
 advancing cycle with a run verdict or a run scan to any cycle that advances or has either. The register is
