@@ -1,5 +1,8 @@
 module fb_ctxloop_fv #(
-    parameter int MAX_BITS = 8
+    parameter int MAX_BITS = 8,
+    parameter int XFORM = 0,
+    localparam int NB_W = MAX_BITS + 2 * XFORM,
+    localparam int BP_W = MAX_BITS + XFORM
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -11,8 +14,18 @@ module fb_ctxloop_fv #(
     input logic [15:0] t3_i,
     input logic issue_want_i,
     input logic [MAX_BITS-1:0] issue_ix_i,
-    input logic [MAX_BITS-1:0] issue_rb_i,
-    input logic [MAX_BITS-1:0] issue_rc_i,
+    input logic [NB_W-1:0] issue_rb_i,
+    input logic [NB_W-1:0] issue_rc_i,
+    input logic [NB_W-1:0] issue_delta_i,
+    input logic [NB_W-1:0] issue_rbx_i,
+    input logic [MAX_BITS-1:0] issue_gm_i,
+    input logic [4:0] issue_delta_res_i,
+    input logic [4:0] issue_rbx_res_i,
+    input logic [4:0] issue_gm_res_i,
+    input logic [8*BP_W-1:0] issue_e_word_i,
+    input logic [8*MAX_BITS-1:0] issue_g_word_i,
+    input logic [8*BP_W-1:0] issue_b_word_i,
+    input logic [8*5-1:0] issue_g_res_word_i,
     input logic [4:0] issue_ix_res_i,
     input logic [4:0] issue_rb_res_i,
     input logic [4:0] issue_rc_res_i,
@@ -108,8 +121,46 @@ module fb_ctxloop_fv #(
   assign keep  = flush && keep_want_i;
   assign issue = issue_want_i && !flush;
 
+  // the transform's inputs are free with the transform built in, and held at their grayscale values
+  // without it
+  logic [NB_W-1:0] delta;
+  logic [NB_W-1:0] rbx;
+  logic [MAX_BITS-1:0] gm;
+  logic [4:0] delta_res;
+  logic [4:0] rbx_res;
+  logic [4:0] gm_res;
+  logic [8*BP_W-1:0] e_word;
+  logic [8*MAX_BITS-1:0] g_word;
+  logic [8*BP_W-1:0] b_word;
+  logic [8*5-1:0] g_res_word;
+
+  if (XFORM != 0) begin : g_xform
+    assign delta = issue_delta_i;
+    assign rbx = issue_rbx_i;
+    assign gm = issue_gm_i;
+    assign delta_res = issue_delta_res_i;
+    assign rbx_res = issue_rbx_res_i;
+    assign gm_res = issue_gm_res_i;
+    assign e_word = issue_e_word_i;
+    assign g_word = issue_g_word_i;
+    assign b_word = issue_b_word_i;
+    assign g_res_word = issue_g_res_word_i;
+  end else begin : g_plain
+    assign delta = '0;
+    assign rbx = issue_rb_i;
+    assign gm = '0;
+    assign delta_res = '0;
+    assign rbx_res = issue_rb_res_i;
+    assign gm_res = '0;
+    assign e_word = '0;
+    assign g_word = '0;
+    assign b_word = '0;
+    assign g_res_word = '0;
+  end
+
   fb_ctx_loop #(
-      .MAX_BITS(MAX_BITS)
+      .MAX_BITS(MAX_BITS),
+      .XFORM(XFORM)
   ) u_loop (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -128,19 +179,19 @@ module fb_ctxloop_fv #(
       .issue_ix_i(issue_ix_i),
       .issue_rb_i(issue_rb_i),
       .issue_rc_i(issue_rc_i),
-      .issue_delta_i('0),
-      .issue_rbx_i(issue_rb_i),
-      .issue_gm_i('0),
+      .issue_delta_i(delta),
+      .issue_rbx_i(rbx),
+      .issue_gm_i(gm),
       .issue_ix_res_i(issue_ix_res_i),
       .issue_rb_res_i(issue_rb_res_i),
       .issue_rc_res_i(issue_rc_res_i),
-      .issue_delta_res_i('0),
-      .issue_rbx_res_i(issue_rb_res_i),
-      .issue_gm_res_i('0),
-      .issue_e_word_i('0),
-      .issue_g_word_i('0),
-      .issue_b_word_i('0),
-      .issue_g_res_word_i('0),
+      .issue_delta_res_i(delta_res),
+      .issue_rbx_res_i(rbx_res),
+      .issue_gm_res_i(gm_res),
+      .issue_e_word_i(e_word),
+      .issue_g_word_i(g_word),
+      .issue_b_word_i(b_word),
+      .issue_g_res_word_i(g_res_word),
       .issue_x_i(issue_x_i),
       .issue_first_i(issue_first_i),
       .issue_zero_i(issue_zero_i),
@@ -352,6 +403,13 @@ module fb_ctxloop_fv #(
       cover (l_watched && u_loop.hit_w && !u_loop.hit_u);
       cover (l_watched && u_loop.hit_u && u_loop.hit_w);
       cover (cleared && u_watched && u_loop.u_ctx_q[N_LSB+:7] == 7'd1);
+    end
+  end
+
+  // with the transform, a forwarded hit on a pixel whose neighbours are negative differences
+  if (XFORM != 0) begin : g_xform_cover
+    always @(*) begin
+      if (rst_ni) cover (l_watched && u_loop.hit_u && u_loop.l_rb_q[NB_W-1] && u_loop.l_delta_q != '0);
     end
   end
 
