@@ -8,6 +8,7 @@ fb_rate_monitor.sv
 ../checkers/fb_ctxmem_chk.sv
 ../checkers/fb_ctxmem_fv_chk.sv
 ../checkers/fb_ctx_loop_fv_chk.sv
+../checkers/fb_ctxcolor_fv_chk.sv
 ../checkers/fb_run_chk.sv
 ../checkers/fb_genc_chk.sv
 ../checkers/fb_pack_chk.sv

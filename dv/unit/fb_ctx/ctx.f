@@ -36,4 +36,5 @@ fb_ctx_model.sv
 ../../checkers/fb_run_chk.sv
 ../../checkers/fb_ctxmem_fv_chk.sv
 ../../checkers/fb_ctx_loop_fv_chk.sv
+../../checkers/fb_ctxcolor_fv_chk.sv
 tb_fb_ctx.sv
