@@ -1001,12 +1001,12 @@ issues with the figures of the table above.
 Formal proofs
 -------------
 
-Three properties that simulation reaches only by chance are proved with SymbiYosys at small sizes. Each
+Four properties that simulation reaches only by chance are proved with SymbiYosys at small sizes. Each
 harness in ``dv/formal`` drives the unit's inputs freely within the unit's port contract, keeps a sequential
 reference beside it and asserts that the two agree. One arbitrary context or packet position, held constant
 through a run, stands for all of them, so a reference holds a single context. ``make formal`` runs every proof
 and prints one ``PASS`` or ``FAIL`` line each and a closing count. An undecided proof, a time-out or a tool
-error is a failure. The whole set takes about two minutes.
+error is a failure. The whole set takes about three and a half minutes.
 
 =========  ===================================  ==============================================  =========
 Proof      Unit, size and tasks                 Property                                        Result
@@ -1018,34 +1018,63 @@ ctxmem     ``fb_ctxmem`` with its 9 x 41        The row in view equals a plain a
                                                 value, with initial A from the bitstream
                                                 specification. The run interruption contexts
                                                 and RUNindex follow their writes the same way.
-ctxloop    ``fb_ctx_loop``, MAX_BITS 8, with    Every regular pixel updates its context from    Unbounded
-           the store reduced to the contract    the value left by all earlier pixels in
-           proved above (``prove``)             order, and its prediction used the C of that
-                                                value and the residue of that C. This covers
-                                                hits forwarded from the update and write
-                                                stages, a halving in the forwarded update,
+ctxloop    ``fb_ctx_loop``, MAX_BITS 8,         Every regular pixel updates its context from    Unbounded
+           without the color transform          the value left by all earlier pixels in
+           (``prove``) and with it, as the      order, and its prediction used the C of that
+           COLOR 1 build has it (``xform``),    value and the residue of that C. This covers
+           with the store reduced to the        hits forwarded from the update and write
+           contract proved above                stages, a halving in the forwarded update,
                                                 stalls, flushed and kept pixels, and clears.
-txmux      ``fb_txmux`` with LANES 1, 2, 4      Every beat leaves once, in the order line n     Unbounded
-           and 8 (``lanes1`` to ``lanes8``),    lanes 0 to LANES-1 then line n + 1, with its
-           packets of 1 to 3 beats              own TLAST. Only the lane in turn sees ready.
-                                                TDATA and TLAST hold under backpressure and a
-                                                packet has no gap. A beat offered by the lane
-                                                in turn is taken in the same cycle whenever
-                                                TREADY is high, except in the first cycle
-                                                after reset. The line event follows each last
-                                                beat by one cycle, and the frame event the
-                                                last beat of lane LANES-1 that ends a frame.
+ctxcolor   ``fb_ctx`` at COLOR 1 and MAX_BITS   From the third cycle of a component-line on,    Unbounded
+           8, with its store and RUNindex       the store holds the RUNindex of the line's
+           swap, and the sequencer, walker,     component, as an array of three RUNindex
+           loop and run unit cut off            values written only by lines of their own
+           (``prove``)                          component would. A clear resets all three, in
+                                                any cycle of the swap. The contexts and the
+                                                run interruption contexts equal the plain
+                                                store of ``ctxmem`` whichever component wrote
+                                                them, so the three components share one set.
+txmux      ``fb_txmux`` with LANES 1, 2, 4      Every beat leaves once, in the order line,      Unbounded
+           and 8 (``lanes1`` to ``lanes8``),    component, lane, with its own TLAST. Component
+           packets of 1 to 3 beats, each line   0 of line n leaves from lanes 0 to LANES-1,
+           grayscale or color as chosen         then components 1 and 2 if the line is color,
+           freely at reset                      then line n + 1. Only the lane in turn sees
+                                                ready. TDATA and TLAST hold under backpressure
+                                                and a packet has no gap. A beat offered by the
+                                                lane in turn is taken in the same cycle
+                                                whenever TREADY is high, except in the first
+                                                cycle after reset. The line event follows each
+                                                last beat by one cycle, and the frame event
+                                                the last beat of lane LANES-1 that ends a
+                                                frame, which is the last component of its
+                                                line.
 =========  ===================================  ==============================================  =========
 
-The unbounded results are k-induction proofs. Their base case checks 4 (store and loop) and 8 (mux) cycles
-from reset, and a fault that needs more cycles to show fails the induction step instead, which counts as a
-failure too. The induction holds with helper assertions that tie the unit's registers to the reference, and
-each of them is proved as well. Cover tasks (``ctxmem cover``, ``ctxloop cover``, ``txmux cover4``) show that
-the assumptions leave the interesting cases reachable: a write forwarded beside a read of its row after a
-clear, a forwarded halving, hits from the update and the write stage in one cycle, two whole lines through
-four lanes, a stall inside a packet, and a frame event. Each harness was also run against a copy of its unit
-with a planted one-line fault (a hit missed in the store, a beat dropped under backpressure, a stale C on a
-forwarded hit, a wrong threshold for the halved bias), and every one of these runs failed.
+``fb_ctxmem`` has no COLOR parameter, and the transmit mux has neither COLOR nor a component count of its own,
+so their proofs hold for both builds. Each beat in the mux proof carries its lane, line, component, beat index
+and flags, so a lost, repeated or reordered beat or component shows as a wrong tag. The lines of the harness
+are grayscale (one packet a lane) or color (three packets a lane) in a pattern fixed at reset, so the proof
+covers frames of either kind and a change of kind from line to line.
+
+The unbounded results are k-induction proofs. Their base case checks 4 (store, loop and context stage) and 8
+(mux) cycles from reset, and a fault that needs more cycles to show fails the induction step instead, which
+counts as a failure too. The induction holds with helper assertions that tie the unit's registers to the
+reference, and each of them is proved as well. Cover tasks (``ctxmem cover``, ``ctxloop cover``, ``ctxloop
+coverxform``, ``ctxcolor cover``, ``txmux cover4``) show that the assumptions leave the interesting cases
+reachable: a write forwarded beside a read of its row after a clear, a forwarded halving, hits from the update
+and the write stage in one cycle, with the transform a forwarded hit on a pixel whose neighbours are negative
+differences, a nonzero RUNindex swapped in over another, a clear while a waiting component holds a nonzero
+RUNindex, three components holding three different nonzero RUNindex values, a context written in a line of
+one component and read in a line of another, two whole lines through four lanes, component 2 of a color line
+ending a frame, a stall inside a packet, and a frame event. Each harness was also run against a copy of its
+unit with a planted one-line fault, and every one of these runs failed:
+
+- store and loop: a hit missed in the store, a stale C on a forwarded hit, a wrong threshold for the halved
+  bias, and with the transform a hit on the write stage ignored;
+- context stage: a clear that leaves the waiting RUNindex values, component 0's value swapped in for
+  component 2, the outgoing value saved in the incoming component's place, and no swap when a clear lands in
+  the cycle that saves;
+- mux: a beat dropped under backpressure.
 
 The proofs rest on these choices.
 
@@ -1053,7 +1082,9 @@ The proofs rest on these choices.
   next read, a write shows in the view in its own cycle, and a write in a clear cycle is dropped.
 - The loop proof leaves the scaled error, the reconstructed value and its residue, and the exact-division
   product free, because forwarding must not depend on them. Both sides use the unit's own update arithmetic,
-  so its agreement with the bitstream specification is left to the reference-model tests.
+  so its agreement with the bitstream specification is left to the reference-model tests. With the
+  transform, the neighbour differences, the words of component 0 and their residues are free over their
+  whole width as well.
 - After a reset or a clear, the loop proof lets the watched context hold any well-formed value (N from 1 to
   64, B from -N + 1 to 0), which makes a halving reachable at once. NEAR, BITS and the thresholds may change
   whenever the loop is empty, so contexts that persist across a change of NEAR are covered.
@@ -1061,6 +1092,14 @@ The proofs rest on these choices.
   writing in the clear cycle, where the store drops it. The encoder lane's sequencer gives this by leaving a
   line only after an advance that empties the write stage. ``busy_o`` of the loop does not include the write
   stage, so a future sequencer must keep this rule.
+- The context-stage proof cuts every signal that the sequencer, the loop and the run unit drive into the
+  store and the swap, and leaves it free: the line start and component, the clear with its B and NEAR, the
+  row read, the context and run interruption writes, and the RUNindex write. The logic behind the cut is
+  removed. The proof assumes three rules of these signals: the component changes only in the cycle after a
+  line start, line starts are at least three cycles apart, and the RUNindex is written only after the first
+  line start since reset and never in the two cycles after a line start, while the swap is under way. Clears
+  and context writes may come in any cycle. The RUNindex is read only by runs, which start after the line
+  head, and ``fb_ctx_chk`` asserts that the swap lands inside the head with no run in flight.
 - The mux proof assumes two rules of each lane: it holds an offered beat until the beat is taken, and it sends
   a started packet without gaps. The packer's read side feeds its output queue one beat a cycle from the
   first beat on, which gives the second rule. The checker asserts both at every lane in simulation. The mux
@@ -1069,19 +1108,24 @@ The proofs rest on these choices.
 The same properties are written as concurrent assertions in bound checkers, which also assert the assumptions
 above, and run in the simulator.
 
-========================  ================  ============================================================
-Checker                   Bound into        Run with
-========================  ================  ============================================================
-``fb_ctxmem_fv_chk``      ``fb_ctxmem``     The context store unit test, and any test that holds the
-                                            store. It keeps a full 9 x 41 reference store.
-``fb_ctx_loop_fv_chk``    ``fb_ctx``        The encoder context unit test, which reaches several hundred
-                                            forwarded halvings a run.
-``fb_txmux_fv_chk``       ``fb_txmux``      ``tb_fb_txmux_fv``, random packets on every lane with random
-                                            pauses and backpressure and a reset in mid-traffic, at LANES
-                                            1, 2, 4 and 8.
-========================  ================  ============================================================
+=========================  ================  ============================================================
+Checker                    Bound into        Run with
+=========================  ================  ============================================================
+``fb_ctxmem_fv_chk``       ``fb_ctxmem``     The context store unit test, and any test that holds the
+                                             store. It keeps a full 9 x 41 reference store.
+``fb_ctx_loop_fv_chk``     ``fb_ctx``        The encoder context unit test, which reaches several hundred
+                                             forwarded halvings a run.
+``fb_ctxcolor_fv_chk``     ``fb_ctx``        The encoder context unit tests, both color modes and the
+                                             COLOR 0 build among them, and every top-level test. It keeps
+                                             the RUNindex of each component.
+``fb_txmux_fv_chk``        ``fb_txmux``      ``tb_fb_txmux_fv``, random packets on every lane with random
+                                             pauses and backpressure and a reset in mid-traffic, at LANES
+                                             1, 2, 4 and 8, through frames of random mode and height.
+=========================  ================  ============================================================
 
-Not proved: the decoder lane's loop, and the update and prediction arithmetic themselves.
+Not proved: the decoder lane's loop and its own RUNindex of each component, the sequencer's timing of the line
+start, the component and the RUNindex writes (asserted in simulation only), and the update, prediction and
+transform arithmetic themselves.
 
 Mutants
 -------
