@@ -9,29 +9,14 @@ Features not yet built, targets not yet met and tests that fail are listed here,
 
    * - Item
      - Reason
-   * - Three-component color
-     - Specified in *Frogbit-LS interface specification*, section "Three-component color", and *Frogbit-LS
-       bitstream specification*, and built in every unit, but not yet enabled. Until the whole color path
-       passes its top-level tests, the encoder refuses FRAME_FMT.MODE 1 and 2 as an invalid configuration in
-       every build (``color_refused`` in ``fb_csr``). In a copy with that refusal removed, the encoder's color
-       packets were bit-exact against the model (``color_encode_m2_phantom_b12``), and the decoder tests
-       ``color_decode_m2_overlay_b8``, ``color_clamp_b8``, ``color_clamp_b16``, ``color_run_edge_c2``,
-       ``color_edges_l1``, ``color_raw_one_component`` and ``color_gray_mix`` passed. The color loopbacks
-       still fail in the context store check of the encoder lanes, which count more context resets than the
-       lines sent imply: the encoder lane writes the run index of the next component into the store just
-       before a reset. ``color_reset_mid`` fails because the receive parser is still busy after the reset and
-       the next frame loses lines 0 and 1 in every lane. The color targets of ``make test-perf`` were not
-       measured, and neither loop's timing was probed at 10.5 ns after the color change.
-   * - Color tests
-     - The 95 color tests that ``dv/known_failures.txt`` lists (``color_*``, ``random_color_*`` and
-       ``perf_color_*``) fail on this build because the encoder refuses the color modes (see the item
-       above). The tests that feed the model's color packets to the decoder alone pass
-       (``color_decode_m2_overlay_b8`` and the eight ``perf_color_*_decode``), and so do ``color0_refuses``
-       and ``color_mode3_refused``. In a copy with the refusal removed, 25 of the 45 color tests of the quick
-       group passed. The others fail in the context store check described above, or in ``color_reset_mid``,
-       whose STATUS read after the reset shows the decoder busy. Three cover points and the seven
-       bins of the color covergroup are waived in ``dv/coverage/exclusions.txt`` until the color modes are
-       enabled.
+   * - Frame start in the read master's setup cycles
+     - ``fb_rdma_seq`` counts a frame start that arrives in the five or so setup cycles of a frame whose
+       HEIGHT pulses of ``lines_ready_i`` were all credited ahead as a sync error, because the new frame's
+       HEIGHT is taken from its configuration copy one cycle into the setup. *Frogbit-LS interface
+       specification*, section "Source sideband", calls a frame start a sync error only when it comes before the
+       current frame's HEIGHT pulses. This happens only when the source runs a whole frame ahead. It is a
+       first-release behaviour, found by the read master's unit test (which paces around the window), and is
+       not fixed. Grayscale and color frames alike.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or

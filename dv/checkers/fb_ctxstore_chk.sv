@@ -578,8 +578,12 @@ module fb_ctxstore_chk #(
         if (all_decoded && have_enc_model && enc_model.exists(key)) begin
           compare("decoder against the model", key, dec_ends[key], enc_model[key], model_compared);
         end else if (have_dec_model) begin
+          // the model's decoder dumps a band end only when it decodes the next band start, so a band
+          // decoded whole before a lost band start is compared with the model's encoder
           if (dec_model.exists(key)) begin
             compare("decoder against the model", key, dec_ends[key], dec_model[key], model_compared);
+          end else if (have_enc_model && enc_model.exists(key)) begin
+            compare("decoder against the model's encoder", key, dec_ends[key], enc_model[key], model_compared);
           end else begin
             fb_tb_pkg::fail("ctxstore", {"band ", key, " is missing from the model's decoder dump"});
           end
