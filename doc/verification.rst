@@ -250,6 +250,11 @@ line's NEAR if the rule gives it from the NEAR of the line before and from V eit
 of that line, since the specification lets a lane start a line before that length has been added. In
 ``near_change``, ``processor_end`` and ``processor_end_step`` every NEAR follows from V without that length.
 
+In a color rate test the replay follows the component-lines of each stripe in coding order. V grows by the
+LENGTH of every component-line and shrinks by one budget, with the floor at zero after each, and the NEAR of
+component 0 must follow from V with or without the length of component 2 of the line before. Components 1 and 2
+must carry the NEAR of component 0.
+
 NEAR bounds of the step test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -708,11 +713,30 @@ Test or group                      Purpose
 ``color_loss_c2_band_end``         The last component-line of a band lost, the next band decoded
 ``color_loss_c1``                  A lost component-1 packet, and a flipped bit in another one
 ``color_near_change_xform``        Rate control moving NEAR between stripe-lines under the transform
+``color_rate_m1_budget``           Rate control in MODE 1 over two frames, V replayed from the LENGTH of
+                                   every component-line with three budgets a stripe-line
+``color_rate_m2_frames_l4``        Rate control under the transform at LANES 4, one band a frame, V kept
+                                   from the first frame to the second
+``color_rate_m2_watermark``        Rate control under the transform with a watermark of 8 beats and the
+                                   transmit port stalled 70% of cycles, so that the beats waiting alone
+                                   move NEAR
+``color_flip_fields_m1``, ``_m2``  Flipped bits in COMP, MODE, VERSION, BAND, P0 and the trailer of color
+                                   packets, where a flip that breaks a header check counts as a header
+                                   error only
+``color_backpressure_m*``          Two frames with the transmit port stalled 90% of cycles, receive gaps of
+                                   90% and the memory ready 10% of cycles
+``color_mode_mix_all``             MODE 1, 2, 1, 0 and 2 back to back on both sides, color to color
+                                   included
 ``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
                                    checked in its destination before the next
 ``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read
 ``color0_refuses``                 COLOR 0: a color FRAME stops the encoder with CFG_ERR before any read,
                                    and color packets are counted in HDR_ERRORS with nothing written
+``color0_gray_after``              COLOR 0: after a refused color FRAME and the color packets discarded on
+                                   the receive side, a grayscale frame coded and decoded exactly, with
+                                   HDR_ERRORS still the count of the color packets
+``gray_reserved_bits``             Grayscale packets with bits [61:58] of header beat 0 set and the CRC
+                                   made to match, decoded as grayscale packets by a COLOR 1 build
 ``color_reset_mid``                Reset during a color frame, then a clean color frame
 ``random_color_*``                 Color loopbacks with every setting drawn from the seed, MODE 1 or 2; the
                                    first four in the quick group, forty in all

@@ -1032,6 +1032,60 @@ task automatic test_mode_refused();
   check_irq_bit(IRQ_CFG_ERR_BIT, "CFG_ERR");
 endtask
 
+// a build without color after a refused color FRAME and discarded color packets: a grayscale frame is coded and
+// decoded as if neither had come. The color packets come from +color_input=, the refused MODE from +color_mode=
+task automatic test_color0_gray_after();
+  logic [31:0] value;
+  string color_path;
+  logic [BEAT_W-1:0] color_beats[$];
+  bit color_last[$];
+  int unsigned color_packets = 0;
+  int exp_hdr = required_plusarg("exp_hdr");
+  if (mode != 0) fb_tb_pkg::fail("top", "+mode= must be 0 in this test, the refused MODE is +color_mode=");
+  if (!$value$plusargs("color_input=%s", color_path)) begin
+    fb_tb_pkg::fail("top", "+color_input= is needed by this test");
+    return;
+  end
+  void'(fb_tb_pkg::load_beats(color_path, color_beats, color_last));
+  foreach (color_last[i]) if (color_last[i]) color_packets++;
+  if (color_packets == 0) fb_tb_pkg::fail("top", "no color packets to send");
+
+  // refused color frame, its packets into the receive port
+  mode = required_plusarg("color_mode");
+  program_encoder();
+  mode = 0;
+  program_decoder();
+  set_enables(1'b1, 1'b1);
+  u_pacer.run_frame(height, 4);
+  foreach (color_beats[i]) u_source.push_beat(color_beats[i], color_last[i]);
+  wait_writes_done(5000);
+  if (u_sink.packets != 0) fb_tb_pkg::fail("config", "packets sent for a color frame");
+  if (u_mem.write_bursts != 0) fb_tb_pkg::fail("decode", "writes issued for color packets");
+  reg_read(REG_STATUS, value);
+  if (!value[STATUS_ENC_CFG_ERR_BIT]) fb_tb_pkg::fail("config", "STATUS.CFG_ERR not set");
+  check_counter(REG_HDR_ERRORS, exp_hdr, "HDR_ERRORS after the color packets");
+
+  // the grayscale frame on both sides
+  program_encoder();
+  set_enables(1'b1, 1'b1);
+  send_frames();
+  foreach (expected_beats[i]) u_source.push_beat(expected_beats[i], expected_last[i]);
+  wait_packets(expected_packets, 20000);
+  wait_writes_done(20000);
+  final_packets = 1'b1;
+  final_destination = 1'b1;
+  final_exact = 1'b1;
+  check_counter(REG_HDR_ERRORS, exp_hdr, "HDR_ERRORS");
+  check_counter(REG_CRC_ERRORS, 0, "CRC_ERRORS");
+  check_counter(REG_LOST_LINES, 0, "LOST_LINES");
+  check_counter(REG_CONCEALED_LINES, 0, "CONCEALED_LINES");
+  check_counter(REG_ENC_LINES, frames * height * LANES, "ENC_LINES");
+  check_counter(REG_DEC_LINES, frames * height * LANES, "DEC_LINES");
+  check_counter(REG_ENC_FRAMES, frames, "ENC_FRAMES");
+  check_counter(REG_DEC_FRAMES, frames, "DEC_FRAMES");
+  report_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -1054,6 +1108,7 @@ task automatic run_test(input string name);
     "color_refuses": test_color_refuses();
     "mode_mix": test_mode_mix();
     "mode_refused": test_mode_refused();
+    "color0_gray_after": test_color0_gray_after();
     default: fb_tb_pkg::fail("top", {"unknown test ", name});
   endcase
 endtask

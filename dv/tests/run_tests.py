@@ -47,7 +47,7 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
          stop_after=None, write_errors=None, owed_at_new_frame=None, restart_after_stop=False, drawn=None,
          thresholds=(0, 0, 0), near_must_move=True, note="",
          sequence=None, rate=None, near_map=False, step=False, beats_cover=False, loop_targets=(), mode=0,
-         color=None, premise=None, mix=None):
+         color=None, premise=None, mix=None, reserved=()):
     """One entry of the list.
 
     second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
@@ -71,7 +71,9 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     mode is the MODE of FRAME_FMT: 0 grayscale, 1 three components coded independently, 2 with the transform; a
     color test names a color frame of the generator. color is the build's COLOR parameter, the default build when
     None. premise names a property of the model's packets that the test needs (see check_premise), and mix names
-    the MODE and frame of each frame of a mode_mix test.
+    the MODE and frame of each frame of a mode_mix test. reserved (packet, value) sets bits [61:58] of header
+    beat 0 of a grayscale packet, where a color packet has COMP and MODE, with the CRC made to match; it is built
+    into the stream of a decode_loss test.
     """
     if sequence:
         frame, frames = sequence[0], len(sequence)
@@ -88,7 +90,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
                 restart_after_stop=restart_after_stop,
                 drawn=drawn, thresholds=tuple(thresholds), near_must_move=near_must_move, note=note,
                 sequence=sequence, rate=rate, near_map=near_map, step=step, beats_cover=beats_cover,
-                loop_targets=tuple(loop_targets), mode=mode, color=color, premise=premise, mix=mix)
+                loop_targets=tuple(loop_targets), mode=mode, color=color, premise=premise, mix=mix,
+                reserved=list(reserved))
 
 
 def load_generator():
@@ -467,9 +470,51 @@ def color_tests():
              mix=[(0, "color_phantom_s64_b12", 0), (2, "color_phantom_s64_b12", 0), (0, "color_overlay_s64_b12", 1)]),
         test("color_mode3_refused", "mode_refused", seed=473, frame="flat_mid_s64_b8"),
         test("color0_refuses", "color_refuses", seed=470, frame="color_overlay_s64_b8", mode=2, color=0),
+        # a CRC error in the band-start packet of one stripe after a band that lane decoded whole
+        test("gray_flip_band_start", "loopback", seed=484, frame="phantom_s64_b12", near=2, restart=4,
+             flip=((8 * lane + 3, 1, 100),)),
+        test("gray_reserved_bits", "decode_loss", seed=483, frame="phantom_s64_b12", near=2, restart=4,
+             reserved=((0, 0xF), (9, 0x1), (21, 0x6), (40, 0xA), (63, 0x5), (64, 0x9), (127, 0x3))),
+        test("color0_gray_after", "color0_gray_after", seed=482, frame="phantom_s64_b12", near=3, lock=0x18,
+             restart=4, color=0, plusargs=STALLS, mix=[(2, "color_overlay_s64_b8", 0)]),
         test("color_reset_mid", "reset_mid", seed=471, frame="color_noise_low_s64_b12", mode=2,
              plusargs=("+reset_at=2500",) + STALLS),
     ]
+
+    # rate control in color frames: the V rule with three budgets a stripe-line, V kept from frame to frame, and
+    # NEAR forced up by the beats waiting behind a stalled stream
+    tests += [
+        test("color_rate_m1_budget", "rate", seed=474, frame="color_phantom_s128_b12", mode=1, frames=2, near=6,
+             lock=0x81, restart=8, plusargs=("+budget=60", "+upper=100", "+lower=20")),
+        test("color_rate_m2_frames_l4", "rate", lanes=4, seed=475, drawn=("color_overlay", 512, 12, 10), mode=2,
+             frames=2, near=5, lock=0x2, restart=0, plusargs=("+budget=150", "+upper=300", "+lower=100")),
+        test("color_rate_m2_watermark", "rate", seed=476, drawn=("color_noise_low", 1024, 16, 12), mode=2,
+             near=9, lock=0x10, restart=4, beats_cover=True,
+             plusargs=("+budget=2000", "+upper=4000", "+lower=1", "+watermark=10", "+tx_stall=70", "+ready=30",
+                       "+rx_gap=40")),
+    ]
+
+    # bit flips in the fields of color packets. A flip that also breaks a header check counts as a header error
+    # only. restart_lines 4, so each flip damages its own band
+    flips = [((1, 1, 2), 0, 58), ((2, 2, 4), 0, 58), ((5, 0, 0), 0, 61), ((6, 2, 7), 0, 60), ((8, 0, 3), 1, 100),
+             ((9, 1, 5), 0, 17), ((12, 1, 6), 0, 56), ((13, 2, 1), -1, 5), ((14, 0, 4), 0, 16)]
+    flips = tuple((color_packet(dict(lanes=lane), *where), beat, bit) for where, beat, bit in flips)
+    for mode in (1, 2):
+        tests.append(test(f"color_flip_fields_m{mode}", "loopback", seed=476 + mode, frame="color_overlay_s64_b8",
+                          mode=mode, restart=4, near=2 * mode - 2, flip=flips))
+
+    # stream backpressure far above the other tests, both color modes, two frames
+    for mode in (1, 2):
+        tests.append(test(f"color_backpressure_m{mode}", "loopback", seed=478 + mode, frame="color_phantom_s128_b12",
+                          mode=mode, frames=2, near=3 * (mode - 1), lock=0x18, restart=4,
+                          plusargs=("+ready=10", "+tx_stall=90", "+rx_gap=90")))
+
+    # every MODE change on both sides, color to color included
+    tests.append(test("color_mode_mix_all", "mode_mix", seed=481, frame="color_phantom_s64_b12", near=2, lock=0x81,
+                      restart=4, plusargs=STALLS,
+                      mix=[(1, "color_phantom_s64_b12", 0), (2, "color_overlay_s64_b12", 0),
+                           (1, "color_noise_low_s64_b12", 0), (0, "color_phantom_s64_b12", 2),
+                           (2, "color_phantom_s64_b12", 0)]))
 
     # random color configurations, a group of their own so that the grayscale draws stay as they were
     for seed in RANDOM_COLOR_SEEDS:
@@ -663,6 +708,19 @@ def shorten_packets(packets, shorten):
         crc = zlib.crc32(b"".join(beat.to_bytes(16, "little") for beat in kept))
         lines = ["0" + format(beat, "032x") for beat in kept] + ["1" + format(crc, "032x")]
         packets[packet] = lines
+    return packets
+
+
+def mark_reserved(packets, reserved):
+    """Packets with bits [61:58] of header beat 0 set to the given value and the CRC made to match."""
+    packets = [list(packet) for packet in packets]
+    for packet, value in reserved:
+        beats = [int(line[1:], 16) for line in packets[packet][:-1]]
+        if (beats[0] >> 16) & 0xF != 1:
+            raise RuntimeError(f"packet {packet} is not a grayscale packet")
+        beats[0] = (beats[0] & ~(0xF << 58)) | (value & 0xF) << 58
+        crc = zlib.crc32(b"".join(beat.to_bytes(16, "little") for beat in beats))
+        packets[packet] = ["0" + format(beat, "032x") for beat in beats] + ["1" + format(crc, "032x")]
     return packets
 
 
@@ -1518,8 +1576,27 @@ def prepare_color(entry, work, frames, model):
     return plusargs + color_plusargs(name, recon_paths, frames)
 
 
+def prepare_color0_gray_after(entry, work, frames, model):
+    """A grayscale loopback in a COLOR 0 build after a refused color FRAME: the grayscale files as for a loopback,
+    and the model's packets of the color frame in mix, which the build must discard as bad headers."""
+    plusargs = prepare(dict(entry, kind="loopback", mix=None), work, frames, model)
+    color_mode, name, _ = entry["mix"][0]
+    width, height, bits = frame_geometry(dict(frame=name))
+    frames_raw = work / "color_frame.raw"
+    write_color_frames(read_color(frames, name), 1, frames_raw)
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=color_mode)
+    packets, _ = model_encode(model, work, "color", dict(entry, thresholds=(0, 0, 0)), settings, width, height,
+                              bits, frames_raw, 0)
+    values, _ = model_decode_color(model, work, entry, packets, width, height, "_color", color=0)
+    if values["header_errors"] != len(read_packets(packets)) or values["header_errors"] == 0:
+        raise RuntimeError(f"the model of a COLOR 0 build counts {values['header_errors']} header errors")
+    return plusargs + [f"+color_input={packets}", f"+color_mode={color_mode}", f"+exp_hdr={values['header_errors']}"]
+
+
 def prepare(entry, work, frames, model):
     """Frame, model configuration, expected packets and reconstruction; returns the extra plusargs."""
+    if entry["kind"] == "color0_gray_after":
+        return prepare_color0_gray_after(entry, work, frames, model)
     target = "test-perf" if entry["group"] == "perf" else "test"
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
     if entry["mode"] or entry["kind"] == "mode_mix":
@@ -1574,6 +1651,7 @@ def prepare(entry, work, frames, model):
             if entry["segments"]:
                 packets = build_segments(model, work, entry, entry["segments"], pixels, width, height, bits)
             packets = shorten_packets(packets, entry["shorten"])
+            packets = mark_reserved(packets, entry["reserved"])
             stop = entry["stop_after"]
             if stop is not None:
                 plusargs.append("+stop_delay=50")
@@ -1708,6 +1786,47 @@ def check_rule(entry, headers, width):
     return problems
 
 
+def check_rule_color(entry, headers, width):
+    """Every NEAR of a color stream against the rule, with V worked out from the LENGTH fields of the component-lines.
+
+    V grows by each component-line's LENGTH and shrinks by one budget, floored at zero, so a stripe-line drains
+    three budgets. NEAR is chosen at component 0 and may see V with or without the component-line just before it
+    (component 2 of the line above). Components 1 and 2 must carry component 0's NEAR. As in check_rule, the beats
+    waiting are left out, so the rule is checked only where the watermark is above the 126 beats a lane can hold.
+    """
+    settings = rate_settings(entry, width)
+    problems = []
+    for stripe in range(entry["lanes"]):
+        lines = [h for h in headers if h["stripe"] == stripe]
+        current = None
+        for header in lines:
+            if header["comp"] == 0:
+                current = header["near"]
+            elif header["near"] != current:
+                problems.append(f"frame {header['frame']} line {header['line']} stripe {stripe} component "
+                                f"{header['comp']} at NEAR {header['near']}, component 0 at {current}")
+        if settings["watermark"] <= 126 or (entry["lock"] >> stripe) & 1:
+            continue
+        fill = [0]
+        near = 0
+        for index, header in enumerate(lines):
+            if header["comp"] == 0:
+                allowed = set()
+                for seen in (fill[index], fill[max(index - 1, 0)]):
+                    step = near
+                    if seen > settings["upper"]:
+                        step = near + 1
+                    elif seen < settings["lower"]:
+                        step = max(near - 1, 0)
+                    allowed.add(min(step, entry["near"]))
+                if header["near"] not in allowed:
+                    problems.append(f"frame {header['frame']} line {header['line']} stripe {stripe} at NEAR "
+                                    f"{header['near']} after {near}, V {fill[max(index - 1, 0)]} or {fill[index]}")
+                near = header["near"]
+            fill.append(max(fill[-1] + header["length"] - settings["budget"], 0))
+    return problems
+
+
 def check_step(entry, headers, width, height, bits):
     """NEAR bounds of the step frames; returns problems and the lines seen against the bounds."""
     bounds = step_bounds(entry, width, height, bits)
@@ -1816,7 +1935,7 @@ def check_rate_color(entry, work, frames, model):
     """Packets and decode of a color run under rate control against the model fed with the device's NEAR.
 
     The three component-lines of a stripe-line carry one NEAR, which the model checks as it takes them. The rule
-    of the virtual buffer is not worked out here for color; the steps, bounds and lock are checked.
+    of the virtual buffer is checked by check_rule_color, with the steps, bounds and lock.
     """
     width, height, bits = frame_geometry(entry)
     captured = work / "captured.hex"
@@ -1842,6 +1961,17 @@ def check_rate_color(entry, work, frames, model):
             previous = near
     if changes == 0 and entry["near_must_move"]:
         problems.append("NEAR never changed, so the case was not reached")
+    problems += check_rule_color(entry, headers, width)
+    info = f"{changes} NEAR changes"
+    if entry["beats_cover"]:
+        counts = re.search(r"NOTE rate_chk: (\d+) decisions under rate control, (\d+) up on V, (\d+) up on beats "
+                           r"alone, (\d+) down", (work / "sim.log").read_text())
+        if not counts:
+            problems.append("the rate checker printed no decision counts")
+        elif int(counts.group(3)) == 0 or int(counts.group(4)) == 0:
+            problems.append("no step up on the beats waiting alone, or no step down, so the case was not reached")
+        else:
+            info += f", {counts.group(3)} steps up on the beats waiting alone, {counts.group(4)} down"
     frames_raw = work / "frames.raw"
     settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=entry["mode"],
                     near_from=captured)
@@ -1858,7 +1988,7 @@ def check_rate_color(entry, work, frames, model):
         if not destination.exists() or [int(v, 16) for v in destination.read_text().split()[3:]] != \
                 [int(v, 16) for v in expected[component].read_text().split()[3:]]:
             problems.append(f"decoded component {component} differs from the model")
-    return "; ".join(problems[:4]), f"{changes} NEAR changes"
+    return "; ".join(problems[:4]), info
 
 
 def run_one(entry, args, frames, model):
