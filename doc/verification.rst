@@ -723,12 +723,19 @@ Test or group                      Purpose
 ``color_flip_fields_m1``, ``_m2``  Flipped bits in COMP, MODE, VERSION, BAND, P0 and the trailer of color
                                    packets, where a flip that breaks a header check counts as a header
                                    error only
+``color_cut_extend``               Color packets whose ``rx_tlast_i`` comes early or late, under the
+                                   transform
+``color_loss_runs``                Lost component-lines of every component in three bands of most lanes,
+                                   behind slow writes, so that runs of owed component-lines pile up
 ``color_backpressure_m*``          Two frames with the transmit port stalled 90% of cycles, receive gaps of
                                    90% and the memory ready 10% of cycles
 ``color_mode_mix_all``             MODE 1, 2, 1, 0 and 2 back to back on both sides, color to color
                                    included
 ``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
                                    checked in its destination before the next
+``color_mode_switch_mid_frame``    The decoder alone, with one frame number and MODE changing from 1 to 2
+                                   at line 6 and back to 1 at line 12, so that each new frame starts on
+                                   the MODE alone, once mid-band
 ``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read
 ``color0_refuses``                 COLOR 0: a color FRAME stops the encoder with CFG_ERR before any read,
                                    and color packets are counted in HDR_ERRORS with nothing written

@@ -477,6 +477,12 @@ def color_tests():
              reserved=((0, 0xF), (9, 0x1), (21, 0x6), (40, 0xA), (63, 0x5), (64, 0x9), (127, 0x3))),
         test("color0_gray_after", "color0_gray_after", seed=482, frame="phantom_s64_b12", near=3, lock=0x18,
              restart=4, color=0, plusargs=STALLS, mix=[(2, "color_overlay_s64_b8", 0)]),
+        # the decoder alone, one frame number throughout: MODE 1 lines 0 to 5, MODE 2 lines 6 to 11 and MODE 1
+        # lines 12 to 15, so each new frame starts on the change of MODE alone, mid-band. The pace leaves the
+        # lanes time to write their owed component-lines before each new frame, as the model assumes
+        test("color_mode_switch_mid_frame", "decode_loss", seed=485, frame="color_phantom_s64_b12", mode=1, near=2,
+             restart=4, segments=[dict(mode=1, start=0, end=6), dict(mode=2, start=6, end=12),
+                                  dict(mode=1, start=12, end=16)], plusargs=("+period=300",)),
         test("color_reset_mid", "reset_mid", seed=471, frame="color_noise_low_s64_b12", mode=2,
              plusargs=("+reset_at=2500",) + STALLS),
     ]
@@ -502,6 +508,20 @@ def color_tests():
     for mode in (1, 2):
         tests.append(test(f"color_flip_fields_m{mode}", "loopback", seed=476 + mode, frame="color_overlay_s64_b8",
                           mode=mode, restart=4, near=2 * mode - 2, flip=flips))
+
+    # packets cut short and lengthened, and losses that leave several runs of owed component-lines behind slow
+    # writes, under the transform
+    at = dict(lanes=lane)
+    tests += [
+        test("color_cut_extend", "loopback", seed=486, frame="color_overlay_s64_b8", mode=2, restart=4, near=1,
+             cut=((color_packet(at, 2, 1, 3), 2), (color_packet(at, 9, 0, 6), 3)),
+             extend=((color_packet(at, 6, 2, 0), 1), (color_packet(at, 13, 1, 7), 3))),
+        test("color_loss_runs", "loopback", seed=487, frame="color_phantom_s128_b12", mode=2, restart=4, near=2,
+             drop=tuple(color_packet(at, 1, 1, s) for s in range(6)) + tuple(color_packet(at, 5, 0, s)
+                                                                          for s in range(2, 8)) +
+             (color_packet(at, 9, 2, 2), color_packet(at, 9, 0, 5)),
+             plusargs=("+ready=15", "+lat_min=40", "+lat_max=160", "+rx_gap=20")),
+    ]
 
     # stream backpressure far above the other tests, both color modes, two frames
     for mode in (1, 2):
@@ -1369,7 +1389,8 @@ def model_decode_color(model, work, entry, stream, width, height, tag, color=1):
         if len(fields) != 6:
             raise RuntimeError(f"the model's line record '{text}' is not of a color frame")
         frame, y, stripe, _, status, component = fields
-        if fields[0] != last:
+        # frames of one frame number follow one another when only MODE or the position starts the new one
+        if frame != last or (y, stripe, component) in records[-1]:
             records.append({})
             last = frame
         records[-1][(y, stripe, component)] = status
@@ -1521,6 +1542,31 @@ def tune_raw_last_code(entry, work, frames, model):
     return work, "tuned"
 
 
+def prepare_color_segments(entry, work, frames, model):
+    """A color decode_loss test: the stream joins the lines [start, end) of the test's frame coded in each
+    segment's MODE, all with frame number 0, and the model's decode of that stream gives the destination."""
+    width, height, bits = frame_geometry(entry)
+    name = entry["frame"]
+    frames_raw = work / "frames.raw"
+    write_color_frames(read_color(frames, name), 1, frames_raw)
+    stream = []
+    for number, segment in enumerate(entry["segments"]):
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=segment["mode"])
+        packets, _ = model_encode(model, work, f"s{number}", entry, settings, width, height, bits, frames_raw, 0)
+        headers = read_color_headers(packets)
+        stream += [packet for packet, header in zip(read_packets(packets), headers)
+                   if segment["start"] <= header["line"] < segment["end"]]
+    clean = work / "stream.hex"
+    write_packets(stream, clean)
+    recon_paths, more = expected_color_destination(model, work, entry, clean, width, height, bits)
+    # the stream as the expected packets gives the testbench the NEAR of every stripe-line for its bound check
+    plusargs = [f"+mode={entry['segments'][0]['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
+                f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    return plusargs + more + color_plusargs(name, recon_paths, frames)
+
+
 def prepare_color(entry, work, frames, model):
     """Files and plusargs of a color test: the model's packets and reconstruction of the three planes, and where
     the test has link faults, the model's decode of the faulty stream."""
@@ -1528,6 +1574,8 @@ def prepare_color(entry, work, frames, model):
         return prepare_mix(entry, work, frames, model)
     width, height, bits = frame_geometry(entry)
     name = entry["frame"]
+    if entry["kind"] == "decode_loss":
+        return prepare_color_segments(entry, work, frames, model)
     if "raw_last_code" in (entry["premise"] or ()):
         frames, name = tune_raw_last_code(entry, work, frames, model)
     planes = read_color(frames, name)
