@@ -731,6 +731,8 @@ Test or group                      Purpose
                                    90% and the memory ready 10% of cycles
 ``color_mode_mix_all``             MODE 1, 2, 1, 0 and 2 back to back on both sides, color to color
                                    included
+``color_mode_inflight``            MODE 2, 0, 1 and 2 back to back, the registers of each frame written
+                                   while the frame before it is coded, every packet against the model's
 ``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
                                    checked in its destination before the next
 ``color_mode_switch_mid_frame``    The decoder alone, with one frame number and MODE changing from 1 to 2

@@ -1086,6 +1086,50 @@ task automatic test_color0_gray_after();
   report_counters();
 endtask
 
+// frames of the MODE list +modes= back to back from one set of source planes, in loopback. The registers of
+// each frame are written once the frame before it has begun to send, so they meet that frame in flight. The
+// expected packets are the model's of every frame, and the destination is the last frame's
+task automatic test_mode_inflight();
+  string text;
+  int modes[$];
+  int unsigned packets = 0;
+  int unsigned frame_packets;
+  if (!$value$plusargs("modes=%s", text)) begin
+    fb_tb_pkg::fail("top", "+modes= is needed by this test");
+    return;
+  end
+  parse_list(text, modes);
+  if (modes.size() < 2 || mode == 0 || modes[0] != mode || modes[$] == 0) begin
+    fb_tb_pkg::fail("top", "+modes= needs two frames or more, the first as +mode= and the last in color");
+    return;
+  end
+  enable_loopback();
+  foreach (modes[i]) begin
+    mode = modes[i];
+    frame_packets = height * LANES * (mode == 0 ? 1 : 3);
+    program_encoder();
+    if (i == 0) begin
+      program_decoder();
+      set_enables(1'b1, 1'b1);
+    end
+    u_pacer.run_frame(height, line_period);
+    wait_packets(packets + 1, 20000);
+    fb_tb_pkg::note("frames", $sformatf("frame %0d in MODE %0d sending", i, mode));
+    packets += frame_packets;
+  end
+  wait_packets(packets, 20000);
+  wait_writes_done(20000);
+  final_packets = 1'b1;
+  final_destination = 1'b1;
+  final_exact = 1'b1;
+  check_clean_counters();
+  check_counter(REG_ENC_FRAMES, modes.size(), "ENC_FRAMES");
+  check_counter(REG_DEC_FRAMES, modes.size(), "DEC_FRAMES");
+  check_counter(REG_ENC_LINES, packets, "ENC_LINES");
+  check_counter(REG_DEC_LINES, packets, "DEC_LINES");
+  report_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -1109,6 +1153,7 @@ task automatic run_test(input string name);
     "mode_mix": test_mode_mix();
     "mode_refused": test_mode_refused();
     "color0_gray_after": test_color0_gray_after();
+    "mode_inflight": test_mode_inflight();
     default: fb_tb_pkg::fail("top", {"unknown test ", name});
   endcase
 endtask

@@ -529,6 +529,12 @@ def color_tests():
                           mode=mode, frames=2, near=3 * (mode - 1), lock=0x18, restart=4,
                           plusargs=("+ready=10", "+tx_stall=90", "+rx_gap=90")))
 
+    # MODE 2, 0, 1 and 2 back to back, each frame's registers written while the frame before it is coded
+    tests.append(test("color_mode_inflight", "mode_inflight", seed=488, frame="color_phantom_s64_b12", near=2,
+                      lock=0x24, restart=4, plusargs=("+tx_stall=20",),
+                      mix=[(2, "color_phantom_s64_b12", 0), (0, "color_phantom_s64_b12", 0),
+                           (1, "color_phantom_s64_b12", 0), (2, "color_phantom_s64_b12", 0)]))
+
     # every MODE change on both sides, color to color included
     tests.append(test("color_mode_mix_all", "mode_mix", seed=481, frame="color_phantom_s64_b12", near=2, lock=0x81,
                       restart=4, plusargs=STALLS,
@@ -1469,6 +1475,21 @@ def prepare_mix(entry, work, frames, model):
             f"+restart={entry['restart']}"]
 
 
+def prepare_inflight(entry, work, frames, model):
+    """A mode_inflight test: the packets of every frame as prepare_mix makes them, from one color frame whose
+    component 0 a grayscale frame codes, and the last frame's reconstruction as the destination."""
+    names = {name for _, name, _ in entry["mix"]}
+    if len(names) != 1 or any(component != 0 for _, _, component in entry["mix"]) or entry["mix"][0][0] == 0 \
+            or entry["mix"][-1][0] == 0:
+        raise RuntimeError("a mode_inflight test needs one frame, component 0 for grayscale, color first and last")
+    plusargs = prepare_mix(entry, work, frames, model)
+    last = (work / "mix_plan.txt").read_text().splitlines()[-1].split()
+    modes = ",".join(str(frame_mode) for frame_mode, _, _ in entry["mix"])
+    plusargs = [arg for arg in plusargs if not arg.startswith(("+mix_plan=", "+frame="))]
+    return plusargs + [f"+mode={entry['mix'][0][0]}", f"+modes={modes}"] + \
+        color_plusargs(entry["frame"], [pathlib.Path(path) for path in last[4:7]], frames)
+
+
 RAW_LAST_LINE = 5
 
 
@@ -1572,6 +1593,8 @@ def prepare_color(entry, work, frames, model):
     the test has link faults, the model's decode of the faulty stream."""
     if entry["kind"] == "mode_mix":
         return prepare_mix(entry, work, frames, model)
+    if entry["kind"] == "mode_inflight":
+        return prepare_inflight(entry, work, frames, model)
     width, height, bits = frame_geometry(entry)
     name = entry["frame"]
     if entry["kind"] == "decode_loss":
@@ -1647,7 +1670,7 @@ def prepare(entry, work, frames, model):
         return prepare_color0_gray_after(entry, work, frames, model)
     target = "test-perf" if entry["group"] == "perf" else "test"
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
-    if entry["mode"] or entry["kind"] == "mode_mix":
+    if entry["mode"] or entry["kind"] in ("mode_mix", "mode_inflight"):
         return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
         return plusargs
