@@ -505,6 +505,8 @@ Test or group                      Purpose
 ``encoder_restart``                The encoder restarts at frame 0 with new settings, the decoder follows
 ``encoder_reenable``               ENC_EN cleared and set again in mid-frame: the frame goes on, and the
                                    next one is sent as frame number 0 again
+``encoder_reenable_fast``          The same at a 20-cycle line pace, so that the next frame's pulses come
+                                   before the continuing frame has been fetched
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
@@ -738,6 +740,11 @@ Test or group                      Purpose
 ``color_mode_switch_mid_frame``    The decoder alone, with one frame number and MODE changing from 1 to 2
                                    at line 6 and back to 1 at line 12, so that each new frame starts on
                                    the MODE alone, once mid-band
+``color_stop_mid_line``            The decoder alone, disabled after component 1 of line 9 in four stripes
+                                   and component 0 in the others, then packets sent to it while disabled
+``color_encoder_restart``          The encoder disabled after two color frames and started again with
+                                   another NEAR, lock mask and band length
+``color_encoder_reenable``         CTRL.ENC_EN cleared and set again in the middle of a MODE 1 frame
 ``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read
 ``color0_refuses``                 COLOR 0: a color FRAME stops the encoder with CFG_ERR before any read,
                                    and color packets are counted in HDR_ERRORS with nothing written

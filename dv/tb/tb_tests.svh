@@ -750,7 +750,7 @@ task automatic test_encoder_restart();
   enable_loopback();
   set_enables(1'b1, 1'b1);
   send_frames();
-  wait_packets(frames * height * LANES, 20000);
+  wait_packets(frames * height * LANES * components, 20000);
   set_enables(1'b0, 1'b1);
   wait_status_bit(STATUS_ENC_IDLE_BIT, 1'b1, 1000, "encoder idle");
   near_ceiling = plusarg_int("near_b", near_ceiling);
@@ -786,7 +786,7 @@ task automatic test_encoder_reenable();
   final_packets = 1'b1;
   check_clean_counters();
   check_counter(REG_ENC_FRAMES, 2, "ENC_FRAMES");
-  check_counter(REG_ENC_LINES, 2 * height * LANES, "ENC_LINES");
+  check_counter(REG_ENC_LINES, 2 * height * LANES * components, "ENC_LINES");
   report_counters();
 endtask
 

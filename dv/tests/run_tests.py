@@ -165,6 +165,9 @@ def test_list():
         # the second frame, the first after the re-enable, is coded by the model as frame number 0 again
         test("encoder_reenable", "encoder_reenable", seed=78, frame="phantom_s64_b10",
              second=dict(near=0, lock=0, restart=16), plusargs=("+period=200",)),
+        # the same at a pace where the next frame's pulses arrive before the continuing frame has been fetched
+        test("encoder_reenable_fast", "encoder_reenable", seed=78, frame="phantom_s64_b10",
+             second=dict(near=0, lock=0, restart=16), plusargs=("+period=20",)),
         test("reset_mid_encode", "reset_mid", seed=72, frame="noise_full_s64_b12",
              plusargs=("+side=encoder", "+reset_at=700") + STALLS),
         test("reset_mid_decode", "reset_mid", seed=73, frame="overlay_black_s64_b8",
@@ -483,6 +486,16 @@ def color_tests():
         test("color_mode_switch_mid_frame", "decode_loss", seed=485, frame="color_phantom_s64_b12", mode=1, near=2,
              restart=4, segments=[dict(mode=1, start=0, end=6), dict(mode=2, start=6, end=12),
                                   dict(mode=1, start=12, end=16)], plusargs=("+period=300",)),
+        # the decoder disabled after component 0 of line 9 in stripes 4 to 7 and component 1 in stripes 0 to 3,
+        # the rest of the stream sent to the disabled decoder
+        test("color_stop_mid_line", "decode_loss", seed=489, frame="color_overlay_s64_b8", mode=2, near=1,
+             restart=4, segments=[dict(mode=2, start=0, end=16)], stop_after=color_packet(dict(lanes=lane), 9, 1, 4)),
+        # the encoder disabled after two frames and restarted with another NEAR, lock and band length, and the
+        # enable cleared and set again in mid-frame, each second frame coded by the model as frame number 0
+        test("color_encoder_restart", "encoder_restart", seed=490, frame="color_phantom_s64_b12", mode=2, frames=2,
+             second=dict(near=4, lock=0x01, restart=8)),
+        test("color_encoder_reenable", "encoder_reenable", seed=491, frame="color_phantom_s64_b10", mode=1,
+             second=dict(near=0, lock=0, restart=16), plusargs=("+period=200",)),
         test("color_reset_mid", "reset_mid", seed=471, frame="color_noise_low_s64_b12", mode=2,
              plusargs=("+reset_at=2500",) + STALLS),
     ]
@@ -1376,14 +1389,15 @@ def check_trace_premise(entry, work, model, packets_path, recon_raw, width, heig
     return problems
 
 
-def model_decode_color(model, work, entry, stream, width, height, tag, color=1):
-    """Model decode of a color stream: counters, and per decoded frame its planes and component-line states."""
+def model_decode_color(model, work, entry, stream, width, height, tag, color=1, stop=False):
+    """Model decode of a color stream: counters, and per decoded frame its planes and component-line states.
+    stop disables the decoder after the last packet."""
     counters = work / f"counters{tag}.txt"
     decoded = work / f"decoded{tag}.raw"
     lines = work / f"lines{tag}.txt"
     command = [str(model), "decode", "--in", str(stream), "--out", str(decoded), "--lanes", str(entry["lanes"]),
                "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
-               "--ctxdump", str(work / f"ctx_dec{tag}.txt"), "--color", str(color)]
+               "--ctxdump", str(work / f"ctx_dec{tag}.txt"), "--color", str(color)] + (["--stop"] if stop else [])
     if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
         raise RuntimeError("the model could not decode the color stream")
     values = {key: int(value) for key, value in
@@ -1407,11 +1421,11 @@ def model_decode_color(model, work, entry, stream, width, height, tag, color=1):
     return values, frames_out
 
 
-def expected_color_destination(model, work, entry, faulty, width, height, bits):
+def expected_color_destination(model, work, entry, faulty, width, height, bits, stop=False):
     """Destination planes, component-line states and counters after a color stream with faults, as plusargs."""
     lanes = entry["lanes"]
     stripe_width = width // lanes
-    values, frames_out = model_decode_color(model, work, entry, faulty, width, height, "")
+    values, frames_out = model_decode_color(model, work, entry, faulty, width, height, "", stop=stop)
     planes = [bytearray(width * height * 2) for _ in range(3)]
     state = {(y, s, k): -1 for y in range(height) for s in range(lanes) for k in range(3)}
     for index, (record, frame_planes) in enumerate(frames_out):
@@ -1565,7 +1579,8 @@ def tune_raw_last_code(entry, work, frames, model):
 
 def prepare_color_segments(entry, work, frames, model):
     """A color decode_loss test: the stream joins the lines [start, end) of the test's frame coded in each
-    segment's MODE, all with frame number 0, and the model's decode of that stream gives the destination."""
+    segment's MODE, all with frame number 0, and the model's decode of that stream gives the destination. With
+    stop_after the decoder is disabled once the packets before that index have been sent."""
     width, height, bits = frame_geometry(entry)
     name = entry["frame"]
     frames_raw = work / "frames.raw"
@@ -1577,13 +1592,21 @@ def prepare_color_segments(entry, work, frames, model):
         headers = read_color_headers(packets)
         stream += [packet for packet, header in zip(read_packets(packets), headers)
                    if segment["start"] <= header["line"] < segment["end"]]
+    plusargs = []
+    stop = entry["stop_after"]
+    if stop is not None:
+        # the link goes quiet before packet stop, the decoder is disabled, and the rest goes to the disabled decoder
+        write_packets(stream[stop:], work / "after.hex")
+        plusargs += ["+stop_delay=50", f"+after={work / 'after.hex'}"]
+        stream = stream[:stop]
     clean = work / "stream.hex"
     write_packets(stream, clean)
-    recon_paths, more = expected_color_destination(model, work, entry, clean, width, height, bits)
+    recon_paths, more = expected_color_destination(model, work, entry, clean, width, height, bits,
+                                                   stop=stop is not None)
     # the stream as the expected packets gives the testbench the NEAR of every stripe-line for its bound check
-    plusargs = [f"+mode={entry['segments'][0]['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
-                f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
-                f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
+    plusargs += [f"+mode={entry['segments'][0]['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                 f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
+                 f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
     plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
     return plusargs + more + color_plusargs(name, recon_paths, frames)
 
@@ -1608,12 +1631,22 @@ def prepare_color(entry, work, frames, model):
     packets, recon_raw = model_encode(model, work, "a", entry, settings, width, height, bits, frames_raw, 0)
     expected = work / "expected.hex"
     expected.write_text(packets.read_text())
+    plusargs = []
+    if entry["second"]:
+        # the frame after an encoder restart or re-enable, frame number 0 again, with the second settings
+        single = work / "frame.raw"
+        write_color_frames(planes, 1, single)
+        packets_b, recon_raw = model_encode(model, work, "b", entry, dict(entry["second"], mode=entry["mode"]),
+                                            width, height, bits, single, 0)
+        expected.write_text(packets.read_text() + packets_b.read_text())
+        plusargs += [f"+near_b={entry['second']['near']}", f"+lock_b={entry['second']['lock']}",
+                     f"+restart_b={entry['second']['restart']}"]
     problems = check_premise(entry, expected, height)
     problems += check_trace_premise(entry, work, model, expected, recon_raw, width, height, bits)
     if problems:
         raise RuntimeError("the case was not reached: " + "; ".join(problems[:4]))
-    plusargs = [f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
-                f"+restart={entry['restart']}"]
+    plusargs += [f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                 f"+restart={entry['restart']}"]
     plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
     if entry["kind"] == "color_refuses":
         values, _ = model_decode_color(model, work, entry, expected, width, height, "", color=0)
@@ -1627,7 +1660,8 @@ def prepare_color(entry, work, frames, model):
         plusargs += [f"+capture={work / 'captured.hex'}", f"+destination={work / 'destination.hex'}"]
         return plusargs + color_plusargs(name, [], frames)
     plusargs.append(f"+expect={expected}")
-    plusargs.append(f"+ctx_enc={work / 'ctx_enc_a.txt'}")
+    if not entry["second"]:
+        plusargs.append(f"+ctx_enc={work / 'ctx_enc_a.txt'}")
     if entry["kind"] in ("loopback", "encode"):
         plusargs.append(f"+exp_raw_lines={sum(h['raw'] for h in read_color_headers(expected))}")
     faults = entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"]
