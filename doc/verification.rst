@@ -252,6 +252,11 @@ line's NEAR if the rule gives it from the NEAR of the line before and from V eit
 of that line, since the specification lets a lane start a line before that length has been added. In
 ``near_change``, ``processor_end`` and ``processor_end_step`` every NEAR follows from V without that length.
 
+In a color rate test the replay follows the component-lines of each stripe in coding order. V grows by the
+LENGTH of every component-line and shrinks by one budget, with the floor at zero after each, and the NEAR of
+component 0 must follow from V with or without the length of component 2 of the line before. Components 1 and 2
+must carry the NEAR of component 0.
+
 NEAR bounds of the step test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -502,6 +507,8 @@ Test or group                      Purpose
 ``encoder_restart``                The encoder restarts at frame 0 with new settings, the decoder follows
 ``encoder_reenable``               ENC_EN cleared and set again in mid-frame: the frame goes on, and the
                                    next one is sent as frame number 0 again
+``encoder_reenable_fast``          The same at a 20-cycle line pace, so that the next frame's pulses come
+                                   before the continuing frame has been fetched
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
@@ -717,11 +724,44 @@ Test or group                      Purpose
                                    decoder is stopped, so the lanes owe components 1 and 2 of that line, or
                                    component 2 alone, and the rest of the frame
 ``color_near_change_xform``        Rate control moving NEAR between stripe-lines under the transform
+``color_rate_m1_budget``           Rate control in MODE 1 over two frames, V replayed from the LENGTH of
+                                   every component-line with three budgets a stripe-line
+``color_rate_m2_frames_l4``        Rate control under the transform at LANES 4, one band a frame, V kept
+                                   from the first frame to the second
+``color_rate_m2_watermark``        Rate control under the transform with a watermark of 8 beats and the
+                                   transmit port stalled 70% of cycles, so that the beats waiting alone
+                                   move NEAR
+``color_flip_fields_m1``, ``_m2``  Flipped bits in COMP, MODE, VERSION, BAND, P0 and the trailer of color
+                                   packets, where a flip that breaks a header check counts as a header
+                                   error only
+``color_cut_extend``               Color packets whose ``rx_tlast_i`` comes early or late, under the
+                                   transform
+``color_loss_runs``                Lost component-lines of every component in three bands of most lanes,
+                                   behind slow writes, so that runs of owed component-lines pile up
+``color_backpressure_m*``          Two frames with the transmit port stalled 90% of cycles, receive gaps of
+                                   90% and the memory ready 10% of cycles
+``color_mode_mix_all``             MODE 1, 2, 1, 0 and 2 back to back on both sides, color to color
+                                   included
+``color_mode_inflight``            MODE 2, 0, 1 and 2 back to back, the registers of each frame written
+                                   while the frame before it is coded, every packet against the model's
 ``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
                                    checked in its destination before the next
+``color_mode_switch_mid_frame``    The decoder alone, with one frame number and MODE changing from 1 to 2
+                                   at line 6 and back to 1 at line 12, so that each new frame starts on
+                                   the MODE alone, once mid-band
+``color_stop_mid_line``            The decoder alone, disabled after component 1 of line 9 in four stripes
+                                   and component 0 in the others, then packets sent to it while disabled
+``color_encoder_restart``          The encoder disabled after two color frames and started again with
+                                   another NEAR, lock mask and band length
+``color_encoder_reenable``         CTRL.ENC_EN cleared and set again in the middle of a MODE 1 frame
 ``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read
 ``color0_refuses``                 COLOR 0: a color FRAME stops the encoder with CFG_ERR before any read,
                                    and color packets are counted in HDR_ERRORS with nothing written
+``color0_gray_after``              COLOR 0: after a refused color FRAME and the color packets discarded on
+                                   the receive side, a grayscale frame coded and decoded exactly, with
+                                   HDR_ERRORS still the count of the color packets
+``gray_reserved_bits``             Grayscale packets with bits [61:58] of header beat 0 set and the CRC
+                                   made to match, decoded as grayscale packets by a COLOR 1 build
 ``color_reset_mid``                Reset during a color frame, then a clean color frame
 ``random_color_*``                 Color loopbacks with every setting drawn from the seed, MODE 1 or 2; the
                                    first four in the quick group, forty in all

@@ -47,7 +47,7 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
          stop_after=None, write_errors=None, owed_at_new_frame=None, restart_after_stop=False, drawn=None,
          thresholds=(0, 0, 0), near_must_move=True, note="",
          sequence=None, rate=None, near_map=False, step=False, beats_cover=False, loop_targets=(), mode=0,
-         color=None, premise=None, mix=None):
+         color=None, premise=None, mix=None, reserved=()):
     """One entry of the list.
 
     second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
@@ -71,7 +71,9 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     mode is the MODE of FRAME_FMT: 0 grayscale, 1 three components coded independently, 2 with the transform; a
     color test names a color frame of the generator. color is the build's COLOR parameter, the default build when
     None. premise names a property of the model's packets that the test needs (see check_premise), and mix names
-    the MODE and frame of each frame of a mode_mix test.
+    the MODE and frame of each frame of a mode_mix test. reserved (packet, value) sets bits [61:58] of header
+    beat 0 of a grayscale packet, where a color packet has COMP and MODE, with the CRC made to match; it is built
+    into the stream of a decode_loss test.
     """
     if sequence:
         frame, frames = sequence[0], len(sequence)
@@ -88,7 +90,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
                 restart_after_stop=restart_after_stop,
                 drawn=drawn, thresholds=tuple(thresholds), near_must_move=near_must_move, note=note,
                 sequence=sequence, rate=rate, near_map=near_map, step=step, beats_cover=beats_cover,
-                loop_targets=tuple(loop_targets), mode=mode, color=color, premise=premise, mix=mix)
+                loop_targets=tuple(loop_targets), mode=mode, color=color, premise=premise, mix=mix,
+                reserved=list(reserved))
 
 
 def load_generator():
@@ -162,6 +165,9 @@ def test_list():
         # the second frame, the first after the re-enable, is coded by the model as frame number 0 again
         test("encoder_reenable", "encoder_reenable", seed=78, frame="phantom_s64_b10",
              second=dict(near=0, lock=0, restart=16), plusargs=("+period=200",)),
+        # the same at a pace where the next frame's pulses arrive before the continuing frame has been fetched
+        test("encoder_reenable_fast", "encoder_reenable", seed=78, frame="phantom_s64_b10",
+             second=dict(near=0, lock=0, restart=16), plusargs=("+period=20",)),
         test("reset_mid_encode", "reset_mid", seed=72, frame="noise_full_s64_b12",
              plusargs=("+side=encoder", "+reset_at=700") + STALLS),
         test("reset_mid_decode", "reset_mid", seed=73, frame="overlay_black_s64_b8",
@@ -482,9 +488,87 @@ def color_tests():
              mix=[(0, "color_phantom_s64_b12", 0), (2, "color_phantom_s64_b12", 0), (0, "color_overlay_s64_b12", 1)]),
         test("color_mode3_refused", "mode_refused", seed=473, frame="flat_mid_s64_b8"),
         test("color0_refuses", "color_refuses", seed=470, frame="color_overlay_s64_b8", mode=2, color=0),
+        # a CRC error in the band-start packet of one stripe after a band that lane decoded whole
+        test("gray_flip_band_start", "loopback", seed=484, frame="phantom_s64_b12", near=2, restart=4,
+             flip=((8 * lane + 3, 1, 100),)),
+        test("gray_reserved_bits", "decode_loss", seed=483, frame="phantom_s64_b12", near=2, restart=4,
+             reserved=((0, 0xF), (9, 0x1), (21, 0x6), (40, 0xA), (63, 0x5), (64, 0x9), (127, 0x3))),
+        test("color0_gray_after", "color0_gray_after", seed=482, frame="phantom_s64_b12", near=3, lock=0x18,
+             restart=4, color=0, plusargs=STALLS, mix=[(2, "color_overlay_s64_b8", 0)]),
+        # the decoder alone, one frame number throughout: MODE 1 lines 0 to 5, MODE 2 lines 6 to 11 and MODE 1
+        # lines 12 to 15, so each new frame starts on the change of MODE alone, mid-band. The pace leaves the
+        # lanes time to write their owed component-lines before each new frame, as the model assumes
+        test("color_mode_switch_mid_frame", "decode_loss", seed=485, frame="color_phantom_s64_b12", mode=1, near=2,
+             restart=4, segments=[dict(mode=1, start=0, end=6), dict(mode=2, start=6, end=12),
+                                  dict(mode=1, start=12, end=16)], plusargs=("+period=300",)),
+        # the decoder disabled after component 0 of line 9 in stripes 4 to 7 and component 1 in stripes 0 to 3,
+        # the rest of the stream sent to the disabled decoder
+        test("color_stop_mid_line", "decode_loss", seed=489, frame="color_overlay_s64_b8", mode=2, near=1,
+             restart=4, segments=[dict(mode=2, start=0, end=16)], stop_after=color_packet(dict(lanes=lane), 9, 1, 4)),
+        # the encoder disabled after two frames and restarted with another NEAR, lock and band length, and the
+        # enable cleared and set again in mid-frame, each second frame coded by the model as frame number 0
+        test("color_encoder_restart", "encoder_restart", seed=490, frame="color_phantom_s64_b12", mode=2, frames=2,
+             second=dict(near=4, lock=0x01, restart=8)),
+        test("color_encoder_reenable", "encoder_reenable", seed=491, frame="color_phantom_s64_b10", mode=1,
+             second=dict(near=0, lock=0, restart=16), plusargs=("+period=200",)),
         test("color_reset_mid", "reset_mid", seed=471, frame="color_noise_low_s64_b12", mode=2,
              plusargs=("+reset_at=2500",) + STALLS),
     ]
+
+    # rate control in color frames: the V rule with three budgets a stripe-line, V kept from frame to frame, and
+    # NEAR forced up by the beats waiting behind a stalled stream
+    tests += [
+        test("color_rate_m1_budget", "rate", seed=474, frame="color_phantom_s128_b12", mode=1, frames=2, near=6,
+             lock=0x81, restart=8, plusargs=("+budget=60", "+upper=100", "+lower=20")),
+        test("color_rate_m2_frames_l4", "rate", lanes=4, seed=475, drawn=("color_overlay", 512, 12, 10), mode=2,
+             frames=2, near=5, lock=0x2, restart=0, plusargs=("+budget=150", "+upper=300", "+lower=100")),
+        test("color_rate_m2_watermark", "rate", seed=476, drawn=("color_noise_low", 1024, 16, 12), mode=2,
+             near=9, lock=0x10, restart=4, beats_cover=True,
+             plusargs=("+budget=2000", "+upper=4000", "+lower=1", "+watermark=10", "+tx_stall=70", "+ready=30",
+                       "+rx_gap=40")),
+    ]
+
+    # bit flips in the fields of color packets. A flip that also breaks a header check counts as a header error
+    # only. restart_lines 4, so each flip damages its own band
+    flips = [((1, 1, 2), 0, 58), ((2, 2, 4), 0, 58), ((5, 0, 0), 0, 61), ((6, 2, 7), 0, 60), ((8, 0, 3), 1, 100),
+             ((9, 1, 5), 0, 17), ((12, 1, 6), 0, 56), ((13, 2, 1), -1, 5), ((14, 0, 4), 0, 16)]
+    flips = tuple((color_packet(dict(lanes=lane), *where), beat, bit) for where, beat, bit in flips)
+    for mode in (1, 2):
+        tests.append(test(f"color_flip_fields_m{mode}", "loopback", seed=476 + mode, frame="color_overlay_s64_b8",
+                          mode=mode, restart=4, near=2 * mode - 2, flip=flips))
+
+    # packets cut short and lengthened, and losses that leave several runs of owed component-lines behind slow
+    # writes, under the transform
+    at = dict(lanes=lane)
+    tests += [
+        test("color_cut_extend", "loopback", seed=486, frame="color_overlay_s64_b8", mode=2, restart=4, near=1,
+             cut=((color_packet(at, 2, 1, 3), 2), (color_packet(at, 9, 0, 6), 3)),
+             extend=((color_packet(at, 6, 2, 0), 1), (color_packet(at, 13, 1, 7), 3))),
+        test("color_loss_runs", "loopback", seed=487, frame="color_phantom_s128_b12", mode=2, restart=4, near=2,
+             drop=tuple(color_packet(at, 1, 1, s) for s in range(6)) + tuple(color_packet(at, 5, 0, s)
+                                                                          for s in range(2, 8)) +
+             (color_packet(at, 9, 2, 2), color_packet(at, 9, 0, 5)),
+             plusargs=("+ready=15", "+lat_min=40", "+lat_max=160", "+rx_gap=20")),
+    ]
+
+    # stream backpressure far above the other tests, both color modes, two frames
+    for mode in (1, 2):
+        tests.append(test(f"color_backpressure_m{mode}", "loopback", seed=478 + mode, frame="color_phantom_s128_b12",
+                          mode=mode, frames=2, near=3 * (mode - 1), lock=0x18, restart=4,
+                          plusargs=("+ready=10", "+tx_stall=90", "+rx_gap=90")))
+
+    # MODE 2, 0, 1 and 2 back to back, each frame's registers written while the frame before it is coded
+    tests.append(test("color_mode_inflight", "mode_inflight", seed=488, frame="color_phantom_s64_b12", near=2,
+                      lock=0x24, restart=4, plusargs=("+tx_stall=20",),
+                      mix=[(2, "color_phantom_s64_b12", 0), (0, "color_phantom_s64_b12", 0),
+                           (1, "color_phantom_s64_b12", 0), (2, "color_phantom_s64_b12", 0)]))
+
+    # every MODE change on both sides, color to color included
+    tests.append(test("color_mode_mix_all", "mode_mix", seed=481, frame="color_phantom_s64_b12", near=2, lock=0x81,
+                      restart=4, plusargs=STALLS,
+                      mix=[(1, "color_phantom_s64_b12", 0), (2, "color_overlay_s64_b12", 0),
+                           (1, "color_noise_low_s64_b12", 0), (0, "color_phantom_s64_b12", 2),
+                           (2, "color_phantom_s64_b12", 0)]))
 
     # random color configurations, a group of their own so that the grayscale draws stay as they were
     for seed in RANDOM_COLOR_SEEDS:
@@ -678,6 +762,19 @@ def shorten_packets(packets, shorten):
         crc = zlib.crc32(b"".join(beat.to_bytes(16, "little") for beat in kept))
         lines = ["0" + format(beat, "032x") for beat in kept] + ["1" + format(crc, "032x")]
         packets[packet] = lines
+    return packets
+
+
+def mark_reserved(packets, reserved):
+    """Packets with bits [61:58] of header beat 0 set to the given value and the CRC made to match."""
+    packets = [list(packet) for packet in packets]
+    for packet, value in reserved:
+        beats = [int(line[1:], 16) for line in packets[packet][:-1]]
+        if (beats[0] >> 16) & 0xF != 1:
+            raise RuntimeError(f"packet {packet} is not a grayscale packet")
+        beats[0] = (beats[0] & ~(0xF << 58)) | (value & 0xF) << 58
+        crc = zlib.crc32(b"".join(beat.to_bytes(16, "little") for beat in beats))
+        packets[packet] = ["0" + format(beat, "032x") for beat in beats] + ["1" + format(crc, "032x")]
     return packets
 
 
@@ -1329,7 +1426,8 @@ def model_decode_color(model, work, entry, stream, width, height, tag, color=1, 
         if len(fields) != 6:
             raise RuntimeError(f"the model's line record '{text}' is not of a color frame")
         frame, y, stripe, _, status, component = fields
-        if fields[0] != last:
+        # frames of one frame number follow one another when only MODE or the position starts the new one
+        if frame != last or (y, stripe, component) in records[-1]:
             records.append({})
             last = frame
         records[-1][(y, stripe, component)] = status
@@ -1408,6 +1506,21 @@ def prepare_mix(entry, work, frames, model):
             f"+restart={entry['restart']}"]
 
 
+def prepare_inflight(entry, work, frames, model):
+    """A mode_inflight test: the packets of every frame as prepare_mix makes them, from one color frame whose
+    component 0 a grayscale frame codes, and the last frame's reconstruction as the destination."""
+    names = {name for _, name, _ in entry["mix"]}
+    if len(names) != 1 or any(component != 0 for _, _, component in entry["mix"]) or entry["mix"][0][0] == 0 \
+            or entry["mix"][-1][0] == 0:
+        raise RuntimeError("a mode_inflight test needs one frame, component 0 for grayscale, color first and last")
+    plusargs = prepare_mix(entry, work, frames, model)
+    last = (work / "mix_plan.txt").read_text().splitlines()[-1].split()
+    modes = ",".join(str(frame_mode) for frame_mode, _, _ in entry["mix"])
+    plusargs = [arg for arg in plusargs if not arg.startswith(("+mix_plan=", "+frame="))]
+    return plusargs + [f"+mode={entry['mix'][0][0]}", f"+modes={modes}"] + \
+        color_plusargs(entry["frame"], [pathlib.Path(path) for path in last[4:7]], frames)
+
+
 RAW_LAST_LINE = 5
 
 
@@ -1481,13 +1594,51 @@ def tune_raw_last_code(entry, work, frames, model):
     return work, "tuned"
 
 
+def prepare_color_segments(entry, work, frames, model):
+    """A color decode_loss test: the stream joins the lines [start, end) of the test's frame coded in each
+    segment's MODE, all with frame number 0, and the model's decode of that stream gives the destination. With
+    stop_after the decoder is disabled once the packets before that index have been sent."""
+    width, height, bits = frame_geometry(entry)
+    name = entry["frame"]
+    frames_raw = work / "frames.raw"
+    write_color_frames(read_color(frames, name), 1, frames_raw)
+    stream = []
+    for number, segment in enumerate(entry["segments"]):
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=segment["mode"])
+        packets, _ = model_encode(model, work, f"s{number}", entry, settings, width, height, bits, frames_raw, 0)
+        headers = read_color_headers(packets)
+        stream += [packet for packet, header in zip(read_packets(packets), headers)
+                   if segment["start"] <= header["line"] < segment["end"]]
+    plusargs = []
+    stop = entry["stop_after"]
+    if stop is not None:
+        # the link goes quiet before packet stop, the decoder is disabled, and the rest goes to the disabled decoder
+        write_packets(stream[stop:], work / "after.hex")
+        plusargs += ["+stop_delay=50", f"+after={work / 'after.hex'}"]
+        stream = stream[:stop]
+    clean = work / "stream.hex"
+    write_packets(stream, clean)
+    recon_paths, more = expected_color_destination(model, work, entry, clean, width, height, bits,
+                                                   stop=stop is not None)
+    # the stream as the expected packets gives the testbench the NEAR of every stripe-line for its bound check
+    plusargs += [f"+mode={entry['segments'][0]['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                 f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
+                 f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    return plusargs + more + color_plusargs(name, recon_paths, frames)
+
+
 def prepare_color(entry, work, frames, model):
     """Files and plusargs of a color test: the model's packets and reconstruction of the three planes, and where
     the test has link faults, the model's decode of the faulty stream."""
     if entry["kind"] == "mode_mix":
         return prepare_mix(entry, work, frames, model)
+    if entry["kind"] == "mode_inflight":
+        return prepare_inflight(entry, work, frames, model)
     width, height, bits = frame_geometry(entry)
     name = entry["frame"]
+    if entry["kind"] == "decode_loss":
+        return prepare_color_segments(entry, work, frames, model)
     if "raw_last_code" in (entry["premise"] or ()):
         frames, name = tune_raw_last_code(entry, work, frames, model)
     planes = read_color(frames, name)
@@ -1497,12 +1648,22 @@ def prepare_color(entry, work, frames, model):
     packets, recon_raw = model_encode(model, work, "a", entry, settings, width, height, bits, frames_raw, 0)
     expected = work / "expected.hex"
     expected.write_text(packets.read_text())
+    plusargs = []
+    if entry["second"]:
+        # the frame after an encoder restart or re-enable, frame number 0 again, with the second settings
+        single = work / "frame.raw"
+        write_color_frames(planes, 1, single)
+        packets_b, recon_raw = model_encode(model, work, "b", entry, dict(entry["second"], mode=entry["mode"]),
+                                            width, height, bits, single, 0)
+        expected.write_text(packets.read_text() + packets_b.read_text())
+        plusargs += [f"+near_b={entry['second']['near']}", f"+lock_b={entry['second']['lock']}",
+                     f"+restart_b={entry['second']['restart']}"]
     problems = check_premise(entry, expected, height)
     problems += check_trace_premise(entry, work, model, expected, recon_raw, width, height, bits)
     if problems:
         raise RuntimeError("the case was not reached: " + "; ".join(problems[:4]))
-    plusargs = [f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
-                f"+restart={entry['restart']}"]
+    plusargs += [f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                 f"+restart={entry['restart']}"]
     plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
     if entry["kind"] == "color_refuses":
         values, _ = model_decode_color(model, work, entry, expected, width, height, "", color=0)
@@ -1516,7 +1677,8 @@ def prepare_color(entry, work, frames, model):
         plusargs += [f"+capture={work / 'captured.hex'}", f"+destination={work / 'destination.hex'}"]
         return plusargs + color_plusargs(name, [], frames)
     plusargs.append(f"+expect={expected}")
-    plusargs.append(f"+ctx_enc={work / 'ctx_enc_a.txt'}")
+    if not entry["second"]:
+        plusargs.append(f"+ctx_enc={work / 'ctx_enc_a.txt'}")
     if entry["kind"] in ("loopback", "encode"):
         plusargs.append(f"+exp_raw_lines={sum(h['raw'] for h in read_color_headers(expected))}")
     faults = entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"]
@@ -1554,11 +1716,30 @@ def prepare_color(entry, work, frames, model):
     return plusargs + color_plusargs(name, recon_paths, frames)
 
 
+def prepare_color0_gray_after(entry, work, frames, model):
+    """A grayscale loopback in a COLOR 0 build after a refused color FRAME: the grayscale files as for a loopback,
+    and the model's packets of the color frame in mix, which the build must discard as bad headers."""
+    plusargs = prepare(dict(entry, kind="loopback", mix=None), work, frames, model)
+    color_mode, name, _ = entry["mix"][0]
+    width, height, bits = frame_geometry(dict(frame=name))
+    frames_raw = work / "color_frame.raw"
+    write_color_frames(read_color(frames, name), 1, frames_raw)
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=color_mode)
+    packets, _ = model_encode(model, work, "color", dict(entry, thresholds=(0, 0, 0)), settings, width, height,
+                              bits, frames_raw, 0)
+    values, _ = model_decode_color(model, work, entry, packets, width, height, "_color", color=0)
+    if values["header_errors"] != len(read_packets(packets)) or values["header_errors"] == 0:
+        raise RuntimeError(f"the model of a COLOR 0 build counts {values['header_errors']} header errors")
+    return plusargs + [f"+color_input={packets}", f"+color_mode={color_mode}", f"+exp_hdr={values['header_errors']}"]
+
+
 def prepare(entry, work, frames, model):
     """Frame, model configuration, expected packets and reconstruction; returns the extra plusargs."""
+    if entry["kind"] == "color0_gray_after":
+        return prepare_color0_gray_after(entry, work, frames, model)
     target = "test-perf" if entry["group"] == "perf" else "test"
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
-    if entry["mode"] or entry["kind"] == "mode_mix":
+    if entry["mode"] or entry["kind"] in ("mode_mix", "mode_inflight"):
         return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
         return plusargs
@@ -1610,6 +1791,7 @@ def prepare(entry, work, frames, model):
             if entry["segments"]:
                 packets = build_segments(model, work, entry, entry["segments"], pixels, width, height, bits)
             packets = shorten_packets(packets, entry["shorten"])
+            packets = mark_reserved(packets, entry["reserved"])
             stop = entry["stop_after"]
             if stop is not None:
                 plusargs.append("+stop_delay=50")
@@ -1744,6 +1926,47 @@ def check_rule(entry, headers, width):
     return problems
 
 
+def check_rule_color(entry, headers, width):
+    """Every NEAR of a color stream against the rule, with V worked out from the LENGTH fields of the component-lines.
+
+    V grows by each component-line's LENGTH and shrinks by one budget, floored at zero, so a stripe-line drains
+    three budgets. NEAR is chosen at component 0 and may see V with or without the component-line just before it
+    (component 2 of the line above). Components 1 and 2 must carry component 0's NEAR. As in check_rule, the beats
+    waiting are left out, so the rule is checked only where the watermark is above the 126 beats a lane can hold.
+    """
+    settings = rate_settings(entry, width)
+    problems = []
+    for stripe in range(entry["lanes"]):
+        lines = [h for h in headers if h["stripe"] == stripe]
+        current = None
+        for header in lines:
+            if header["comp"] == 0:
+                current = header["near"]
+            elif header["near"] != current:
+                problems.append(f"frame {header['frame']} line {header['line']} stripe {stripe} component "
+                                f"{header['comp']} at NEAR {header['near']}, component 0 at {current}")
+        if settings["watermark"] <= 126 or (entry["lock"] >> stripe) & 1:
+            continue
+        fill = [0]
+        near = 0
+        for index, header in enumerate(lines):
+            if header["comp"] == 0:
+                allowed = set()
+                for seen in (fill[index], fill[max(index - 1, 0)]):
+                    step = near
+                    if seen > settings["upper"]:
+                        step = near + 1
+                    elif seen < settings["lower"]:
+                        step = max(near - 1, 0)
+                    allowed.add(min(step, entry["near"]))
+                if header["near"] not in allowed:
+                    problems.append(f"frame {header['frame']} line {header['line']} stripe {stripe} at NEAR "
+                                    f"{header['near']} after {near}, V {fill[max(index - 1, 0)]} or {fill[index]}")
+                near = header["near"]
+            fill.append(max(fill[-1] + header["length"] - settings["budget"], 0))
+    return problems
+
+
 def check_step(entry, headers, width, height, bits):
     """NEAR bounds of the step frames; returns problems and the lines seen against the bounds."""
     bounds = step_bounds(entry, width, height, bits)
@@ -1852,7 +2075,7 @@ def check_rate_color(entry, work, frames, model):
     """Packets and decode of a color run under rate control against the model fed with the device's NEAR.
 
     The three component-lines of a stripe-line carry one NEAR, which the model checks as it takes them. The rule
-    of the virtual buffer is not worked out here for color; the steps, bounds and lock are checked.
+    of the virtual buffer is checked by check_rule_color, with the steps, bounds and lock.
     """
     width, height, bits = frame_geometry(entry)
     captured = work / "captured.hex"
@@ -1878,6 +2101,17 @@ def check_rate_color(entry, work, frames, model):
             previous = near
     if changes == 0 and entry["near_must_move"]:
         problems.append("NEAR never changed, so the case was not reached")
+    problems += check_rule_color(entry, headers, width)
+    info = f"{changes} NEAR changes"
+    if entry["beats_cover"]:
+        counts = re.search(r"NOTE rate_chk: (\d+) decisions under rate control, (\d+) up on V, (\d+) up on beats "
+                           r"alone, (\d+) down", (work / "sim.log").read_text())
+        if not counts:
+            problems.append("the rate checker printed no decision counts")
+        elif int(counts.group(3)) == 0 or int(counts.group(4)) == 0:
+            problems.append("no step up on the beats waiting alone, or no step down, so the case was not reached")
+        else:
+            info += f", {counts.group(3)} steps up on the beats waiting alone, {counts.group(4)} down"
     frames_raw = work / "frames.raw"
     settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=entry["mode"],
                     near_from=captured)
@@ -1894,7 +2128,7 @@ def check_rate_color(entry, work, frames, model):
         if not destination.exists() or [int(v, 16) for v in destination.read_text().split()[3:]] != \
                 [int(v, 16) for v in expected[component].read_text().split()[3:]]:
             problems.append(f"decoded component {component} differs from the model")
-    return "; ".join(problems[:4]), f"{changes} NEAR changes"
+    return "; ".join(problems[:4]), info
 
 
 def run_one(entry, args, frames, model):
