@@ -2,9 +2,7 @@ module tb_fb_csr #(
     parameter int LANES = 8,
     parameter int MAX_BITS = 16,
     parameter int ADDR_W = 32,
-    parameter int COLOR = 1,
-    // color not yet enabled: MODE 1 and 2 are refused in every build
-    parameter bit COLOR_REFUSED = 1
+    parameter int COLOR = 1
 );
 
   `include "fb_defs.vh"
@@ -689,7 +687,7 @@ module tb_fb_csr #(
                  (h >= 8) && (h <= 4095) && (b >= 8) && (b <= MAX_BITS) &&
                  (container == 3 || (container == 2 && b <= 12) || (container == 1 && b <= 10) ||
                   (container == 0 && b == 8));
-      mode_ok = (mode == 0) || ((COLOR != 0) && !COLOR_REFUSED && (mode == 1 || mode == 2));
+      mode_ok = (mode == 0) || ((COLOR != 0) && (mode == 1 || mode == 2));
       expected = expected && mode_ok;
       check(enc_cfg_ok === expected, $sformatf(
             "enc_cfg_ok for W %0d H %0d B %0d container %0d MODE %0d: %b", w, h, b, container, mode,
@@ -705,7 +703,7 @@ module tb_fb_csr #(
     for (int mode = 3; mode >= 0; mode--) begin
       write_reg(12'h024, {22'h0, 2'(mode), 3'h0, 5'd8});
       expect_reg(12'h024, {22'h0, 2'(mode), 3'h0, 5'd8}, "MODE reads back as written");
-      mode_ok = (mode == 0) || ((COLOR != 0) && !COLOR_REFUSED && (mode == 1 || mode == 2));
+      mode_ok = (mode == 0) || ((COLOR != 0) && (mode == 1 || mode == 2));
       check(enc_cfg_ok === mode_ok, $sformatf("enc_cfg_ok for MODE %0d: %b", mode, enc_cfg_ok));
       fork
         write_reg(12'h024, {22'h0, 2'(3 - mode), 3'h0, 5'd8});
@@ -714,7 +712,7 @@ module tb_fb_csr #(
           @(negedge clk);
           #1;
           check(enc_cfg_ok === ((3 - mode) == 0 ||
-                                ((COLOR != 0) && !COLOR_REFUSED && ((3 - mode) == 1 || (3 - mode) == 2))),
+                                ((COLOR != 0) && ((3 - mode) == 1 || (3 - mode) == 2))),
                 $sformatf("enc_cfg_ok in the write cycle of MODE %0d", 3 - mode));
         end
       join
