@@ -91,11 +91,50 @@ module fb_stream_coverage #(
     cp_color_comp_band: cross cp_color_comp, cp_color_band;
   endgroup
 
+  typedef enum int {
+    COLOR_CLAMP_TO_ZERO = 0,
+    COLOR_CLAMP_TO_MAXVAL = 1,
+    COLOR_RUN_TO_EDGE_C1 = 2,
+    COLOR_RUN_TO_EDGE_C2 = 3
+  } color_coding_e;
+
+  int color_coding;
+  int color_lost;
+
+  covergroup cg_color_coding;
+    cp_color_coding: coverpoint color_coding {
+      bins clamp_to_zero = {COLOR_CLAMP_TO_ZERO};
+      bins clamp_to_maxval = {COLOR_CLAMP_TO_MAXVAL};
+      bins run_to_edge_c1 = {COLOR_RUN_TO_EDGE_C1};
+      bins run_to_edge_c2 = {COLOR_RUN_TO_EDGE_C2};
+    }
+  endgroup
+
+  covergroup cg_color_losses;
+    cp_color_lost: coverpoint color_lost {bins comp[] = {[0 : 2]};}
+  endgroup
+
   cg_receive_errors receive_errors = new();
   cg_corner_cases corner_cases = new();
   cg_color color_packets = new();
+  cg_color_coding color_corners = new();
+  cg_color_losses color_losses = new();
   int unsigned color_count = 0;
   int unsigned color_raw_count = 0;
+  int unsigned color_coding_count[4];
+  int unsigned color_lost_count[3];
+
+  function automatic void hit_color_coding(input int value);
+    color_coding = value;
+    color_corners.sample();
+    color_coding_count[value]++;
+  endfunction
+
+  function automatic void hit_color_lost(input int component);
+    color_lost = component;
+    color_losses.sample();
+    color_lost_count[component]++;
+  endfunction
 
   function automatic void hit_color(input logic [127:0] beat0);
     color_comp = beat0[59:58];
@@ -264,6 +303,10 @@ module fb_stream_coverage #(
     line = per_line * int'(rx_beats[0][51:40]) + (mode == 0 ? 0 : int'(rx_beats[0][59:58]));
     take_header(rx_beats[0], 1'b1);
     if (mode != 0) hit_color(rx_beats[0]);
+    // component-lines skipped inside the lane's color frame were lost or failed the checks
+    if (mode != 0 && lane_has_frame[stripe] && frame == lane_frame[stripe] && mode == lane_mode[stripe]) begin
+      for (int position = lane_expected[stripe]; position < line; position++) hit_color_lost(position % 3);
+    end
     if (lane_has_frame[stripe] && (frame != lane_frame[stripe] || mode != lane_mode[stripe])) begin
       if (lane_expected[stripe] < lane_height[stripe] || line != 0) hit_class(RX_FRAME_ORDER);
     end else if (lane_has_frame[stripe] && line != lane_expected[stripe]) begin
@@ -323,6 +366,29 @@ module fb_stream_coverage #(
     if (lines == 0) fb_tb_pkg::fail(NAME, {"no coding events in ", path});
   endfunction
 
+  // color coding events of every packet from the reference model's trace: index, component, MODE, RAW,
+  // predictions clamped to 0 and to MAXVAL, and runs that start after the first sample and reach the stripe edge
+  function automatic void take_color_events(input string path);
+    int fd;
+    int fields[7];
+    int lines = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fb_tb_pkg::fail(NAME, {"cannot read ", path});
+      return;
+    end
+    while ($fscanf(fd, "%d %d %d %d %d %d %d", fields[0], fields[1], fields[2], fields[3], fields[4], fields[5],
+                   fields[6]) == 7) begin
+      lines++;
+      if (fields[3] != 0 || fields[2] != 2 || fields[1] == 0) continue;
+      if (fields[4] != 0) hit_color_coding(COLOR_CLAMP_TO_ZERO);
+      if (fields[5] != 0) hit_color_coding(COLOR_CLAMP_TO_MAXVAL);
+      if (fields[6] != 0) hit_color_coding(fields[1] == 1 ? COLOR_RUN_TO_EDGE_C1 : COLOR_RUN_TO_EDGE_C2);
+    end
+    $fclose(fd);
+    if (lines == 0) fb_tb_pkg::fail(NAME, {"no color coding events in ", path});
+  endfunction
+
   function automatic void report();
     fb_tb_pkg::note(NAME, $sformatf(
                     "receive errors: crc %0d header %0d length %0d early tlast %0d late tlast %0d frame order %0d line order %0d; corners: run to edge %0d interrupted at last %0d whole line %0d escape at 16 bits %0d NEAR change %0d raw frame %0d%s",
@@ -339,7 +405,18 @@ module fb_stream_coverage #(
                     corner_count[CORNER_ESCAPE_16_BITS],
                     corner_count[CORNER_NEAR_CHANGE_ABOVE],
                     corner_count[CORNER_ALL_RAW_FRAME],
-                    color_count == 0 ? "" : $sformatf("; color packets %0d, raw %0d", color_count, color_raw_count)
+                    color_count == 0 ? "" : $sformatf(
+                        "; color packets %0d, raw %0d, lost by component %0d %0d %0d; transform clamps at 0 %0d at MAXVAL %0d, runs to the edge component 1 %0d component 2 %0d",
+                        color_count,
+                        color_raw_count,
+                        color_lost_count[0],
+                        color_lost_count[1],
+                        color_lost_count[2],
+                        color_coding_count[COLOR_CLAMP_TO_ZERO],
+                        color_coding_count[COLOR_CLAMP_TO_MAXVAL],
+                        color_coding_count[COLOR_RUN_TO_EDGE_C1],
+                        color_coding_count[COLOR_RUN_TO_EDGE_C2]
+                    )
                     ));
   endfunction
 

@@ -284,6 +284,7 @@ task automatic final_checks();
   check_lengths_matched();
   u_rate_monitor.final_check(make_target);
   if ($value$plusargs("coding_events=%s", events_path)) u_coverage.take_coding_events(events_path);
+  if ($value$plusargs("color_events=%s", events_path)) u_coverage.take_color_events(events_path);
   u_coverage.report();
   if (u_source.beats_sent != 0) begin
     $display("MEASURE rx_wait longest %0d cycles (ending at cycle %0d), %0d wait cycles in all, make %s",

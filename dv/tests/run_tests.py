@@ -1238,16 +1238,8 @@ def check_premise(entry, packets_path, height):
     return problems
 
 
-def check_trace_premise(entry, work, model, packets_path, recon_raw, width, height, bits):
-    """Coding events under the transform that a directed color test needs, from the model's trace; the problems.
-
-    run_edge_c2: a run of component 2 that reaches the stripe edge. clamp: regular samples of components 1 and 2
-    whose prediction P'c + g(x) lies below 0 and others above MAXVAL, with g(x) component 0's reconstruction from
-    the model, so that the clamp acts at both ends.
-    """
-    wanted = [name for name in entry["premise"] or () if name in ("run_edge_c2", "clamp")]
-    if not wanted:
-        return []
+def color_trace(entry, work, model, packets_path):
+    """The model's trace of a color test's coding, one list of steps a packet, with the packets' headers."""
     trace = work / "trace.txt"
     traced = work / "trace_packets.hex"
     command = [str(model), "encode", "--cfg", str(work / "model_a.cfg"), "--in", str(work / "frames.raw"),
@@ -1265,17 +1257,35 @@ def check_trace_premise(entry, work, model, packets_path, recon_raw, width, heig
             steps[-1].append(text)
     if len(steps) != len(headers):
         raise RuntimeError(f"the trace holds {len(steps)} component-lines, the packets {len(headers)}")
+    return headers, steps
+
+
+def color_coding_events(entry, headers, steps, recon_raw, width, height, bits):
+    """Coding events of every coded packet of components 1 and 2 under the transform, from the model's trace.
+
+    Each packet's counter holds: regular samples whose prediction P'c + g(x) lies below 0 (clamp low), above
+    MAXVAL (clamp high) or inside, runs that reach the stripe edge (run_edge), and of those the runs that start
+    after the first sample (run_to_edge). g(x) is component 0's reconstruction from the model.
+    """
     stripe_width = width // entry["lanes"]
+    packets_a_frame = 3 * height * entry["lanes"]
     maxval = (1 << bits) - 1
-    base = split_color(recon_raw.read_bytes(), width, height, 0)[0]
-    seen = collections.Counter()
-    for header, lines in zip(headers, steps):
+    bases = {}
+    events = []
+    for index, (header, lines) in enumerate(zip(headers, steps)):
+        seen = collections.Counter()
+        events.append(seen)
         if header["raw"] or header["comp"] == 0 or header["mode"] != 2:
             continue
+        frame = index // packets_a_frame
+        if frame not in bases:
+            bases[frame] = split_color(recon_raw.read_bytes(), width, height, frame)[0]
+        base = bases[frame]
         for text in lines:
             fields = {key: int(value) for key, value in re.findall(r"(\w+)=([-+]?\d+)", text.split(" bits=")[0])}
-            if " run " in text and fields["x"] + fields["length"] == stripe_width and header["comp"] == 2:
-                seen["run_edge_c2"] += 1
+            if " run " in text and fields["x"] + fields["length"] == stripe_width:
+                seen["run_edge"] += 1
+                seen["run_to_edge"] += fields["x"] > 0
             if " regular " not in text:
                 continue
             ra, rb, rc = fields["Ra"], fields["Rb"], fields["Rc"]
@@ -1283,6 +1293,33 @@ def check_trace_premise(entry, work, model, packets_path, recon_raw, width, heig
             offset = 2 * (header["line"] * width + header["stripe"] * stripe_width + fields["x"])
             value = median + fields["sign"] * fields["C"] + (base[offset] | base[offset + 1] << 8)
             seen["clamp low" if value < 0 else "clamp high" if value > maxval else "inside"] += 1
+    return events
+
+
+def write_color_events(path, headers, events):
+    """One line a packet for the testbench's color covergroup: index, component, MODE, RAW, clamps at 0 and at
+    MAXVAL, and runs of the transform that start after the first sample and reach the stripe edge."""
+    path.write_text("".join(f"{index} {header['comp']} {header['mode']} {header['raw']} {seen['clamp low']} "
+                            f"{seen['clamp high']} {seen['run_to_edge']}\n"
+                            for index, (header, seen) in enumerate(zip(headers, events))))
+    return path
+
+
+def check_trace_premise(entry, work, headers, steps, events):
+    """Coding events under the transform that a directed color test needs, from the model's trace; the problems.
+
+    run_edge_c2: a run of component 2 that reaches the stripe edge. clamp: regular samples of components 1 and 2
+    whose prediction P'c + g(x) lies below 0 and others above MAXVAL, with g(x) component 0's reconstruction from
+    the model, so that the clamp acts at both ends.
+    """
+    wanted = [name for name in entry["premise"] or () if name in ("run_edge_c2", "clamp")]
+    if not wanted:
+        return []
+    seen = collections.Counter()
+    for header, counts in zip(headers, events):
+        seen.update({key: value for key, value in counts.items() if key not in ("run_edge", "run_to_edge")})
+        if header["comp"] == 2:
+            seen["run_edge_c2"] += counts["run_edge"]
     problems = []
     if "run_edge_c2" in wanted and not seen["run_edge_c2"]:
         problems.append("no run of component 2 reaches the stripe edge")
@@ -1480,12 +1517,24 @@ def prepare_color(entry, work, frames, model):
     expected = work / "expected.hex"
     expected.write_text(packets.read_text())
     problems = check_premise(entry, expected, height)
-    problems += check_trace_premise(entry, work, model, expected, recon_raw, width, height, bits)
+    events_path = None
+    # the coding events of the transform, for the premises and the covergroup of every test whose packets the
+    # device codes or decodes whole
+    if entry["mode"] == 2 and entry["kind"] in ("loopback", "encode", "decode") and not (
+            entry["kind"] == "decode" and (entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"])):
+        headers, steps = color_trace(entry, work, model, expected)
+        events = color_coding_events(entry, headers, steps, recon_raw, width, height, bits)
+        problems += check_trace_premise(entry, work, headers, steps, events)
+        events_path = write_color_events(work / "color_events.txt", headers, events)
+    elif any(name in ("run_edge_c2", "clamp") for name in entry["premise"] or ()):
+        problems.append("a premise of the transform's coding needs a MODE 2 test that codes every packet")
     if problems:
         raise RuntimeError("the case was not reached: " + "; ".join(problems[:4]))
     plusargs = [f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
                 f"+restart={entry['restart']}"]
     plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    if events_path is not None:
+        plusargs.append(f"+color_events={events_path}")
     if entry["kind"] == "color_refuses":
         values, _ = model_decode_color(model, work, entry, expected, width, height, "", color=0)
         if values["header_errors"] != len(read_packets(expected)):
