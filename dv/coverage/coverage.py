@@ -82,7 +82,7 @@ def run_all(args, build, tests, units):
     # a design with the COLOR parameter is built as each test's build names it, as the test runner does
     configurations = sorted({(entry["lanes"], entry["max_bits"], run_tests.build_color(entry)) for entry in tests},
                             key=str)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configurations) or 1) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(configurations)))) as pool:
         setup += pool.map(lambda build_of: make("coverage-build", build, f"LANES={build_of[0]}",
                                                 f"MAX_BITS={build_of[1]}",
                                                 *([f"COLOR={build_of[2]}"] if build_of[2] is not None else [])),
