@@ -29,9 +29,14 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        (``color_decode_m2_overlay_b8`` and the eight ``perf_color_*_decode``), and so do ``color0_refuses``
        and ``color_mode3_refused``. In a copy with the refusal removed, 25 of the 45 color tests of the quick
        group passed. The others fail in the context store check described above, or in ``color_reset_mid``,
-       whose STATUS read after the reset shows the decoder busy. Three cover points and the seven
-       bins of the color covergroup are waived in ``dv/coverage/exclusions.txt`` until the color modes are
-       enabled.
+       whose STATUS read after the reset shows the decoder busy. With the color modes enabled, the
+       color cover points are no longer waived: ``make coverage`` reached all of them, and every color test of
+       its builds passed in the second simulator (*Frogbit-LS verification*, section "Coverage").
+   * - Unit test ``csr`` with color enabled
+     - Fails, and makes ``make coverage`` exit with status 1. Its testbench still expects the encoder to refuse
+       FRAME_FMT.MODE 1 and 2 in a COLOR 1 build (parameter ``COLOR_REFUSED`` of ``tb_fb_csr``, default 1),
+       which the enabled registers no longer do. Its coverage data is left out of the figures of ``make
+       coverage``.
    * - Mutant table
      - 29 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place, since the draw script adds rows only for units that have none. The eight

@@ -538,6 +538,18 @@ Transmit stall, receive gap                         cover property in the sink, 
 Write data ahead of its address                     counted by the memory model
 Read and write error responses                      ``axi_errors``
 Reset with transfers outstanding                    ``reset_mid_*``
+Color packets of MODE 1 and 2, of each component,   ``color_loopback_*`` (covergroup ``cg_color``, on
+coded and raw, with and without BAND                either port)
+Color packet, color round of the mux, RUNindex      ``color_loopback_*`` (cover properties of
+of another component swapped in                     ``fb_pack_chk``, ``fb_txmux_fv_chk`` and
+                                                    ``fb_ctx_chk``)
+Transform's prediction clamped to 0 and to MAXVAL   ``color_clamp_b8``, ``_b16`` (bins
+                                                    ``clamp_to_zero`` and ``clamp_to_maxval``)
+Transform run of component 1 and of component 2     ``color_clamp_b8``, ``color_run_edge_c2`` (bins
+to the stripe edge                                  ``run_to_edge_c1`` and ``run_to_edge_c2``)
+Color component-line lost, of each component        ``color_loss_c0_band_end``, ``color_loss_c1``,
+                                                    ``color_loss_c2_band_end`` (bins of
+                                                    ``cg_color_losses``)
 =================================================  ===================================================
 
 The model's self-tests show which coding corners its round trips reach. Line and branch coverage of the RTL
@@ -546,8 +558,8 @@ is taken from the Verilator runs.
 Covergroups
 ~~~~~~~~~~~
 
-The testbench model ``fb_stream_coverage`` holds two covergroups for the corner cases of the requirements and
-the error classes of the receive path. They are sampled from what the testbench sees: the packet headers on
+The testbench model ``fb_stream_coverage`` holds covergroups for the corner cases of the requirements, the
+error classes of the receive path and the color cases of the test plan. They are sampled from what the testbench sees: the packet headers on
 both stream ports, the packets taken at the receive port while software has the decoder enabled, and the
 reference model's coding of every packet. ``make coverage`` counts every bin and fails, naming the bin, when
 no run reached it.
@@ -560,6 +572,18 @@ the packets that a ``decode_loss`` test drops or cuts short, and the testbench s
 test. Since every packet of a passing test equals the model's, or was decoded to the model's pixels, the device
 coded or decoded each event. Rate tests and tests whose stream is built from pieces are not sampled, because
 the model codes them with other NEAR values or frame numbers.
+
+The coding events of the transform come from the reference model's trace of every MODE 2 test that codes or
+decodes its packets whole (``loopback``, ``encode`` and fault-free ``decode`` tests). ``run_tests.py`` reads
+each coded packet of components 1 and 2, forms the transform's prediction P'c + g(x) of every regular sample
+with g(x) from the model's reconstruction of component 0, and counts the predictions below 0 and above MAXVAL,
+which the clamp brings to 0 and to MAXVAL, and the runs that start after the first sample and reach the stripe
+edge. It writes one line a packet (``color_events.txt``), and the testbench samples the file at the end of the
+test, as it does the grayscale corners. The same counts decide the premises of ``color_clamp_b8``, ``_b16``
+and ``color_run_edge_c2``. A color loss is taken from the receive port: an intact color packet whose position
+in its lane's coding order (three a line, component 0 to 2) lies past the expected one inside the same frame
+and MODE counts every skipped component-line by its component, whether its packet was dropped or failed the
+receive checks.
 
 The receive classes follow the receive checks of *Frogbit-LS interface specification*. The testbench takes
 each packet whole, checks the header fields, LENGTH, the beat that carries TLAST and the CRC in that order, and
@@ -589,6 +613,18 @@ Bin                                    Sampled when                             
                                        inside a frame, or starts a frame above line 0
 ``line_order``                         An intact packet of the lane's frame has another     ``loopback_drop``,
                                        LINE than the one expected                           ``loss_three_runs``
+``cg_color.cp_color_comp``,            A packet of VERSION 2 passes either port, by         ``color_loopback_*``
+``cp_color_mode``, ``cp_color_raw``,   component, MODE, RAW and BAND, with the crosses of
+``cp_color_band``                      component, MODE and RAW and of component and BAND
+``cg_color_coding.clamp_to_zero``      A coded packet of component 1 or 2 in MODE 2 has a   ``color_clamp_b8``,
+                                       regular sample whose prediction is clamped to 0      ``_b16``
+``clamp_to_maxval``                    The same, clamped to MAXVAL                          ``color_clamp_b8``,
+                                                                                            ``_b16``
+``run_to_edge_c1``, ``_c2``            A coded packet of component 1 (2) in MODE 2 has a    ``color_clamp_b8``,
+                                       run that starts after its first sample and reaches   ``color_run_edge_c2``
+                                       the stripe edge
+``cg_color_losses.comp[0]`` to         A component-line of component 0 (1, 2) is skipped    The three
+``comp[2]``                            on the receive port inside its lane's color frame    ``color_loss_*`` tests
 =====================================  ===================================================  ========================
 
 A context halving in the cycle that the context is forwarded is reached inside the loop, where no port shows
@@ -664,7 +700,9 @@ Counters                               ENC_LINES and DEC_LINES three a stripe-li
                                        also gives the state of every component-line in its plane
 Receive classes                        VERSION 2 is a bad header in a COLOR 0 build, and in a COLOR 1 build when
                                        COMP is 3 or MODE is 0 or 3; the line order is counted in component-lines
-Cover points                           Component, MODE, RAW and BAND of every color packet on either port
+Cover points                           Component, MODE, RAW and BAND of every color packet on either port, the
+                                       transform's clamps and edge runs, and losses by component (see
+                                       `Covergroups`_)
 =====================================  ========================================================================
 
 Loss and bit flips are given by packet index, and packet (3y + k) x LANES + s is component k of line y in
@@ -722,9 +760,10 @@ Test or group                      Purpose
                                    pace (``_latency``) against 3,702 cycles
 =================================  ========================================================================
 
-The color tests are listed in ``dv/known_failures.txt`` until the color path is built. A listed test that
-cannot run, for example because the reference model codes no color, is reported as a known failure with its
-cause and is not counted as passed.
+A color test that fails is listed in ``dv/known_failures.txt`` with its reason. A listed test that cannot run,
+for example because the reference model codes no color, is reported as a known failure with its cause and is
+not counted as passed. In the run of ``make coverage`` that gave the figures of `Coverage`_, every color test of
+its builds passed in the second simulator.
 
 Reference model
 ---------------
@@ -1149,13 +1188,14 @@ Coverage
 
 Line and branch coverage of the RTL is measured in Verilator, which runs the same top-level testbench as the
 simulator of record. ``make coverage`` runs ``dv/coverage/coverage.py``. It builds the testbench at LANES 8 and
-LANES 2 (MAX_BITS 16) with line and user coverage counters, runs every quick test of those two builds and the
-unit tests ``errmap``, ``genc``, ``csr``, ``rdma`` and ``ctx_s1``, and merges the data of the runs that pass. A
-failed run counts for nothing. A test listed as a known failure is reported, and any other failure fails the
-target.
+LANES 2 (MAX_BITS 16) with line and user coverage counters, with COLOR 1 and, for ``color0_refuses``, a LANES 8
+build with COLOR 0. It runs every quick test of those builds and the unit tests ``errmap``, ``genc``, ``csr``,
+``rdma``, ``ctx_s1`` and ``ram``, and merges the data of the runs that pass. ``--jobs N`` limits both the
+simulations and the builds that run at once. A failed run counts for nothing. A test listed as a known failure
+is reported, and any other failure fails the target.
 
 The counts cover every file of the RTL file list and no testbench or model file. They are summed over all
-instances and both builds.
+instances and all builds.
 
 ==============  ======================================================================================
 Measure         What is counted
@@ -1182,13 +1222,19 @@ finding.
 ===============  ==============  ==============  ===========
 Measure          Hit             Total           Coverage
 ===============  ==============  ==============  ===========
-Lines            3,217           3,238           99.4%
-Branches         1,826           1,845           99.0%
-Cover points     28              29              the other is waived
-Covergroup bins  13              13              all
+Lines            3,623           3,648           99.3%
+Branches         2,120           2,142           99.0%
+Cover points     32              33              the other is waived
+Covergroup bins  47              47              all
 ===============  ==============  ==============  ===========
 
-These figures are from a run of ``make coverage`` on the RTL of this release. The lines still missed are the decoder lane's exits on a run or an interruption error out of range (``malformed_payload``
-reaches only the exhausted payload), two arms of the read sequencer (an encoder start while it is busy and one
-path of the configuration error), the virtual buffer's saturation at its top, a read of the context store in the cycle of
-a reset, and the default arms of state registers.
+These figures are from a run of ``make coverage`` (its command with ``--jobs 2``) on the RTL with the color
+modes enabled. The run took 79 minutes, of which the three builds took about 33. Every color cover point was
+reached, and the four color waivers of the earlier release are gone. The run exited with status 1, because the
+unit test ``csr`` failed, so its data is not in these counts (see the known issues). The run lists the lines
+still missed in ``missed_lines.txt`` of its build folder: 9 in ``fb_dlane_ctl``, 7 in ``fb_rdma_seq``, 2 each in
+``fb_rate``, ``fb_ctx_seq``, ``fb_dlane_loop`` and ``fb_csr``, and 1 in ``fb_ctxmem``. The run before color was
+enabled traced the misses of the same units to the decoder lane's exits on a run or an interruption error out of
+range, an encoder start while the read sequencer is busy and a path of its configuration error, the virtual
+buffer's saturation at its top, a read of the context store in the cycle of a reset, and the default arms of
+state registers. The misses of this run were not traced again.
