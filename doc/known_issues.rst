@@ -9,14 +9,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
 
    * - Item
      - Reason
-   * - Frame start in the read master's setup cycles
-     - ``fb_rdma_seq`` counts a frame start that arrives in the five or so setup cycles of a frame whose
-       HEIGHT pulses of ``lines_ready_i`` were all credited ahead as a sync error, because the new frame's
-       HEIGHT is taken from its configuration copy one cycle into the setup. *Frogbit-LS interface
-       specification*, section "Source sideband", calls a frame start a sync error only when it comes before the
-       current frame's HEIGHT pulses. This happens only when the source runs a whole frame ahead. It is a
-       first-release behaviour, found by the read master's unit test (which paces around the window), and is
-       not fixed. Grayscale and color frames alike.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or
