@@ -116,9 +116,3 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        check attributes the decoder's next recorded reset to that band and finds no entry to compare. The
        counters, the destination and the comparison of the encoder's store with the decoder's pass in both
        tests. Grayscale and color frames behave alike.
-   * - Tests ``encoder_reenable_fast`` and ``color_encoder_reenable``
-     - When CTRL.ENC_EN is cleared and set again in mid-frame, the frame goes on, but the next frame never
-       starts if its ``frame_start_i`` pulse arrives before the continuing frame has been fetched. The
-       interface specification credits such pulses, so two frames are expected and one is sent. The grayscale
-       test fails at a 20-cycle line pace and passes at 200 (``encoder_reenable``). The color test fails at 200,
-       because its lines take longer to fetch, and passes at 400.

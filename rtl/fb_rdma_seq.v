@@ -87,6 +87,7 @@ module fb_rdma_seq #(
   reg [COUNT_W-1:0] issued_q;
   reg next_seen_q;
   reg [COUNT_W-1:0] next_count_q;
+  reg start_check_q;
   reg force_q;
   reg drop_q;
   reg stop_q;
@@ -98,11 +99,13 @@ module fb_rdma_seq #(
   reg [COUNT_W-1:0] received_n;
   reg next_seen_n;
   reg [COUNT_W-1:0] next_count_n;
+  reg start_check_n;
   reg force_n;
   reg drop_n;
   reg sync_error;
 
   wire frame_active;
+  wire height_known;
   wire received_all;
   wire more_lines;
   wire line_credit;
@@ -113,7 +116,8 @@ module fb_rdma_seq #(
   wire comp_last;
 
   assign frame_active = (state_q == ST_SETUP) || (state_q == ST_RUN);
-  assign received_all = (state_q == ST_RUN) && (received_q >= {1'b0, height_q});
+  assign height_known = (state_q == ST_RUN) || ((state_q == ST_SETUP) && (setup_count_q > SETUP_CAPTURE));
+  assign received_all = height_known && (received_q >= {1'b0, height_q});
   assign more_lines = issued_q < {1'b0, height_q};
   // issued_q < received_n, without waiting for received_n: a counted pulse adds one line
   assign line_credit = force_q || next_seen_q || (issued_q < received_q) ||
@@ -125,7 +129,7 @@ module fb_rdma_seq #(
   // a color line is three component-lines, and only the frame's last one is marked last
   assign comp_last = !color_q || (comp_q == COMP_LAST);
   assign line_last_o = ((issued_q + 1'b1) == {1'b0, height_q}) && comp_last;
-  assign frame_next = (first_q || enc_start_i) ? {FRAME_W{1'b0}} : frame_q + 1'b1;
+  assign frame_next = (first_q || enc_start_i || restart_q) ? {FRAME_W{1'b0}} : frame_q + 1'b1;
   assign start_ok = enc_cfg_ok_i;
   assign setup_o = (state_q == ST_SETUP) && (setup_count_q == SETUP_CAPTURE);
   assign setup_parity_o = parity_q;
@@ -149,6 +153,7 @@ module fb_rdma_seq #(
     received_n = received_q;
     next_seen_n = next_seen_q;
     next_count_n = next_count_q;
+    start_check_n = 1'b0;
     force_n = force_q;
     drop_n = drop_q;
     sync_error = 1'b0;
@@ -161,8 +166,9 @@ module fb_rdma_seq #(
         end else if (received_q != COUNT_MAX) begin
           received_n = received_q + 1'b1;
         end
-      end else if (!next_seen_q && received_all) begin
-        if (enc_en_i && !restart_q) begin
+      end else if (!next_seen_q && (received_all || !height_known)) begin
+        start_check_n = !height_known;
+        if (enc_en_i) begin
           next_seen_n  = 1'b1;
           next_count_n = {{(COUNT_W - 1) {1'b0}}, 1'b1};
         end
@@ -174,6 +180,18 @@ module fb_rdma_seq #(
         next_count_n = {COUNT_W{1'b0}};
       end
     end
+
+    // a frame start in the first setup cycles is credited at once and judged when HEIGHT is captured
+    if (start_check_q && !drop_q && height_known && !received_all) begin
+      sync_error = 1'b1;
+      force_n = 1'b1;
+      drop_n = 1'b1;
+      next_seen_n = 1'b0;
+      next_count_n = {COUNT_W{1'b0}};
+    end else if (start_check_q && !height_known) begin
+      start_check_n = 1'b1;
+    end
+
     if (frame_active && !enc_en_i) begin
       next_seen_n = 1'b0;
       if (quiet_q == TIMEOUT_LAST) begin
@@ -196,6 +214,7 @@ module fb_rdma_seq #(
       issued_q <= {COUNT_W{1'b0}};
       next_seen_q <= 1'b0;
       next_count_q <= {COUNT_W{1'b0}};
+      start_check_q <= 1'b0;
       force_q <= 1'b0;
       drop_q <= 1'b0;
       stop_q <= 1'b0;
@@ -212,6 +231,7 @@ module fb_rdma_seq #(
       received_q <= received_n;
       next_seen_q <= next_seen_n;
       next_count_q <= next_count_n;
+      start_check_q <= start_check_n;
       force_q <= force_n;
       drop_q <= drop_n;
 
@@ -285,7 +305,8 @@ module fb_rdma_seq #(
 
         ST_RUN: begin
           if (!more_lines && issue_idle_i) begin
-            if (drop_n || restart_q || !enc_en_i) begin
+            // after a re-enable in mid-frame the next frame follows as usual, at frame number 0
+            if (drop_n || !enc_en_i) begin
               state_q <= ST_DRAIN;
             end else if (next_seen_n) begin
               if (start_ok) begin
@@ -300,13 +321,16 @@ module fb_rdma_seq #(
                 next_seen_q <= 1'b0;
                 next_count_q <= {COUNT_W{1'b0}};
                 force_q <= 1'b0;
+                restart_q <= 1'b0;
               end else begin
                 state_q <= ST_DRAIN;
                 stop_q <= 1'b1;
                 evt_cfg_err_o <= 1'b1;
               end
             end else begin
-              state_q <= ST_WAIT;
+              state_q   <= ST_WAIT;
+              first_q   <= restart_q || enc_start_i;
+              restart_q <= 1'b0;
             end
           end
         end

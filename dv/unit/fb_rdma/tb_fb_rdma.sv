@@ -292,6 +292,8 @@ module tb_fb_rdma;
   int unsigned cfg_errors = 0;
   int unsigned rd_errors = 0;
   int unsigned parity_expected;
+  int unsigned setup_starts = 0;
+  bit [4:0] setup_start_cycles = '0;
 
   always @(posedge clk) begin
     if (rst_n && rdma_frame_start) begin
@@ -301,6 +303,11 @@ module tb_fb_rdma;
     if (rst_n && evt_sync_err) sync_errors++;
     if (rst_n && evt_cfg_err) cfg_errors++;
     if (rst_n && evt_rd_err) rd_errors++;
+    // frame starts seen by the line sequence in the setup cycles of a frame
+    if (rst_n && dut.u_seq.state_q == 3'd2 && dut.u_seq.line_pulse_q && dut.u_seq.frame_pulse_q) begin
+      setup_starts++;
+      setup_start_cycles[dut.u_seq.setup_count_q] = 1'b1;
+    end
   end
 
   // axi read memory with latency, ready gaps and error injection
@@ -555,8 +562,14 @@ module tb_fb_rdma;
 
   // source pacing
   task automatic pace_frame(input int unsigned lines, input int unsigned gap);
+    @(negedge clk);
+    pace_frame_now(lines, gap);
+  endtask
+
+  // called at a negedge, which drives the first pulse
+  task automatic pace_frame_now(input int unsigned lines, input int unsigned gap);
     for (int y = 0; y < lines; y++) begin
-      @(negedge clk);
+      if (y != 0) @(negedge clk);
       lines_ready = 1'b1;
       frame_start = (y == 0);
       repeat (gap) begin
@@ -568,6 +581,13 @@ module tb_fb_rdma;
     @(negedge clk);
     lines_ready = 1'b0;
     frame_start = 1'b0;
+  endtask
+
+  // the negedge before the frame credited ahead begins
+  task automatic wait_next_frame_setup();
+    do @(negedge clk);
+    while (!(dut.u_seq.state_q == 3'd3 && !dut.u_seq.more_lines && dut.u_seq.issue_idle_i &&
+             dut.u_seq.next_seen_q && !dut.u_seq.drop_q && enc_en));
   endtask
 
   task automatic wait_lines(input int unsigned total, input int unsigned limit);
@@ -682,7 +702,11 @@ module tb_fb_rdma;
   task automatic run_mixed_case();
     int unsigned errors_before;
     int unsigned total;
+    int unsigned late_delay;
     errors_before = errors;
+    late_delay = $urandom_range(4, 1);
+    setup_starts = 0;
+    setup_start_cycles = '0;
     frame_modes = '{0, 2, 1, 0, 2, 0};
     run_case_setup(3, 16, 12, 0);
     enc_cfg_ok <= 1'b1;
@@ -692,19 +716,31 @@ module tb_fb_rdma;
     enc_start <= 1'b0;
     consumers_on = 1'b1;
     total = 0;
-    // a source more than one frame ahead of the fetch is a sync error, so each frame waits until the
-    // frame before it has begun; a frame start within the few setup cycles of a frame whose lines were
-    // all credited ahead is also taken as a sync error, which this case leaves out
+    // a source more than one frame ahead of the fetch is a sync error, so an odd frame waits until the
+    // frame before it has begun and then sends all its lines at once, ahead of the fetch; the even frame
+    // after it starts in a setup cycle of that odd frame, the first time in its first cycle
     foreach (frame_modes[f]) begin
-      while (frame_starts < f) @(posedge clk);
-      repeat (10) @(posedge clk);
-      pace_frame(height, 10 * components_of(f));
+      if (f % 2 == 1) begin
+        while (frame_starts < f) @(posedge clk);
+        pace_frame(height, 1);
+      end else if (f != 0) begin
+        wait_next_frame_setup();
+        check(frame_starts == f - 1, $sformatf(
+              "mixed: frame %0d is sent in the setup of frame %0d, not %0d", f, f - 1, frame_starts - 1));
+        repeat ((f == 2) ? 0 : late_delay) @(negedge clk);
+        pace_frame_now(height, 10 * components_of(f));
+      end else begin
+        repeat (10) @(posedge clk);
+        pace_frame(height, 10 * components_of(f));
+      end
       total += height * components_of(f);
     end
     wait_lines(total, 400000);
     stop_and_idle();
     check(frame_starts == frame_modes.size(), $sformatf("mixed: %0d frame starts", frame_starts));
     check(sync_errors == 0, $sformatf("mixed: %0d sync errors", sync_errors));
+    check(setup_starts >= 2 && setup_start_cycles[0] && setup_start_cycles[late_delay], $sformatf(
+          "mixed: frame starts in setup cycles %b", setup_start_cycles));
     for (int l = 0; l < LANES; l++)
       check(lines_seen[l] == total, $sformatf(
             "mixed: lane %0d component-lines %0d of %0d", l, lines_seen[l], total));
