@@ -95,30 +95,21 @@ module fb_dlane_rec #(
 
   assign raw[0] = rb_wide + c_signed + carry;
   assign over[0] = rb_over_i + c_signed + carry;
-
-  // every other operand is summed before Ra arrives, so Ra meets one adder
-  wire [WIDE_W-1:0] ra_term[0:3];
-
   generate
     if (XF != 0) begin : g_step
       wire unused_maxval;
       assign unused_maxval = ^not_maxval;
-      assign ra_term[0] = step_i + c_signed + carry;
-      assign ra_term[1] = step_over_i + c_signed + carry;
+      assign raw[1]  = ra_wide + step_i + c_signed + carry;
+      assign over[1] = ra_wide + step_over_i + c_signed + carry;
     end else begin : g_no_step
       wire unused_step;
       assign unused_step = ^{step_i, step_over_i};
-      assign ra_term[0] = c_signed + carry;
-      assign ra_term[1] = not_maxval + c_signed + carry;
+      assign raw[1] = ra_wide + c_signed + carry;
+      assign over[1] = ra_wide + not_maxval + c_signed + carry;
     end
   endgenerate
-  assign ra_term[2] = grad_wide + c_signed + carry;
-  assign ra_term[3] = grad_over_i + c_signed + carry;
-
-  assign raw[1] = ra_wide + ra_term[0];
-  assign over[1] = ra_wide + ra_term[1];
-  assign raw[2] = ra_wide + ra_term[2];
-  assign over[2] = ra_wide + ra_term[3];
+  assign raw[2] = ra_wide + grad_wide + c_signed + carry;
+  assign over[2] = ra_wide + grad_over_i + c_signed + carry;
 
   assign subtract = sign_i ^ negative_i;
 
