@@ -87,10 +87,3 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - ``make netsim`` runs the reset check and one loopback test on a synthesized netlist of the whole block,
        without the bound checkers and without the comparison of the context stores, which need the RTL's
        hierarchy.
-   * - Tests ``gray_flip_band_start`` and ``color_flip_fields_m2``
-     - Known failures of the testbench, not of the product. A band-start packet that fails its CRC after a band
-       that its lane decoded whole leaves that band without an entry in the reference model's decoder dump,
-       which records a band end only when the next band start is decoded or the frame ends. The context store
-       check attributes the decoder's next recorded reset to that band and finds no entry to compare. The
-       counters, the destination and the comparison of the encoder's store with the decoder's pass in both
-       tests. Grayscale and color frames behave alike.

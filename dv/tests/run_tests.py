@@ -1674,7 +1674,7 @@ def prepare_color(entry, work, frames, model):
         return prepare_inflight(entry, work, frames, model)
     width, height, bits = frame_geometry(entry)
     name = entry["frame"]
-    if entry["kind"] == "decode_loss":
+    if entry["kind"] == "decode_loss" and entry["segments"]:
         return prepare_color_segments(entry, work, frames, model)
     if "raw_last_code" in (entry["premise"] or ()):
         frames, name = tune_raw_last_code(entry, work, frames, model)
