@@ -9,6 +9,16 @@ Features not yet built, targets not yet met and tests that fail are listed here,
 
    * - Item
      - Reason
+   * - Three-component color, what was not run
+     - Color is enabled and passes its tests (``make test``, ``make test-perf``). Neither loop was probed at
+       10.5 ns by ``make syn-unit`` on the color RTL. ``make formal`` proves the encoder's RUNindex of each
+       component and its loop with the transform, but not the decoder lane's loop or its RUNindex of each
+       component, which only simulation checks.
+   * - Frame after a re-enable
+     - After CTRL.ENC_EN is cleared and set again in mid-frame, the frame after the continuing one is numbered
+       0 and takes configuration copy 0, which the continuing frame may also use when its own number is even.
+       If software changes the encoder registers in between, the continuing frame's last lines may be coded
+       with the new settings. No test changes the registers in that window.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or
