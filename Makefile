@@ -16,20 +16,22 @@ all: lint elab test
 
 lint: lint-verilator lint-slang
 
-LINT_NAMES := $(subst :,_,$(LINT_BUILDS))
+# each build with COLOR 1 and with COLOR 0
+LINT_NAMES := $(foreach build,$(subst :,_,$(LINT_BUILDS)),$(build)_1 $(build)_0)
 lint-verilator: $(addprefix lint-verilator-,$(LINT_NAMES))
 lint-slang: $(addprefix lint-slang-,$(LINT_NAMES))
 
 # one target a build, so make -j lints them side by side
 lint-verilator-%:
-	@echo "lint: verilator LANES=$(word 1,$(subst _, ,$*)) MAX_BITS=$(word 2,$(subst _, ,$*))"
+	@echo "lint: verilator LANES=$(word 1,$(subst _, ,$*)) MAX_BITS=$(word 2,$(subst _, ,$*)) COLOR=$(word 3,$(subst _, ,$*))"
 	@verilator --lint-only -Wall -I$(INC) --top-module fb_top -GLANES=$(word 1,$(subst _, ,$*)) \
-	    -GMAX_BITS=$(word 2,$(subst _, ,$*)) rtl/lint/waivers.vlt -f dv/models/sram_models.f -f $(RTL_F)
+	    -GMAX_BITS=$(word 2,$(subst _, ,$*)) -GCOLOR=$(word 3,$(subst _, ,$*)) rtl/lint/waivers.vlt \
+	    -f dv/models/sram_models.f -f $(RTL_F)
 
 lint-slang-%:
-	@echo "lint: slang LANES=$(word 1,$(subst _, ,$*)) MAX_BITS=$(word 2,$(subst _, ,$*))"
+	@echo "lint: slang LANES=$(word 1,$(subst _, ,$*)) MAX_BITS=$(word 2,$(subst _, ,$*)) COLOR=$(word 3,$(subst _, ,$*))"
 	@slang -q --top fb_top -I $(INC) -G LANES=$(word 1,$(subst _, ,$*)) -G MAX_BITS=$(word 2,$(subst _, ,$*)) \
-	    -Wextra -f dv/models/sram_models.f -f $(RTL_F)
+	    -G COLOR=$(word 3,$(subst _, ,$*)) -Wextra -f dv/models/sram_models.f -f $(RTL_F)
 
 model:
 	$(MAKE) -C dv/model
