@@ -1,16 +1,18 @@
-# simulation of a synthesized netlist of fb_top: the reset check from unknown state and one top-level test
-# NETLIST selects the netlist, NETSIM_LANES and NETSIM_MAX_BITS the build it was synthesized at
+# simulation of a synthesized netlist of fb_top: the reset check from unknown state and short top-level tests
+# NETLIST selects the netlist, NETSIM_LANES, NETSIM_MAX_BITS and NETSIM_COLOR the build it was synthesized at
 NETSIM_LANES ?= 1
 NETSIM_MAX_BITS ?= 8
+NETSIM_COLOR ?= 1
 NETSIM_BUILD = l$(NETSIM_LANES)_m$(NETSIM_MAX_BITS)
 NETSIM_NETLIST = $(or $(NETLIST),$(BUILD)/netsim/$(NETSIM_BUILD)/fb_top.v)
 NETSIM_OUT = $(BUILD)/netsim/run_$(NETSIM_BUILD)
 NETSIM_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 NETSIM_TIMEOUT ?= 14400
 
-# the top-level test of each build: a short loopback frame
+# the top-level tests of each build: short loopback frames, at the default build one of them in color under
+# the transform
 NETSIM_TEST_l1_m8 := random_42
-NETSIM_TEST_l8_m16 := loopback_one_band
+NETSIM_TEST_l8_m16 := loopback_one_band color_loopback_m2_overlay_b8
 NETSIM_TEST ?= $(NETSIM_TEST_$(NETSIM_BUILD))
 
 .PHONY: netsim netsim-syn netsim-files netsim-reset netsim-test
@@ -43,6 +45,7 @@ netsim-files:
 	@{ echo "-f $(NETSIM_OUT)/netlist.f"; \
 	   echo "+define+NETLIST_LANES=$(NETSIM_LANES)"; \
 	   echo "+define+NETLIST_MAX_BITS=$(NETSIM_MAX_BITS)"; \
+	   echo "+define+NETLIST_COLOR=$(NETSIM_COLOR)"; \
 	   echo "+incdir+$(NETSIM_OUT)"; \
 	   echo "dv/netlist/fb_top_netlist_wrap.sv"; } > $(NETSIM_OUT)/design.f
 
@@ -61,8 +64,9 @@ NETSIM_TOP_FILES = -f\ $(NETSIM_OUT)/design.f\ +incdir+rtl/include\ +incdir+dv/t
 
 netsim-test: netsim-files
 	@test -n "$(NETSIM_TEST)" || { echo "netsim: no test for the build $(NETSIM_BUILD), set NETSIM_TEST"; exit 1; }
-	@echo "netsim: test $(NETSIM_TEST) at LANES $(NETSIM_LANES) MAX_BITS $(NETSIM_MAX_BITS), $(NETSIM_NETLIST)"
+	@echo "netsim: $(NETSIM_TEST) at LANES $(NETSIM_LANES) MAX_BITS $(NETSIM_MAX_BITS) COLOR $(NETSIM_COLOR), $(NETSIM_NETLIST)"
 	@MAKEFLAGS='-- SIM_TOP_FILES=$(NETSIM_TOP_FILES)' python3 dv/tests/run_tests.py --group all \
 	    --only $(NETSIM_TEST) --design-files $(NETSIM_OUT)/design.f --build $(NETSIM_OUT)/top --jobs 1 \
 	    --timeout $(NETSIM_TIMEOUT) 2>&1 | tee $(NETSIM_OUT)/test.log
-	@grep -q '^1 passed, 0 failed' $(NETSIM_OUT)/test.log || { echo "netsim: the test did not pass"; exit 1; }
+	@grep -q '^$(words $(NETSIM_TEST)) passed, 0 failed' $(NETSIM_OUT)/test.log \
+	    || { echo "netsim: not every test passed"; exit 1; }
