@@ -1,17 +1,21 @@
 // The netlist's top is renamed fb_top_netlist when it is copied into the build folder, and has no
-// parameters. Its build is given by NETLIST_LANES and NETLIST_MAX_BITS, so that a testbench built for
-// another one stops at time 0.
+// parameters. Its build is given by NETLIST_LANES, NETLIST_MAX_BITS and NETLIST_COLOR, so that a testbench
+// built for another one stops at time 0.
 `ifndef NETLIST_LANES
 `define NETLIST_LANES 0
 `endif
 `ifndef NETLIST_MAX_BITS
 `define NETLIST_MAX_BITS 0
 `endif
+`ifndef NETLIST_COLOR
+`define NETLIST_COLOR -1
+`endif
 
 module fb_top #(
     parameter integer LANES = 8,
     parameter integer MAX_BITS = 16,
-    parameter integer ADDR_W = 32
+    parameter integer ADDR_W = 32,
+    parameter integer COLOR = 1
 ) (
     input wire clk_i,
     input wire rst_ni,
@@ -72,9 +76,9 @@ module fb_top #(
 );
 
   initial begin
-    if (LANES != `NETLIST_LANES || MAX_BITS != `NETLIST_MAX_BITS || ADDR_W != 32) begin
-      $fatal(1, "netlist of LANES %0d MAX_BITS %0d ADDR_W 32, testbench built for LANES %0d MAX_BITS %0d ADDR_W %0d",
-             `NETLIST_LANES, `NETLIST_MAX_BITS, LANES, MAX_BITS, ADDR_W);
+    if (LANES != `NETLIST_LANES || MAX_BITS != `NETLIST_MAX_BITS || COLOR != `NETLIST_COLOR || ADDR_W != 32) begin
+      $fatal(1, "netlist LANES %0d MAX_BITS %0d COLOR %0d, testbench LANES %0d MAX_BITS %0d COLOR %0d ADDR_W %0d",
+             `NETLIST_LANES, `NETLIST_MAX_BITS, `NETLIST_COLOR, LANES, MAX_BITS, COLOR, ADDR_W);
     end
   end
 
