@@ -95,15 +95,43 @@ instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up t
 synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
 paths of runs E to H are listed under `Worst paths`_.
 
-Run I read the RTL of commit 0c7672c, the first with three-component color built in every unit (COLOR 1,
-the default), whose encoder still refuses the color modes at a frame start. It met the clock with 0.02 ns to
-spare on the estimate of the layout, with 3,550,120 cells, 477,914 registers and 98.18 mm\ :sup:`2` of cells
-and macros, of which 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) are SRAM
-macros, for the rows of three components in the line buffers of both lanes. It took 37 minutes of processor
-time, 35 minutes of wall time on a shared machine and 10.8 GB. The latest path is again the decoder loop, of
-lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the reconstructed pixel
-(``u_ctl.wr_pixel_q``). Neither loop was probed at 10.5 ns on this RTL, so its margin is not known, and the
-units were not laid out again.
+Runs I and J read RTL with three-component color built in every unit (COLOR 1, the default), again built
+flat at LANES 8 and MAX_BITS 16.
+
+* Run I, commit 0c7672c: the first RTL with color in every unit, whose encoder still refuses the color modes
+  at a frame start.
+* Run J, commit 15888fb: the color modes enabled in the registers. Its decoder RTL is that of run I, and the
+  changes since run I lie in the register block and the encoder's context and run units.
+
+=====================================  =========  =========
+Figure                                 Run I      Run J
+=====================================  =========  =========
+Cells                                  3,550,120  3,545,403
+Registers                              477,914    477,914
+Area, cells and macros (mm\ :sup:`2`)  98.18      98.11
+Slack, estimate of the layout (ns)     0.02       -0.16
+Worst slack, ideal clocks, unrepaired  -4.00      -4.56
+Processor time (minutes)               37         38
+Wall time (minutes)                    35         31
+Peak memory (GB)                       10.8       10.8
+=====================================  =========  =========
+
+Both runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
+the rows of three components in the line buffers of both lanes. In run I the latest path is again the
+decoder loop, of lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the
+reconstructed pixel (``u_ctl.wr_pixel_q``), with 0.02 ns to spare.
+
+Run J misses the clock by 0.16 ns on the estimate of the layout, so ``make synth`` fails on the RTL of commit
+15888fb. The latest path is the decoder loop of lane 1, from Ra (``g_dec[1].u_dec_lane.u_dlane.u_ctl.ra_q``)
+through 79 cells back into Ra (-0.16 ns) and into the reconstructed pixel (``u_ctl.wr_pixel_q``, -0.16 ns).
+Every other group of the run's list meets, the next being the receive port into the parser's copy of the
+last header (``rx_tdata_i`` to ``u_rxparse.last_mode_q``, 0.42 ns) and the APB read data (0.62 ns). With ideal
+clocks and before repair the worst endpoint is the decoder's run interruption error
+(``g_dec[2].u_dec_lane.u_dlane.u_rint.u_ri.errval_q``, -4.56 ns). Synthesis rates the miss at 1.3% of the
+period, within the spread between its estimate and a layout. The decoder loop is the same RTL that met by
+0.02 ns in run I, so the miss is the build of the whole block choosing other structures, as between runs of
+nearly the same RTL above, and shows that the loop has no margin in the whole block. Neither loop was probed
+at 10.5 ns on the color RTL, and no run at a higher effort of synthesis was made.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
