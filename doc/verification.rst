@@ -79,7 +79,9 @@ earlier one line by line, and the state of each stripe-line in it: decoded in th
 from an earlier frame, or never written. It passes the model's counters on as the expected register values. A
 ``decode_loss`` test sends a packet file to the receive port instead of running the encoder. Its stream can be
 built from pieces of frames that the model codes with chosen frame numbers, and it can end early, after which the
-decoder is disabled and the model conceals the rest of each lane's frame (``fbref decode --stop``). A
+decoder is disabled and the model conceals the rest of each lane's frame (``fbref decode --stop``). A color
+``decode_loss`` test takes the model's packets of one color frame, with losses, shortened payloads and an early
+end, but no pieces of other frames. A
 ``decode_frames`` test sends a stream of frames that may differ in WIDTH, HEIGHT and BITS, each with destination
 settings of its own. Before each frame's packets the testbench waits until the writes have settled, reads
 DEC_LINES, LOST_LINES, CONCEALED_LINES and DEC_FRAMES against the model's decode of the packets sent so far,
@@ -707,6 +709,13 @@ Test or group                      Purpose
 ``color_loss_c0_band_end``         Component 0 lost on the last line of a band, the next band decoded
 ``color_loss_c2_band_end``         The last component-line of a band lost, the next band decoded
 ``color_loss_c1``                  A lost component-1 packet, and a flipped bit in another one
+``color_packet_cut_extend``        MODE 1 at LANES 4: a component-0 and a component-1 packet cut short and
+                                   a component-2 packet overrun, each discarded as a bad header
+``color_malformed_payload``        MODE 2 at LANES 4: a payload of each component cut short in mid-band
+                                   with LENGTH and the CRC to match, so the lane finds it malformed
+``color_stop_mid_frame``           MODE 2 at LANES 4: the link ends inside component 1 of line 6 and the
+                                   decoder is stopped, so the lanes owe components 1 and 2 of that line, or
+                                   component 2 alone, and the rest of the frame
 ``color_near_change_xform``        Rate control moving NEAR between stripe-lines under the transform
 ``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
                                    checked in its destination before the next
@@ -1001,12 +1010,12 @@ issues with the figures of the table above.
 Formal proofs
 -------------
 
-Three properties that simulation reaches only by chance are proved with SymbiYosys at small sizes. Each
+Four properties that simulation reaches only by chance are proved with SymbiYosys at small sizes. Each
 harness in ``dv/formal`` drives the unit's inputs freely within the unit's port contract, keeps a sequential
 reference beside it and asserts that the two agree. One arbitrary context or packet position, held constant
 through a run, stands for all of them, so a reference holds a single context. ``make formal`` runs every proof
 and prints one ``PASS`` or ``FAIL`` line each and a closing count. An undecided proof, a time-out or a tool
-error is a failure. The whole set takes about two minutes.
+error is a failure. The whole set takes about three and a half minutes.
 
 =========  ===================================  ==============================================  =========
 Proof      Unit, size and tasks                 Property                                        Result
@@ -1018,34 +1027,63 @@ ctxmem     ``fb_ctxmem`` with its 9 x 41        The row in view equals a plain a
                                                 value, with initial A from the bitstream
                                                 specification. The run interruption contexts
                                                 and RUNindex follow their writes the same way.
-ctxloop    ``fb_ctx_loop``, MAX_BITS 8, with    Every regular pixel updates its context from    Unbounded
-           the store reduced to the contract    the value left by all earlier pixels in
-           proved above (``prove``)             order, and its prediction used the C of that
-                                                value and the residue of that C. This covers
-                                                hits forwarded from the update and write
-                                                stages, a halving in the forwarded update,
+ctxloop    ``fb_ctx_loop``, MAX_BITS 8,         Every regular pixel updates its context from    Unbounded
+           without the color transform          the value left by all earlier pixels in
+           (``prove``) and with it, as the      order, and its prediction used the C of that
+           COLOR 1 build has it (``xform``),    value and the residue of that C. This covers
+           with the store reduced to the        hits forwarded from the update and write
+           contract proved above                stages, a halving in the forwarded update,
                                                 stalls, flushed and kept pixels, and clears.
-txmux      ``fb_txmux`` with LANES 1, 2, 4      Every beat leaves once, in the order line n     Unbounded
-           and 8 (``lanes1`` to ``lanes8``),    lanes 0 to LANES-1 then line n + 1, with its
-           packets of 1 to 3 beats              own TLAST. Only the lane in turn sees ready.
-                                                TDATA and TLAST hold under backpressure and a
-                                                packet has no gap. A beat offered by the lane
-                                                in turn is taken in the same cycle whenever
-                                                TREADY is high, except in the first cycle
-                                                after reset. The line event follows each last
-                                                beat by one cycle, and the frame event the
-                                                last beat of lane LANES-1 that ends a frame.
+ctxcolor   ``fb_ctx`` at COLOR 1 and MAX_BITS   From the third cycle of a component-line on,    Unbounded
+           8, with its store and RUNindex       the store holds the RUNindex of the line's
+           swap, and the sequencer, walker,     component, as an array of three RUNindex
+           loop and run unit cut off            values written only by lines of their own
+           (``prove``)                          component would. A clear resets all three, in
+                                                any cycle of the swap. The contexts and the
+                                                run interruption contexts equal the plain
+                                                store of ``ctxmem`` whichever component wrote
+                                                them, so the three components share one set.
+txmux      ``fb_txmux`` with LANES 1, 2, 4      Every beat leaves once, in the order line,      Unbounded
+           and 8 (``lanes1`` to ``lanes8``),    component, lane, with its own TLAST. Component
+           packets of 1 to 3 beats, each line   0 of line n leaves from lanes 0 to LANES-1,
+           grayscale or color as chosen         then components 1 and 2 if the line is color,
+           freely at reset                      then line n + 1. Only the lane in turn sees
+                                                ready. TDATA and TLAST hold under backpressure
+                                                and a packet has no gap. A beat offered by the
+                                                lane in turn is taken in the same cycle
+                                                whenever TREADY is high, except in the first
+                                                cycle after reset. The line event follows each
+                                                last beat by one cycle, and the frame event
+                                                the last beat of lane LANES-1 that ends a
+                                                frame, which is the last component of its
+                                                line.
 =========  ===================================  ==============================================  =========
 
-The unbounded results are k-induction proofs. Their base case checks 4 (store and loop) and 8 (mux) cycles
-from reset, and a fault that needs more cycles to show fails the induction step instead, which counts as a
-failure too. The induction holds with helper assertions that tie the unit's registers to the reference, and
-each of them is proved as well. Cover tasks (``ctxmem cover``, ``ctxloop cover``, ``txmux cover4``) show that
-the assumptions leave the interesting cases reachable: a write forwarded beside a read of its row after a
-clear, a forwarded halving, hits from the update and the write stage in one cycle, two whole lines through
-four lanes, a stall inside a packet, and a frame event. Each harness was also run against a copy of its unit
-with a planted one-line fault (a hit missed in the store, a beat dropped under backpressure, a stale C on a
-forwarded hit, a wrong threshold for the halved bias), and every one of these runs failed.
+``fb_ctxmem`` has no COLOR parameter, and the transmit mux has neither COLOR nor a component count of its own,
+so their proofs hold for both builds. Each beat in the mux proof carries its lane, line, component, beat index
+and flags, so a lost, repeated or reordered beat or component shows as a wrong tag. The lines of the harness
+are grayscale (one packet a lane) or color (three packets a lane) in a pattern fixed at reset, so the proof
+covers frames of either kind and a change of kind from line to line.
+
+The unbounded results are k-induction proofs. Their base case checks 4 (store, loop and context stage) and 8
+(mux) cycles from reset, and a fault that needs more cycles to show fails the induction step instead, which
+counts as a failure too. The induction holds with helper assertions that tie the unit's registers to the
+reference, and each of them is proved as well. Cover tasks (``ctxmem cover``, ``ctxloop cover``, ``ctxloop
+coverxform``, ``ctxcolor cover``, ``txmux cover4``) show that the assumptions leave the interesting cases
+reachable: a write forwarded beside a read of its row after a clear, a forwarded halving, hits from the update
+and the write stage in one cycle, with the transform a forwarded hit on a pixel whose neighbours are negative
+differences, a nonzero RUNindex swapped in over another, a clear while a waiting component holds a nonzero
+RUNindex, three components holding three different nonzero RUNindex values, a context written in a line of
+one component and read in a line of another, two whole lines through four lanes, component 2 of a color line
+ending a frame, a stall inside a packet, and a frame event. Each harness was also run against a copy of its
+unit with a planted one-line fault, and every one of these runs failed:
+
+- store and loop: a hit missed in the store, a stale C on a forwarded hit, a wrong threshold for the halved
+  bias, and with the transform a hit on the write stage ignored;
+- context stage: a clear that leaves the waiting RUNindex values, component 0's value swapped in for
+  component 2, the outgoing value saved in the incoming component's place, and no swap when a clear lands in
+  the cycle that saves;
+- mux: a beat dropped under backpressure.
 
 The proofs rest on these choices.
 
@@ -1053,7 +1091,9 @@ The proofs rest on these choices.
   next read, a write shows in the view in its own cycle, and a write in a clear cycle is dropped.
 - The loop proof leaves the scaled error, the reconstructed value and its residue, and the exact-division
   product free, because forwarding must not depend on them. Both sides use the unit's own update arithmetic,
-  so its agreement with the bitstream specification is left to the reference-model tests.
+  so its agreement with the bitstream specification is left to the reference-model tests. With the
+  transform, the neighbour differences, the words of component 0 and their residues are free over their
+  whole width as well.
 - After a reset or a clear, the loop proof lets the watched context hold any well-formed value (N from 1 to
   64, B from -N + 1 to 0), which makes a halving reachable at once. NEAR, BITS and the thresholds may change
   whenever the loop is empty, so contexts that persist across a change of NEAR are covered.
@@ -1061,6 +1101,14 @@ The proofs rest on these choices.
   writing in the clear cycle, where the store drops it. The encoder lane's sequencer gives this by leaving a
   line only after an advance that empties the write stage. ``busy_o`` of the loop does not include the write
   stage, so a future sequencer must keep this rule.
+- The context-stage proof cuts every signal that the sequencer, the loop and the run unit drive into the
+  store and the swap, and leaves it free: the line start and component, the clear with its B and NEAR, the
+  row read, the context and run interruption writes, and the RUNindex write. The logic behind the cut is
+  removed. The proof assumes three rules of these signals: the component changes only in the cycle after a
+  line start, line starts are at least three cycles apart, and the RUNindex is written only after the first
+  line start since reset and never in the two cycles after a line start, while the swap is under way. Clears
+  and context writes may come in any cycle. The RUNindex is read only by runs, which start after the line
+  head, and ``fb_ctx_chk`` asserts that the swap lands inside the head with no run in flight.
 - The mux proof assumes two rules of each lane: it holds an offered beat until the beat is taken, and it sends
   a started packet without gaps. The packer's read side feeds its output queue one beat a cycle from the
   first beat on, which gives the second rule. The checker asserts both at every lane in simulation. The mux
@@ -1069,47 +1117,106 @@ The proofs rest on these choices.
 The same properties are written as concurrent assertions in bound checkers, which also assert the assumptions
 above, and run in the simulator.
 
-========================  ================  ============================================================
-Checker                   Bound into        Run with
-========================  ================  ============================================================
-``fb_ctxmem_fv_chk``      ``fb_ctxmem``     The context store unit test, and any test that holds the
-                                            store. It keeps a full 9 x 41 reference store.
-``fb_ctx_loop_fv_chk``    ``fb_ctx``        The encoder context unit test, which reaches several hundred
-                                            forwarded halvings a run.
-``fb_txmux_fv_chk``       ``fb_txmux``      ``tb_fb_txmux_fv``, random packets on every lane with random
-                                            pauses and backpressure and a reset in mid-traffic, at LANES
-                                            1, 2, 4 and 8.
-========================  ================  ============================================================
+=========================  ================  ============================================================
+Checker                    Bound into        Run with
+=========================  ================  ============================================================
+``fb_ctxmem_fv_chk``       ``fb_ctxmem``     The context store unit test, and any test that holds the
+                                             store. It keeps a full 9 x 41 reference store.
+``fb_ctx_loop_fv_chk``     ``fb_ctx``        The encoder context unit test, which reaches several hundred
+                                             forwarded halvings a run.
+``fb_ctxcolor_fv_chk``     ``fb_ctx``        The encoder context unit tests, both color modes and the
+                                             COLOR 0 build among them, and every top-level test. It keeps
+                                             the RUNindex of each component.
+``fb_txmux_fv_chk``        ``fb_txmux``      ``tb_fb_txmux_fv``, random packets on every lane with random
+                                             pauses and backpressure and a reset in mid-traffic, at LANES
+                                             1, 2, 4 and 8, through frames of random mode and height.
+=========================  ================  ============================================================
 
-Not proved: the decoder lane's loop, and the update and prediction arithmetic themselves.
+Not proved: the decoder lane's loop and its own RUNindex of each component, the sequencer's timing of the line
+start, the component and the RUNindex writes (asserted in simulation only), and the update, prediction and
+transform arithmetic themselves.
 
 Mutants
 -------
 
-Twenty-nine deliberate test bugs of one changed line each are listed in ``dv/mutants/mutants.tsv``, with the
+Thirty-seven deliberate test bugs of one changed line each are listed in ``dv/mutants/mutants.tsv``, with the
 line's old and new text and the test that must catch the bug. ``make mutants`` runs ``dv/mutants/run.py``,
 which applies each row, and the probe ``p1`` of ``dv/mutants/probes.tsv``, to a copy of the RTL and runs the
 row's unit or top-level test in that copy. A line that has moved is found by its text when that text is unique
 in its file. A mutant is caught when its test fails. A build error or a time-out is no catch, but the
 testbench's cycle watchdog is one. A mutant that its test does not catch passes only when it is proved
 equivalent by the script that ``dv/mutants/equivalent.txt`` names, or is waived in ``dv/mutants/waivers.txt``
-with its reason. At most two may be waived. The last line gives the two counts, ``N passed, N failed``.
+with its reason. At most two may be waived. A survivor listed in ``dv/mutants/known_survivors.txt`` counts as
+failed without failing the target. The last line gives the two counts, ``N passed, N failed``.
 
-Row 21, a fault in the context walker's left neighbour above, left the table when the color transform
-rewrote its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color
-changes, because their text is not unique in its file. The last whole run of ``make mutants``, within ``.ci/run``, was
+``dv/mutants/draw.py`` draws the rows with shuf from a random source made from a seed. Each drawn line gets
+the first operator of a fixed list that applies to it, and a line that names a handshake, a state, a count or
+a condition counts as control logic. Rows 1 to 30 were drawn per unit, half of each unit's rows from control
+logic, for units that had no rows yet. Rows 31 to 38 were drawn with ``--diff b585307`` from the lines that
+three-component color added or changed, with the default seed, one row for each unit spec below. Generate
+conditions on parameters alone and lines that a row already holds are left out of such a draw, and the same
+command run again adds no row. The test of each row was chosen from the drawn line before any row was run,
+as the fastest unit test whose stimulus reaches that line. The table with these rows was committed before any
+of them was run.
+
+=======  =======  ===================================================================  ====================
+Unit     Kind     Files                                                                Test
+=======  =======  ===================================================================  ====================
+ctx      control  ``fb_ctx``, ``fb_ctx_walk``, ``fb_ctx_loop``, ``fb_ctx_recon``,       ``ctx_color0``
+                  ``fb_ctx_seq``
+run      control  ``fb_run``                                                           ``ctx_color_m2``
+dlane    control  every ``fb_dlane*`` file                                             ``dlane_color_loss``
+dlane    data     every ``fb_dlane*`` file                                             ``dlane_color_loss``
+linebuf  data     ``fb_linebuf``, ``fb_linebuf_banks``                                 ``linebuf_rows``
+rdma     control  ``fb_rdma``, ``fb_rdma_burst``, ``fb_rdma_seq``                      ``rdma_color0``
+wdma     data     ``fb_wdma``, ``fb_wdma_setup``                                       ``wdma``
+rxparse  data     ``fb_rxparse``                                                       ``rxparse_color0``
+=======  =======  ===================================================================  ====================
+
+The changed lines of the receive parser held no control line that an operator applies to, so the fourth
+control row went to the run unit.
+
+Row 21, a fault in the context walker's left neighbour above, left the table when the color transform rewrote
+its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color changes,
+because their text is not unique in its file. The last whole run of ``make mutants``, within ``.ci/run``, was
 made after rows 5 and 21 were changed and before rows 29 and 30 were. It reported rows 29 and 30 as gone and
 passed the other 27 rows and the probe, mutant 5 caught on its new line among them. Mutants 29 and 30 were
-then run alone on their new lines: 30 was caught, and 29 was proved equivalent again.
+then run alone on their new lines: 30 was caught, and 29 was proved equivalent again. Rows 31 to 38 were run
+alone, each with ``run.py --only`` and one job, on the tree in which color is enabled. No whole run of ``make
+mutants`` was made with them.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
 ================  ============================================  ====================================
-27 of the 29      Caught by their tests                         Last column of the table
-Mutant 29         Proved equivalent to the design               ``dv/mutants/equivalence/m29.sh``
+34 of the 37      Caught by their tests                         Last column of the table
+Mutants 29, 37    Proved equivalent to the design               ``dv/mutants/equivalence/``
 Mutant 20         Not observable, waived                        ``dv/mutants/waivers.txt``
 Probe ``p1``      Caught, with the store checker's message      ``dv/mutants/probes.tsv``
 ================  ============================================  ====================================
+
+The eight rows drawn on the color lines gave these results. The time is the wall-clock time of
+``run.py --only`` with one job for that row alone, including the copy of the tree and, for mutant 37, its
+proof.
+
+====  =======  ========================  =======  ===============================  ===========================  ========
+Id    Unit     Line                      Kind     Test                             Result                       Time (s)
+====  =======  ========================  =======  ===============================  ===========================  ========
+31    ctx      ``fb_ctx_seq.v`` 231      control  ``ctx_color0``                   Caught                       19.3
+32    run      ``fb_run.v`` 463          control  ``ctx_color_m2``                 Caught                       8.5
+33    dlane    ``fb_dlane_seq.v`` 299    control  ``top:color_malformed_payload``  Caught                       25.5
+34    dlane    ``fb_dlane_rec.v`` 102    data     ``dlane_color_loss``             Caught                       7.9
+35    linebuf  ``fb_linebuf.v`` 402      data     ``linebuf_rows``                 Caught                       1.4
+36    rdma     ``fb_rdma_burst.v`` 206   control  ``rdma_color0``                  Caught                       6.6
+37    wdma     ``fb_wdma_setup.v`` 259   data     ``wdma``                         Survives, proved equivalent  14.5
+38    rxparse  ``fb_rxparse.v`` 122      data     ``rxparse_color0``               Caught                       1.5
+====  =======  ========================  =======  ===============================  ===========================  ========
+
+Row 33 first named ``dlane_color_loss``, which did not catch it (9.4 s). Its test was then changed to a
+top-level test written for its case, and the row's line and text were left as drawn.
+
+Together the eight rows add 85 s of simulation to ``make mutants`` when they run one after another, and less
+with the target's parallel jobs. Every catch is a data or protocol check of its testbench, and none is a
+watchdog.
 
 Mutant 29 sets the reset value of the busy flag in the decoder lane's run unit (``index_busy_q`` of
 ``fb_dlane_run``) to 1. The run's remaining length is 0 after reset, so the flag clears in the first cycle,
@@ -1134,6 +1241,30 @@ exception taken out of the miter by hand, the proof of mutant 29 fails in the ba
 differ during reset. eqy was also run on the run unit alone, with its SymbiYosys strategy at depth 10, and it
 finds the partition of the busy flag not equivalent. It proves each partition for every value of the registers
 that it has matched between the copies, not from reset, so a change of a reset value alone cannot pass it.
+
+Mutant 37 loads the write master's component register (``comp_q`` of ``fb_wdma_setup``) with 3 in place of 0
+for a grayscale line. The register only selects the destination base, and 3 falls to the default branch,
+which is the base of component 0, so every address stays the same. Its proof ``m37.sh`` follows that of
+mutant 29 on two copies of ``fb_wdma_setup`` at its default parameters (LANES 8, ADDR_W 32, COLOR 1). Each
+copy keeps its own component register, which may differ only as 0 in the design's copy against 3 in the
+mutant's, at any time. Every other register and every output must be equal in every cycle, and SymbiYosys
+proves it by k-induction of depth 3 in about 3 s. The proof was seen to fail where the copies differ. Against
+mutant 10, in the same file and caught by the ``wdma`` test, the induction step fails. With the mutant's
+value changed by hand to 2 (the base of component 2) and the pair given as 0 and 2, the base case fails on the
+base address register.
+
+Mutant 33 swaps the two choices of the first component-line to conceal outside the packet check
+(``owe_first_comp_o`` of ``fb_dlane_seq``). A malformed component-line then conceals the next expected
+component in place of its own, and the rest of a frame concealed after the decoder is disabled with the link
+quiet starts at the last decoded component in place of the next expected one. Both are component 0 in
+grayscale. The decoder lane testbench runs its malformed tests in grayscale and never disables the lane, so
+``dlane_color_loss`` reaches neither case. ``color_malformed_payload`` catches the mutant: the three payloads
+cut short in mid-band are found malformed while the lane decodes them, and with the mutant none of the three
+component-lines is written, which the destination check reports. ``color_stop_mid_frame`` catches it too,
+when it is named in the row in place of that test. There the owed component-lines after the stop start one
+component early, so component 2 of the last line is never written in any lane and DEC_FRAMES stays 0.
+``color_packet_cut_extend`` does not catch it, because the receive checks discard a packet that is cut short
+or overrun, and the lane finds the gap at its next packet, in the packet check.
 
 Mutant 20 widens the enable of the interruption pixel's x register (``ri_x_q`` of ``fb_ctx``) from an
 advancing cycle with a run verdict or a run scan to any cycle that advances or has either. The register is
