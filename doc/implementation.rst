@@ -95,28 +95,30 @@ instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up t
 synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
 paths of runs E to H are listed under `Worst paths`_.
 
-Runs I and J read RTL with three-component color built in every unit (COLOR 1, the default), again built
+Runs I to K read RTL with three-component color built in every unit (COLOR 1, the default), again built
 flat at LANES 8 and MAX_BITS 16.
 
 * Run I, commit 0c7672c: the first RTL with color in every unit, whose encoder still refuses the color modes
   at a frame start.
 * Run J, commit 15888fb: the color modes enabled in the registers. Its decoder RTL is that of run I, and the
   changes since run I lie in the register block and the encoder's context and run units.
+* Run K, commit 07a976b: run J with the decoder loop's Ra cases formed by adding Ra to a sum of the other
+  operands, which is formed before Ra arrives (``fb_dlane_rec``). No other RTL changed.
 
-=====================================  =========  =========
-Figure                                 Run I      Run J
-=====================================  =========  =========
-Cells                                  3,550,120  3,545,403
-Registers                              477,914    477,914
-Area, cells and macros (mm\ :sup:`2`)  98.18      98.11
-Slack, estimate of the layout (ns)     0.02       -0.16
-Worst slack, ideal clocks, unrepaired  -4.00      -4.56
-Processor time (minutes)               37         38
-Wall time (minutes)                    35         31
-Peak memory (GB)                       10.8       10.8
-=====================================  =========  =========
+=====================================  =========  =========  =========
+Figure                                 Run I      Run J      Run K
+=====================================  =========  =========  =========
+Cells                                  3,550,120  3,545,403  3,560,736
+Registers                              477,914    477,914    477,914
+Area, cells and macros (mm\ :sup:`2`)  98.18      98.11      98.53
+Slack, estimate of the layout (ns)     0.02       -0.16      -1.34
+Worst slack, ideal clocks, unrepaired  -4.00      -4.56      -5.88
+Processor time (minutes)               37         38         36
+Wall time (minutes)                    35         31         23
+Peak memory (GB)                       10.8       10.8       11.3
+=====================================  =========  =========  =========
 
-Both runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
+All three runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
 the rows of three components in the line buffers of both lanes. In run I the latest path is again the
 decoder loop, of lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the
 reconstructed pixel (``u_ctl.wr_pixel_q``), with 0.02 ns to spare.
@@ -132,6 +134,14 @@ period, within the spread between its estimate and a layout. The decoder loop is
 0.02 ns in run I, so the miss is the build of the whole block choosing other structures, as between runs of
 nearly the same RTL above, and shows that the loop has no margin in the whole block. Neither loop was probed
 at 10.5 ns on the color RTL, and no run at a higher effort of synthesis was made.
+
+Run K misses the clock by 1.34 ns, on the same loop of lane 0, from Ra (``u_ctl.ra_q``) through 84 cells back
+into Ra and into the reconstructed pixel (-1.33 ns). Every other group meets, the receive port into a lane's
+packet descriptor (``u_rxparse.g_lane[2].u_lane.desc0_q``) by 0.26 ns and the APB read data by 1.32 ns. With
+ideal clocks and before repair the worst endpoint is the bit fetch's tail
+(``g_dec[1].u_dec_lane.u_dlane.u_fetch.tail_o``, -5.88 ns). Synthesis rates this miss at 10.7% of the period.
+The change of run K did not shorten the loop in the whole block, and the RTL of run J comes closer to the
+clock.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
