@@ -843,9 +843,10 @@ timing, and with the SRAM simulation models of ``dv/models``. It runs two checks
   readies, ``axi_wlast_o``, ``tx_tvalid_o``, ``tx_tlast_o``, ``rx_tready_o`` and ``irq_o``) to be low at every
   edge in the reset and at the first edge after it, as *Frogbit-LS interface*, section "Reset", holds them,
   and to be 0 or 1 at each of the 64 edges after the release, whatever their valid;
-* one top-level test of ``dv/tests/run_tests.py`` with its expected packets and frame from the reference
-  model. The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses a
-  netlist of another build.
+* the top-level tests of the build in ``dv/tests/run_tests.py``, with their expected packets and frames from
+  the reference model (one test at LANES 1 and MAX_BITS 8, and a grayscale and a color loopback at the
+  default parameters). The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses a
+  netlist of another build, LANES, MAX_BITS and COLOR alike.
 
 The checkers that the testbench binds into the RTL's modules do not exist in a netlist, so they do not run.
 Of the two records of such checkers that the testbench reads, the lengths that each lane reports to rate
@@ -859,7 +860,9 @@ The full-size checks were run again on the netlist of run G (2,984,745 cells, 41
 the earlier release's, and both passed. Once the last flags were formed from reset state, the reset check as
 described above passed on a reduced build of commit f2a826a from ``make netsim-syn`` (343,076 cells, 52,881
 registers), and so did ``random_42`` on the same netlist. Both checks then passed on the netlist of run H
-(2,974,579 cells, 412,897 registers), whose RTL is the release's.
+(2,974,579 cells, 412,897 registers), whose RTL is the release's. On the color RTL both checks, with the
+color loopback added to the tests of the default build, passed on the netlist of run K (3,560,736 cells,
+477,914 registers, commit 07a976b), in one run of ``make netsim NETLIST=build/synth/fb_top.v``.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
@@ -878,6 +881,11 @@ f2a826a, reduced      Loopback test ``random_42``        ``make netsim-test``   
 Run H, release RTL    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
 Run H, release RTL    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``loopback_one_band``
+Run K, color RTL      Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run K, color RTL      Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+Run K, color RTL      Color loopback test                ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``color_loopback_m2_overlay_b8``
 ====================  =================================  ====================================================  ======
 
 The runs of the full netlist also set ``NETSIM_LANES=8 NETSIM_MAX_BITS=16``.
@@ -889,6 +897,13 @@ type and writable bits of every register and the BUILD register. ``loopback_one_
 of the 10-bit phantom as one band with stalls on every port. Its 128 packets (512 beats, 62 of them sent
 raw) and its 1,024 decoded pixels equal the model's. On the reduced build the reset check took 5 s and the
 loopback test 43 s. On the full netlist they took 70 s (3.1 GB) and 225 s (4.3 GB).
+
+``color_loopback_m2_overlay_b8`` codes a 64 x 16 frame of the 8-bit color overlay in three components under
+the reversible color transform at NEAR 0, without stalls, and decodes it in loopback. Its 384 packets (1,531
+beats, 94 of them sent raw) and the 1,024 decoded pixels of each of its three components equal the model's.
+On the netlist of run K the whole of ``make netsim`` took 9.9 minutes and 5.0 GB: the reset check about
+20 s, ``loopback_one_band`` with the build of the testbench about 4 minutes, and the color loopback about
+5 minutes.
 
 Two runs on changed copies of the reduced netlist, made as deliberate test changes, show that both checks
 can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as
@@ -908,5 +923,5 @@ Not run
 * An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
 * Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
   synthesized netlists without delays.
-* More than one top-level test a build on a netlist, the bound checkers other than the receive wait checker,
+* More than two top-level tests a build on a netlist, the bound checkers other than the receive wait checker,
   which sees only the block's ports, and the comparison of the context stores.
