@@ -9,29 +9,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
 
    * - Item
      - Reason
-   * - Three-component color
-     - Specified in *Frogbit-LS interface specification*, section "Three-component color", and *Frogbit-LS
-       bitstream specification*, and built in every unit, but not yet enabled. Until the whole color path
-       passes its top-level tests, the encoder refuses FRAME_FMT.MODE 1 and 2 as an invalid configuration in
-       every build (``color_refused`` in ``fb_csr``). In a copy with that refusal removed, the encoder's color
-       packets were bit-exact against the model (``color_encode_m2_phantom_b12``), and the decoder tests
-       ``color_decode_m2_overlay_b8``, ``color_clamp_b8``, ``color_clamp_b16``, ``color_run_edge_c2``,
-       ``color_edges_l1``, ``color_raw_one_component`` and ``color_gray_mix`` passed. The color loopbacks
-       still fail in the context store check of the encoder lanes, which count more context resets than the
-       lines sent imply: the encoder lane writes the run index of the next component into the store just
-       before a reset. ``color_reset_mid`` fails because the receive parser is still busy after the reset and
-       the next frame loses lines 0 and 1 in every lane. The color targets of ``make test-perf`` were not
-       measured, and neither loop's timing was probed at 10.5 ns after the color change.
-   * - Color tests
-     - The 95 color tests that ``dv/known_failures.txt`` lists (``color_*``, ``random_color_*`` and
-       ``perf_color_*``) fail on this build because the encoder refuses the color modes (see the item
-       above). The tests that feed the model's color packets to the decoder alone pass
-       (``color_decode_m2_overlay_b8`` and the eight ``perf_color_*_decode``), and so do ``color0_refuses``
-       and ``color_mode3_refused``. In a copy with the refusal removed, 25 of the 45 color tests of the quick
-       group passed. The others fail in the context store check described above, or in ``color_reset_mid``,
-       whose STATUS read after the reset shows the decoder busy. Three cover points and the seven
-       bins of the color covergroup are waived in ``dv/coverage/exclusions.txt`` until the color modes are
-       enabled.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or
@@ -110,3 +87,10 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - ``make netsim`` runs the reset check and one loopback test on a synthesized netlist of the whole block,
        without the bound checkers and without the comparison of the context stores, which need the RTL's
        hierarchy.
+   * - Tests ``gray_flip_band_start`` and ``color_flip_fields_m2``
+     - Known failures of the testbench, not of the product. A band-start packet that fails its CRC after a band
+       that its lane decoded whole leaves that band without an entry in the reference model's decoder dump,
+       which records a band end only when the next band start is decoded or the frame ends. The context store
+       check attributes the decoder's next recorded reset to that band and finds no entry to compare. The
+       counters, the destination and the comparison of the encoder's store with the decoder's pass in both
+       tests. Grayscale and color frames behave alike.

@@ -252,6 +252,11 @@ line's NEAR if the rule gives it from the NEAR of the line before and from V eit
 of that line, since the specification lets a lane start a line before that length has been added. In
 ``near_change``, ``processor_end`` and ``processor_end_step`` every NEAR follows from V without that length.
 
+In a color rate test the replay follows the component-lines of each stripe in coding order. V grows by the
+LENGTH of every component-line and shrinks by one budget, with the floor at zero after each, and the NEAR of
+component 0 must follow from V with or without the length of component 2 of the line before. Components 1 and 2
+must carry the NEAR of component 0.
+
 NEAR bounds of the step test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -502,6 +507,8 @@ Test or group                      Purpose
 ``encoder_restart``                The encoder restarts at frame 0 with new settings, the decoder follows
 ``encoder_reenable``               ENC_EN cleared and set again in mid-frame: the frame goes on, and the
                                    next one is sent as frame number 0 again
+``encoder_reenable_fast``          The same at a 20-cycle line pace, so that the next frame's pulses come
+                                   before the continuing frame has been fetched
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
@@ -540,6 +547,18 @@ Transmit stall, receive gap                         cover property in the sink, 
 Write data ahead of its address                     counted by the memory model
 Read and write error responses                      ``axi_errors``
 Reset with transfers outstanding                    ``reset_mid_*``
+Color packets of MODE 1 and 2, of each component,   ``color_loopback_*`` (covergroup ``cg_color``, on
+coded and raw, with and without BAND                either port)
+Color packet, color round of the mux, RUNindex      ``color_loopback_*`` (cover properties of
+of another component swapped in                     ``fb_pack_chk``, ``fb_txmux_fv_chk`` and
+                                                    ``fb_ctx_chk``)
+Transform's prediction clamped to 0 and to MAXVAL   ``color_clamp_b8``, ``_b16`` (bins
+                                                    ``clamp_to_zero`` and ``clamp_to_maxval``)
+Transform run of component 1 and of component 2     ``color_clamp_b8``, ``color_run_edge_c2`` (bins
+to the stripe edge                                  ``run_to_edge_c1`` and ``run_to_edge_c2``)
+Color component-line lost, of each component        ``color_loss_c0_band_end``, ``color_loss_c1``,
+                                                    ``color_loss_c2_band_end`` (bins of
+                                                    ``cg_color_losses``)
 =================================================  ===================================================
 
 The model's self-tests show which coding corners its round trips reach. Line and branch coverage of the RTL
@@ -548,8 +567,8 @@ is taken from the Verilator runs.
 Covergroups
 ~~~~~~~~~~~
 
-The testbench model ``fb_stream_coverage`` holds two covergroups for the corner cases of the requirements and
-the error classes of the receive path. They are sampled from what the testbench sees: the packet headers on
+The testbench model ``fb_stream_coverage`` holds covergroups for the corner cases of the requirements, the
+error classes of the receive path and the color cases of the test plan. They are sampled from what the testbench sees: the packet headers on
 both stream ports, the packets taken at the receive port while software has the decoder enabled, and the
 reference model's coding of every packet. ``make coverage`` counts every bin and fails, naming the bin, when
 no run reached it.
@@ -562,6 +581,18 @@ the packets that a ``decode_loss`` test drops or cuts short, and the testbench s
 test. Since every packet of a passing test equals the model's, or was decoded to the model's pixels, the device
 coded or decoded each event. Rate tests and tests whose stream is built from pieces are not sampled, because
 the model codes them with other NEAR values or frame numbers.
+
+The coding events of the transform come from the reference model's trace of every MODE 2 test that codes or
+decodes its packets whole (``loopback``, ``encode`` and fault-free ``decode`` tests). ``run_tests.py`` reads
+each coded packet of components 1 and 2, forms the transform's prediction P'c + g(x) of every regular sample
+with g(x) from the model's reconstruction of component 0, and counts the predictions below 0 and above MAXVAL,
+which the clamp brings to 0 and to MAXVAL, and the runs that start after the first sample and reach the stripe
+edge. It writes one line a packet (``color_events.txt``), and the testbench samples the file at the end of the
+test, as it does the grayscale corners. The same counts decide the premises of ``color_clamp_b8``, ``_b16``
+and ``color_run_edge_c2``. A color loss is taken from the receive port: an intact color packet whose position
+in its lane's coding order (three a line, component 0 to 2) lies past the expected one inside the same frame
+and MODE counts every skipped component-line by its component, whether its packet was dropped or failed the
+receive checks.
 
 The receive classes follow the receive checks of *Frogbit-LS interface specification*. The testbench takes
 each packet whole, checks the header fields, LENGTH, the beat that carries TLAST and the CRC in that order, and
@@ -591,6 +622,18 @@ Bin                                    Sampled when                             
                                        inside a frame, or starts a frame above line 0
 ``line_order``                         An intact packet of the lane's frame has another     ``loopback_drop``,
                                        LINE than the one expected                           ``loss_three_runs``
+``cg_color.cp_color_comp``,            A packet of VERSION 2 passes either port, by         ``color_loopback_*``
+``cp_color_mode``, ``cp_color_raw``,   component, MODE, RAW and BAND, with the crosses of
+``cp_color_band``                      component, MODE and RAW and of component and BAND
+``cg_color_coding.clamp_to_zero``      A coded packet of component 1 or 2 in MODE 2 has a   ``color_clamp_b8``,
+                                       regular sample whose prediction is clamped to 0      ``_b16``
+``clamp_to_maxval``                    The same, clamped to MAXVAL                          ``color_clamp_b8``,
+                                                                                            ``_b16``
+``run_to_edge_c1``, ``_c2``            A coded packet of component 1 (2) in MODE 2 has a    ``color_clamp_b8``,
+                                       run that starts after its first sample and reaches   ``color_run_edge_c2``
+                                       the stripe edge
+``cg_color_losses.comp[0]`` to         A component-line of component 0 (1, 2) is skipped    The three
+``comp[2]``                            on the receive port inside its lane's color frame    ``color_loss_*`` tests
 =====================================  ===================================================  ========================
 
 A context halving in the cycle that the context is forwarded is reached inside the loop, where no port shows
@@ -666,7 +709,9 @@ Counters                               ENC_LINES and DEC_LINES three a stripe-li
                                        also gives the state of every component-line in its plane
 Receive classes                        VERSION 2 is a bad header in a COLOR 0 build, and in a COLOR 1 build when
                                        COMP is 3 or MODE is 0 or 3; the line order is counted in component-lines
-Cover points                           Component, MODE, RAW and BAND of every color packet on either port
+Cover points                           Component, MODE, RAW and BAND of every color packet on either port, the
+                                       transform's clamps and edge runs, and losses by component (see
+                                       `Covergroups`_)
 =====================================  ========================================================================
 
 Loss and bit flips are given by packet index, and packet (3y + k) x LANES + s is component k of line y in
@@ -717,11 +762,44 @@ Test or group                      Purpose
                                    decoder is stopped, so the lanes owe components 1 and 2 of that line, or
                                    component 2 alone, and the rest of the frame
 ``color_near_change_xform``        Rate control moving NEAR between stripe-lines under the transform
+``color_rate_m1_budget``           Rate control in MODE 1 over two frames, V replayed from the LENGTH of
+                                   every component-line with three budgets a stripe-line
+``color_rate_m2_frames_l4``        Rate control under the transform at LANES 4, one band a frame, V kept
+                                   from the first frame to the second
+``color_rate_m2_watermark``        Rate control under the transform with a watermark of 8 beats and the
+                                   transmit port stalled 70% of cycles, so that the beats waiting alone
+                                   move NEAR
+``color_flip_fields_m1``, ``_m2``  Flipped bits in COMP, MODE, VERSION, BAND, P0 and the trailer of color
+                                   packets, where a flip that breaks a header check counts as a header
+                                   error only
+``color_cut_extend``               Color packets whose ``rx_tlast_i`` comes early or late, under the
+                                   transform
+``color_loss_runs``                Lost component-lines of every component in three bands of most lanes,
+                                   behind slow writes, so that runs of owed component-lines pile up
+``color_backpressure_m*``          Two frames with the transmit port stalled 90% of cycles, receive gaps of
+                                   90% and the memory ready 10% of cycles
+``color_mode_mix_all``             MODE 1, 2, 1, 0 and 2 back to back on both sides, color to color
+                                   included
+``color_mode_inflight``            MODE 2, 0, 1 and 2 back to back, the registers of each frame written
+                                   while the frame before it is coded, every packet against the model's
 ``color_gray_mix``                 Grayscale, color and grayscale frames back to back on both sides, each
                                    checked in its destination before the next
+``color_mode_switch_mid_frame``    The decoder alone, with one frame number and MODE changing from 1 to 2
+                                   at line 6 and back to 1 at line 12, so that each new frame starts on
+                                   the MODE alone, once mid-band
+``color_stop_mid_line``            The decoder alone, disabled after component 1 of line 9 in four stripes
+                                   and component 0 in the others, then packets sent to it while disabled
+``color_encoder_restart``          The encoder disabled after two color frames and started again with
+                                   another NEAR, lock mask and band length
+``color_encoder_reenable``         CTRL.ENC_EN cleared and set again in the middle of a MODE 1 frame
 ``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read
 ``color0_refuses``                 COLOR 0: a color FRAME stops the encoder with CFG_ERR before any read,
                                    and color packets are counted in HDR_ERRORS with nothing written
+``color0_gray_after``              COLOR 0: after a refused color FRAME and the color packets discarded on
+                                   the receive side, a grayscale frame coded and decoded exactly, with
+                                   HDR_ERRORS still the count of the color packets
+``gray_reserved_bits``             Grayscale packets with bits [61:58] of header beat 0 set and the CRC
+                                   made to match, decoded as grayscale packets by a COLOR 1 build
 ``color_reset_mid``                Reset during a color frame, then a clean color frame
 ``random_color_*``                 Color loopbacks with every setting drawn from the seed, MODE 1 or 2; the
                                    first four in the quick group, forty in all
@@ -731,9 +809,10 @@ Test or group                      Purpose
                                    pace (``_latency``) against 3,702 cycles
 =================================  ========================================================================
 
-The color tests are listed in ``dv/known_failures.txt`` until the color path is built. A listed test that
-cannot run, for example because the reference model codes no color, is reported as a known failure with its
-cause and is not counted as passed.
+A color test that fails is listed in ``dv/known_failures.txt`` with its reason. A listed test that cannot run,
+for example because the reference model codes no color, is reported as a known failure with its cause and is
+not counted as passed. In the run of ``make coverage`` that gave the figures of `Coverage`_, every color test of
+its builds passed in the second simulator.
 
 Reference model
 ---------------
@@ -1280,13 +1359,14 @@ Coverage
 
 Line and branch coverage of the RTL is measured in Verilator, which runs the same top-level testbench as the
 simulator of record. ``make coverage`` runs ``dv/coverage/coverage.py``. It builds the testbench at LANES 8 and
-LANES 2 (MAX_BITS 16) with line and user coverage counters, runs every quick test of those two builds and the
-unit tests ``errmap``, ``genc``, ``csr``, ``rdma`` and ``ctx_s1``, and merges the data of the runs that pass. A
-failed run counts for nothing. A test listed as a known failure is reported, and any other failure fails the
-target.
+LANES 2 (MAX_BITS 16) with line and user coverage counters, with COLOR 1 and, for ``color0_refuses``, a LANES 8
+build with COLOR 0. It runs every quick test of those builds and the unit tests ``errmap``, ``genc``, ``csr``,
+``rdma``, ``ctx_s1`` and ``ram``, and merges the data of the runs that pass. ``--jobs N`` limits both the
+simulations and the builds that run at once. A failed run counts for nothing. A test listed as a known failure
+is reported, and any other failure fails the target.
 
 The counts cover every file of the RTL file list and no testbench or model file. They are summed over all
-instances and both builds.
+instances and all builds.
 
 ==============  ======================================================================================
 Measure         What is counted
@@ -1313,13 +1393,19 @@ finding.
 ===============  ==============  ==============  ===========
 Measure          Hit             Total           Coverage
 ===============  ==============  ==============  ===========
-Lines            3,217           3,238           99.4%
-Branches         1,826           1,845           99.0%
-Cover points     28              29              the other is waived
-Covergroup bins  13              13              all
+Lines            3,623           3,648           99.3%
+Branches         2,120           2,142           99.0%
+Cover points     32              33              the other is waived
+Covergroup bins  47              47              all
 ===============  ==============  ==============  ===========
 
-These figures are from a run of ``make coverage`` on the RTL of this release. The lines still missed are the decoder lane's exits on a run or an interruption error out of range (``malformed_payload``
-reaches only the exhausted payload), two arms of the read sequencer (an encoder start while it is busy and one
-path of the configuration error), the virtual buffer's saturation at its top, a read of the context store in the cycle of
-a reset, and the default arms of state registers.
+These figures are from a run of ``make coverage`` (its command with ``--jobs 2``) on the RTL with the color
+modes enabled. The run took 79 minutes, of which the three builds took about 33. Every color cover point was
+reached, and the four color waivers of the earlier release are gone. The run exited with status 1, because the
+unit test ``csr`` failed, so its data is not in these counts (see the known issues). The run lists the lines
+still missed in ``missed_lines.txt`` of its build folder: 9 in ``fb_dlane_ctl``, 7 in ``fb_rdma_seq``, 2 each in
+``fb_rate``, ``fb_ctx_seq``, ``fb_dlane_loop`` and ``fb_csr``, and 1 in ``fb_ctxmem``. The run before color was
+enabled traced the misses of the same units to the decoder lane's exits on a run or an interruption error out of
+range, an encoder start while the read sequencer is busy and a path of its configuration error, the virtual
+buffer's saturation at its top, a read of the context store in the cycle of a reset, and the default arms of
+state registers. The misses of this run were not traced again.
