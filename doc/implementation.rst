@@ -563,6 +563,32 @@ which inside the block is the read data of the receive parser's SRAM macro and a
 the clock, is registered before the bit fetch places it, so no path from that port runs through the fetch's
 logic.
 
+Layout of the color RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed for three-component color were laid out again by ``make pnr UNIT=name``, at full
+size and at their default parameters (COLOR 1), with the flow, settings and constraints of the release. The
+RTL of every row is that of commit 314c391. fb_csr, fb_ctx and fb_dlane were laid out on commit 15888fb,
+whose RTL of these three units is the same, and the other units on commit 314c391. The columns are those of
+the table above.
+
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
+                  cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+fb_csr      full      6,650   10,593       0           0.165   62.1  2.147  0.251  5.477  0.190    0    2.0
+fb_ctx      full    156,541  218,506       0           3.107   57.8  0.149  0.717  6.319  0.137    0    8.7
+fb_dlane    full    213,756  281,708       0           3.772   57.2  0.171  0.486  5.877  0.153    0   13.3
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+
+Every unit of the table passes. The lane units hold the least setup slack at the slow corner, as on the
+release RTL, but with less of it. fb_ctx grew from 183,245 to 218,506 cells and keeps 0.149 ns where it kept
+0.695 ns, and fb_dlane grew from 271,279 to 281,708 cells and keeps 0.171 ns where it kept 0.601 ns. A
+layout of fb_dlane on commit 07a976b, whose decoder loop adds Ra to a sum of the other operands formed ahead
+of it, kept 0.474 ns at the slow corner (281,562 cells, no DRC violation, 0.165 ns of hold slack at the fast
+corner). That change was reverted in commit 314c391, and the whole block built from it had missed the clock
+by 1.34 ns (run K of `Full design`_).
+
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
 default parameters.
