@@ -95,7 +95,7 @@ instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up t
 synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
 paths of runs E to H are listed under `Worst paths`_.
 
-Runs I to K read RTL with three-component color built in every unit (COLOR 1, the default), again built
+Runs I to L read RTL with three-component color built in every unit (COLOR 1, the default), again built
 flat at LANES 8 and MAX_BITS 16.
 
 * Run I, commit 0c7672c: the first RTL with color in every unit, whose encoder still refuses the color modes
@@ -104,21 +104,24 @@ flat at LANES 8 and MAX_BITS 16.
   changes since run I lie in the register block and the encoder's context and run units.
 * Run K, commit 07a976b: run J with the decoder loop's Ra cases formed by adding Ra to a sum of the other
   operands, which is formed before Ra arrives (``fb_dlane_rec``). No other RTL changed.
+* Run L, commit 314c391: run J with a fix of the read DMA's sequencer (``fb_rdma_seq``), which counts a frame
+  start after a re-enable and in its setup cycles. The change of run K is reverted, so the decoder RTL is
+  again that of runs I and J.
 
-=====================================  =========  =========  =========
-Figure                                 Run I      Run J      Run K
-=====================================  =========  =========  =========
-Cells                                  3,550,120  3,545,403  3,560,736
-Registers                              477,914    477,914    477,914
-Area, cells and macros (mm\ :sup:`2`)  98.18      98.11      98.53
-Slack, estimate of the layout (ns)     0.02       -0.16      -1.34
-Worst slack, ideal clocks, unrepaired  -4.00      -4.56      -5.88
-Processor time (minutes)               37         38         36
-Wall time (minutes)                    35         31         23
-Peak memory (GB)                       10.8       10.8       11.3
-=====================================  =========  =========  =========
+=====================================  =========  =========  =========  =========
+Figure                                 Run I      Run J      Run K      Run L
+=====================================  =========  =========  =========  =========
+Cells                                  3,550,120  3,545,403  3,560,736  3,555,813
+Registers                              477,914    477,914    477,914    477,915
+Area, cells and macros (mm\ :sup:`2`)  98.18      98.11      98.53      98.15
+Slack, estimate of the layout (ns)     0.02       -0.16      -1.34      -0.003
+Worst slack, ideal clocks, unrepaired  -4.00      -4.56      -5.88      -4.23
+Processor time (minutes)               37         38         36         40
+Wall time (minutes)                    35         31         23         13
+Peak memory (GB)                       10.8       10.8       11.3       11.2
+=====================================  =========  =========  =========  =========
 
-All three runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
+All four runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
 the rows of three components in the line buffers of both lanes. In run I the latest path is again the
 decoder loop, of lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the
 reconstructed pixel (``u_ctl.wr_pixel_q``), with 0.02 ns to spare.
@@ -140,8 +143,20 @@ into Ra and into the reconstructed pixel (-1.33 ns). Every other group meets, th
 packet descriptor (``u_rxparse.g_lane[2].u_lane.desc0_q``) by 0.26 ns and the APB read data by 1.32 ns. With
 ideal clocks and before repair the worst endpoint is the bit fetch's tail
 (``g_dec[1].u_dec_lane.u_dlane.u_fetch.tail_o``, -5.88 ns). Synthesis rates this miss at 10.7% of the period.
-The change of run K did not shorten the loop in the whole block, and the RTL of run J comes closer to the
-clock.
+The change of run K did not shorten the loop in the whole block, and it was reverted.
+
+Run L, on the RTL of the color release candidate, misses the clock by 0.003 ns on the estimate of the layout,
+so ``make synth`` fails on it. The latest path is again the decoder loop, of lane 6, from a valid flag of the
+k store's override (``g_dec[6].u_dec_lane.u_dlane.u_fwd.u_kmem.override_valid_q``) through 61 cells into Ra
+(``u_ctl.ra_q``). It is the only path that misses: the next ones, from the override into the reconstructed
+pixel (0.05 ns) and from the forwarded bias flags (``u_fwd.pend_below_q``) into the reconstructed pixel and Ra
+(0.10 ns), meet, and so do the receive port into the parser's error flag (``u_rxparse.bad_q``, 0.76 ns), the
+APB address into the read DMA's sequencer (``u_rdma.u_seq.received_q``, 0.79 ns) and the APB read data
+(1.28 ns). With ideal clocks and before repair the worst endpoint is the encoder's run interruption store
+(``g_enc[5].u_enc_lane.u_ctx.u_ctxmem.ri_a_q``, -4.23 ns). The decoder RTL of run L is that of runs I and J,
+which met by 0.02 ns and missed by 0.16 ns, so the three runs differ only by the choices of synthesis in the
+whole block, and the decoder loop has no margin there. The wall times of runs K and L were taken on a less
+loaded machine than those of runs I and J.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
