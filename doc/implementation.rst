@@ -154,8 +154,8 @@ pixel (0.05 ns) and from the forwarded bias flags (``u_fwd.pend_below_q``) into 
 APB address into the read DMA's sequencer (``u_rdma.u_seq.received_q``, 0.79 ns) and the APB read data
 (1.28 ns). With ideal clocks and before repair the worst endpoint is the encoder's run interruption store
 (``g_enc[5].u_enc_lane.u_ctx.u_ctxmem.ri_a_q``, -4.23 ns). The decoder RTL of run L is that of runs I and J,
-which met by 0.02 ns and missed by 0.16 ns, so the three runs differ only by the choices of synthesis in the
-whole block, and the decoder loop has no margin there. The wall times of runs K and L were taken on a less
+which met by 0.02 ns and missed by 0.16 ns. The slack of the same decoder loop thus moves by 0.18 ns with
+changes elsewhere in the block, and the loop has no margin in the whole block. The wall times of runs K and L were taken on a less
 loaded machine than those of runs I and J.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
