@@ -903,7 +903,9 @@ described above passed on a reduced build of commit f2a826a from ``make netsim-s
 registers), and so did ``random_42`` on the same netlist. Both checks then passed on the netlist of run H
 (2,974,579 cells, 412,897 registers), whose RTL is the release's. On the color RTL both checks, with the
 color loopback added to the tests of the default build, passed on the netlist of run K (3,560,736 cells,
-477,914 registers, commit 07a976b), in one run of ``make netsim NETLIST=build/synth/fb_top.v``.
+477,914 registers, commit 07a976b), and then on that of run L (3,555,813 cells, 477,915 registers, commit
+314c391), whose RTL is the color release candidate's, each in one run of
+``make netsim NETLIST=build/synth/fb_top.v``.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
@@ -927,6 +929,11 @@ Run K, color RTL      Loopback test                      ``make netsim-test NETL
                       ``loopback_one_band``
 Run K, color RTL      Color loopback test                ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``color_loopback_m2_overlay_b8``
+Run L, color RTL      Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run L, color RTL      Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+Run L, color RTL      Color loopback test                ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``color_loopback_m2_overlay_b8``
 ====================  =================================  ====================================================  ======
 
 The runs of the full netlist also set ``NETSIM_LANES=8 NETSIM_MAX_BITS=16``.
@@ -944,7 +951,7 @@ the reversible color transform at NEAR 0, without stalls, and decodes it in loop
 beats, 94 of them sent raw) and the 1,024 decoded pixels of each of its three components equal the model's.
 On the netlist of run K the whole of ``make netsim`` took 9.9 minutes and 5.0 GB: the reset check about
 20 s, ``loopback_one_band`` with the build of the testbench about 4 minutes, and the color loopback about
-5 minutes.
+5 minutes. On the netlist of run L it took 8.4 minutes and 4.8 GB.
 
 Two runs on changed copies of the reduced netlist, made as deliberate test changes, show that both checks
 can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as
