@@ -592,6 +592,10 @@ Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold
                   cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 fb_csr      full      6,650   10,593       0           0.165   62.1  2.147  0.251  5.477  0.190    0    2.0
+fb_rdma     full      7,859   11,534       0           0.166   59.1  3.830  0.239  6.904  0.189    0    1.6
+fb_wdma     full     22,340   34,702       0           0.464   61.6  3.152  0.347  5.663  0.193    0    2.4
+fb_pack     full     12,164   18,137       4           0.634   33.6  4.547  0.512  6.717  0.143    0    3.3
+fb_run      full      8,990   11,361       0           0.122   54.9  1.431  0.262  4.803  0.198    0    1.7
 fb_ctx      full    156,541  218,506       0           3.107   57.8  0.149  0.717  6.319  0.137    0    8.7
 fb_dlane    full    213,756  281,708       0           3.772   57.2  0.171  0.486  5.877  0.153    0   13.3
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
