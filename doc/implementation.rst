@@ -595,18 +595,22 @@ fb_csr      full      6,650   10,593       0           0.165   62.1  2.147  0.25
 fb_rdma     full      7,859   11,534       0           0.166   59.1  3.830  0.239  6.904  0.189    0    1.6
 fb_wdma     full     22,340   34,702       0           0.464   61.6  3.152  0.347  5.663  0.193    0    2.4
 fb_pack     full     12,164   18,137       4           0.634   33.6  4.547  0.512  6.717  0.143    0    3.3
+fb_linebuf  full     18,438   37,870      24           2.489   32.9  4.643  0.446  7.200  0.084    0    5.3
+fb_rxparse  full     20,363   51,224      32           3.762   33.1  0.353  0.635  5.912  0.147    0    7.2
 fb_run      full      8,990   11,361       0           0.122   54.9  1.431  0.262  4.803  0.198    0    1.7
 fb_ctx      full    156,541  218,506       0           3.107   57.8  0.149  0.717  6.319  0.137    0    8.7
 fb_dlane    full    213,756  281,708       0           3.772   57.2  0.171  0.486  5.877  0.153    0   13.3
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 
-Every unit of the table passes. The lane units hold the least setup slack at the slow corner, as on the
-release RTL, but with less of it. fb_ctx grew from 183,245 to 218,506 cells and keeps 0.149 ns where it kept
-0.695 ns, and fb_dlane grew from 271,279 to 281,708 cells and keeps 0.171 ns where it kept 0.601 ns. A
-layout of fb_dlane on commit 07a976b, whose decoder loop adds Ra to a sum of the other operands formed ahead
-of it, kept 0.474 ns at the slow corner (281,562 cells, no DRC violation, 0.165 ns of hold slack at the fast
-corner). That change was reverted in commit 314c391, and the whole block built from it had missed the clock
-by 1.34 ns (run K of `Full design`_).
+Every unit of the table passes. fb_linebuf holds 16 x 2P_256x32 and 8 x 2P_64x32 macros, where it held 4 and 8
+on the release RTL, for the rows of three components, and keeps the least hold slack at the fast corner, 0.084
+ns above zero. fb_rxparse keeps 0.353 ns of setup slack at the slow corner, where it kept 0.973 ns. The lane
+units hold the least setup slack at the slow corner, as on the release RTL, but with less of it. fb_ctx grew
+from 183,245 to 218,506 cells and keeps 0.149 ns where it kept 0.695 ns, and fb_dlane grew from 271,279 to
+281,708 cells and keeps 0.171 ns where it kept 0.601 ns. A layout of fb_dlane on commit 07a976b, whose decoder
+loop adds Ra to a sum of the other operands formed ahead of it, kept 0.474 ns at the slow corner (281,562
+cells, no DRC violation, 0.165 ns of hold slack at the fast corner). That change was reverted in commit
+314c391, and the whole block built from it had missed the clock by 1.34 ns (run K of `Full design`_).
 
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
