@@ -754,6 +754,29 @@ The cells are those of the routed netlist, as the layout flow reports them, and 
 of `Layout`_ on the release RTL. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that
 synthesis did not place.
 
+On the color RTL the units laid out again (see `Layout of the color RTL`_) were each checked by one run of
+``make eq UNIT=name`` on their routed netlists, with the RTL of commit 314c391, the default budget of
+3,600 s a proof and the same keys as above. Every proof read its stages. The references of fb_rdma, fb_wdma,
+fb_pack, fb_linebuf and fb_rxparse, and of the pa rts fb_ctx_walk and fb_ctx_seq, hold the unknown value of a
+case statement that no arm matches, as on the release RTL.
+
+===========  =======  ============================  ===========  ==========  ========  ==========
+Unit           Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
+===========  =======  ============================  ===========  ==========  ========  ==========
+fb_csr        10,593  none                                  874           0         4  equivalent
+fb_rdma       11,534  none                                  420           0         5  equivalent
+fb_wdma       34,702  none                                  382           0        40  equivalent
+fb_pack       18,137  4 x 2P_256x32                         160       1,232        12  equivalent
+fb_linebuf    37,870  16 x 2P_256x32, 8 x 2P_64x32          872       5,616        10  equivalent
+fb_rxparse    51,224  32 x 2P_256x32                      2,211       9,856        14  equivalent
+fb_run        11,361  none                                  289           0        26  equivalent
+fb_ctx       218,506  none                                  354           0        72  equivalent
+===========  =======  ============================  ===========  ==========  ========  ==========
+
+fb_ctx was proved by parts, as described below: the layout link, its five parts (fb_ctxmem 34 s, fb_ctx_walk
+26 s, fb_ctx_loop 16 s, fb_run 10 s and fb_ctx_seq 6 s, each from the reset) and its top (3,888 part pins and
+354 output bits) were each proved equal, and its time is that of the whole run.
+
 Proof of the lane units by parts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
