@@ -584,13 +584,19 @@ Layout of the color RTL
 The units whose RTL changed for three-component color were laid out again by ``make pnr UNIT=name``, at full
 size and at their default parameters (COLOR 1), with the flow, settings and constraints of the release. The
 RTL of every row is that of commit 314c391. fb_csr, fb_ctx and fb_dlane were laid out on commit 15888fb,
-whose RTL of these three units is the same, and the other units on commit 314c391. The columns are those of
-the table above.
+whose RTL of these three units is the same, and the other units on commit 314c391. fb_txmux, fb_rate and
+fb_genc were laid out as well, so that every unit of the block has a layout on this RTL. The logic of these
+three did not change, and the configuration input of fb_rate and fb_genc grew by the color fields, which
+neither reads. fb_txmux gives the figures of the release but for the time. The columns are those of the
+table above.
 
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
                   cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    1.4
+fb_rate     full      3,568    4,445       0           0.053   54.3  2.810  0.340  6.799  0.197    0    1.5
+fb_genc     full      2,706    3,874       0           0.056   59.6  4.804  0.756  8.158  0.196    0    1.3
 fb_csr      full      6,650   10,593       0           0.165   62.1  2.147  0.251  5.477  0.190    0    2.0
 fb_rdma     full      7,859   11,534       0           0.166   59.1  3.830  0.239  6.904  0.189    0    1.6
 fb_wdma     full     22,340   34,702       0           0.464   61.6  3.152  0.347  5.663  0.193    0    2.4
@@ -755,14 +761,17 @@ of `Layout`_ on the release RTL. The routed fb_txmux netlist holds 1,431 buffers
 synthesis did not place.
 
 On the color RTL the units laid out again (see `Layout of the color RTL`_) were each checked by one run of
-``make eq UNIT=name`` on their routed netlists, with the RTL of commit 314c391, the default budget of
-3,600 s a proof and the same keys as above. Every proof read its stages. The references of fb_rdma, fb_wdma,
-fb_pack, fb_linebuf and fb_rxparse, and of the pa rts fb_ctx_walk and fb_ctx_seq, hold the unknown value of a
-case statement that no arm matches, as on the release RTL.
+``make eq UNIT=name`` on their routed netlists, with the RTL of commit 314c391, the default budget of 3,600 s a
+proof and the same keys as above. Every proof read its stages. The references of fb_rdma, fb_wdma, fb_pack,
+fb_linebuf and fb_rxparse, and of the parts fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq, hold the
+unknown value of a case statement that no arm matches, as on the release RTL.
 
 ===========  =======  ============================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
 ===========  =======  ============================  ===========  ==========  ========  ==========
+fb_txmux       2,693  none                                  141           0         3  equivalent
+fb_rate        4,445  none                                   40           0         3  equivalent
+fb_genc        3,874  none                                  134           0         3  equivalent
 fb_csr        10,593  none                                  874           0         4  equivalent
 fb_rdma       11,534  none                                  420           0         5  equivalent
 fb_wdma       34,702  none                                  382           0        40  equivalent
@@ -771,11 +780,16 @@ fb_linebuf    37,870  16 x 2P_256x32, 8 x 2P_64x32          872       5,616     
 fb_rxparse    51,224  32 x 2P_256x32                      2,211       9,856        14  equivalent
 fb_run        11,361  none                                  289           0        26  equivalent
 fb_ctx       218,506  none                                  354           0        72  equivalent
+fb_dlane     281,708  none                                  320           0       738  equivalent
 ===========  =======  ============================  ===========  ==========  ========  ==========
 
-fb_ctx was proved by parts, as described below: the layout link, its five parts (fb_ctxmem 34 s, fb_ctx_walk
-26 s, fb_ctx_loop 16 s, fb_run 10 s and fb_ctx_seq 6 s, each from the reset) and its top (3,888 part pins and
-354 output bits) were each proved equal, and its time is that of the whole run.
+fb_ctx and fb_dlane were proved by parts, as described below, and their time is that of the whole run. In
+fb_ctx the layout link, the five parts (fb_ctxmem 34 s, fb_ctx_walk 26 s, fb_ctx_loop 16 s, fb_run 10 s and
+fb_ctx_seq 6 s, each from the reset) and the top (3,888 part pins and 354 output bits) were each proved
+equal. In fb_dlane the layout link, the ten parts and the top (3,339 part pins and 320 output bits) were each
+proved equal. fb_dlane_loop took 718 s, and every other part of fb_dlane took 51 s or less (fb_dlane_fetch
+51 s, fb_dlane_fwd 34 s). With every unit of the block laid out and proved on the RTL of commit 314c391, the
+routed netlists of all twelve units are equal to their RTL.
 
 Proof of the lane units by parts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
