@@ -146,17 +146,17 @@ ideal clocks and before repair the worst endpoint is the bit fetch's tail
 The change of run K did not shorten the loop in the whole block, and it was reverted.
 
 Run L, on the RTL of the color release candidate, misses the clock by 0.003 ns on the estimate of the layout,
-so ``make synth`` fails on it. The latest path is again the decoder loop, of lane 6, from a valid flag of the
-k store's override (``g_dec[6].u_dec_lane.u_dlane.u_fwd.u_kmem.override_valid_q``) through 61 cells into Ra
+so ``make synth`` fails on it. The latest path is again the decoder loop, of lane 6, from a valid flag of the k
+store's override (``g_dec[6].u_dec_lane.u_dlane.u_fwd.u_kmem.override_valid_q``) through 61 cells into Ra
 (``u_ctl.ra_q``). It is the only path that misses: the next ones, from the override into the reconstructed
 pixel (0.05 ns) and from the forwarded bias flags (``u_fwd.pend_below_q``) into the reconstructed pixel and Ra
 (0.10 ns), meet, and so do the receive port into the parser's error flag (``u_rxparse.bad_q``, 0.76 ns), the
-APB address into the read DMA's sequencer (``u_rdma.u_seq.received_q``, 0.79 ns) and the APB read data
-(1.28 ns). With ideal clocks and before repair the worst endpoint is the encoder's run interruption store
+APB address into the read DMA's sequencer (``u_rdma.u_seq.received_q``, 0.79 ns) and the APB read data (1.28
+ns). With ideal clocks and before repair the worst endpoint is the encoder's run interruption store
 (``g_enc[5].u_enc_lane.u_ctx.u_ctxmem.ri_a_q``, -4.23 ns). The decoder RTL of run L is that of runs I and J,
 which met by 0.02 ns and missed by 0.16 ns. The slack of the same decoder loop thus moves by 0.18 ns with
-changes elsewhere in the block, and the loop has no margin in the whole block. The wall times of runs K and L were taken on a less
-loaded machine than those of runs I and J.
+changes elsewhere in the block, and the loop has no margin in the whole block. The wall times of runs K and L
+were taken on a less loaded machine than those of runs I and J.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
@@ -930,9 +930,9 @@ timing, and with the SRAM simulation models of ``dv/models``. It runs two checks
   edge in the reset and at the first edge after it, as *Frogbit-LS interface*, section "Reset", holds them,
   and to be 0 or 1 at each of the 64 edges after the release, whatever their valid;
 * the top-level tests of the build in ``dv/tests/run_tests.py``, with their expected packets and frames from
-  the reference model (one test at LANES 1 and MAX_BITS 8, and a grayscale and a color loopback at the
-  default parameters). The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses a
-  netlist of another build, LANES, MAX_BITS and COLOR alike.
+  the reference model (one test at LANES 1 and MAX_BITS 8, and a grayscale and a color loopback at the default
+  parameters). The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses
+  a netlist of another build, LANES, MAX_BITS and COLOR alike.
 
 The checkers that the testbench binds into the RTL's modules do not exist in a netlist, so they do not run.
 Of the two records of such checkers that the testbench reads, the lengths that each lane reports to rate
