@@ -95,15 +95,68 @@ instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up t
 synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
 paths of runs E to H are listed under `Worst paths`_.
 
-Run I read the RTL of commit 0c7672c, the first with three-component color built in every unit (COLOR 1,
-the default), whose encoder still refuses the color modes at a frame start. It met the clock with 0.02 ns to
-spare on the estimate of the layout, with 3,550,120 cells, 477,914 registers and 98.18 mm\ :sup:`2` of cells
-and macros, of which 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) are SRAM
-macros, for the rows of three components in the line buffers of both lanes. It took 37 minutes of processor
-time, 35 minutes of wall time on a shared machine and 10.8 GB. The latest path is again the decoder loop, of
-lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the reconstructed pixel
-(``u_ctl.wr_pixel_q``). Neither loop was probed at 10.5 ns on this RTL, so its margin is not known, and the
-units were not laid out again.
+Runs I to L read RTL with three-component color built in every unit (COLOR 1, the default), again built
+flat at LANES 8 and MAX_BITS 16.
+
+* Run I, commit 0c7672c: the first RTL with color in every unit, whose encoder still refuses the color modes
+  at a frame start.
+* Run J, commit 15888fb: the color modes enabled in the registers. Its decoder RTL is that of run I, and the
+  changes since run I lie in the register block and the encoder's context and run units.
+* Run K, commit 07a976b: run J with the decoder loop's Ra cases formed by adding Ra to a sum of the other
+  operands, which is formed before Ra arrives (``fb_dlane_rec``). No other RTL changed.
+* Run L, commit 314c391: run J with a fix of the read DMA's sequencer (``fb_rdma_seq``), which counts a frame
+  start after a re-enable and in its setup cycles. The change of run K is reverted, so the decoder RTL is
+  again that of runs I and J.
+
+=====================================  =========  =========  =========  =========
+Figure                                 Run I      Run J      Run K      Run L
+=====================================  =========  =========  =========  =========
+Cells                                  3,550,120  3,545,403  3,560,736  3,555,813
+Registers                              477,914    477,914    477,914    477,915
+Area, cells and macros (mm\ :sup:`2`)  98.18      98.11      98.53      98.15
+Slack, estimate of the layout (ns)     0.02       -0.16      -1.34      -0.003
+Worst slack, ideal clocks, unrepaired  -4.00      -4.56      -5.88      -4.23
+Processor time (minutes)               37         38         36         40
+Wall time (minutes)                    35         31         23         13
+Peak memory (GB)                       10.8       10.8       11.3       11.2
+=====================================  =========  =========  =========  =========
+
+All four runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
+the rows of three components in the line buffers of both lanes. In run I the latest path is again the
+decoder loop, of lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the
+reconstructed pixel (``u_ctl.wr_pixel_q``), with 0.02 ns to spare.
+
+Run J misses the clock by 0.16 ns on the estimate of the layout, so ``make synth`` fails on the RTL of commit
+15888fb. The latest path is the decoder loop of lane 1, from Ra (``g_dec[1].u_dec_lane.u_dlane.u_ctl.ra_q``)
+through 79 cells back into Ra (-0.16 ns) and into the reconstructed pixel (``u_ctl.wr_pixel_q``, -0.16 ns).
+Every other group of the run's list meets, the next being the receive port into the parser's copy of the
+last header (``rx_tdata_i`` to ``u_rxparse.last_mode_q``, 0.42 ns) and the APB read data (0.62 ns). With ideal
+clocks and before repair the worst endpoint is the decoder's run interruption error
+(``g_dec[2].u_dec_lane.u_dlane.u_rint.u_ri.errval_q``, -4.56 ns). Synthesis rates the miss at 1.3% of the
+period, within the spread between its estimate and a layout. The decoder loop is the same RTL that met by
+0.02 ns in run I, so the miss is the build of the whole block choosing other structures, as between runs of
+nearly the same RTL above, and shows that the loop has no margin in the whole block. Neither loop was probed
+at 10.5 ns on the color RTL, and no run at a higher effort of synthesis was made.
+
+Run K misses the clock by 1.34 ns, on the same loop of lane 0, from Ra (``u_ctl.ra_q``) through 84 cells back
+into Ra and into the reconstructed pixel (-1.33 ns). Every other group meets, the receive port into a lane's
+packet descriptor (``u_rxparse.g_lane[2].u_lane.desc0_q``) by 0.26 ns and the APB read data by 1.32 ns. With
+ideal clocks and before repair the worst endpoint is the bit fetch's tail
+(``g_dec[1].u_dec_lane.u_dlane.u_fetch.tail_o``, -5.88 ns). Synthesis rates this miss at 10.7% of the period.
+The change of run K did not shorten the loop in the whole block, and it was reverted.
+
+Run L, on the RTL of the color release candidate, misses the clock by 0.003 ns on the estimate of the layout,
+so ``make synth`` fails on it. The latest path is again the decoder loop, of lane 6, from a valid flag of the k
+store's override (``g_dec[6].u_dec_lane.u_dlane.u_fwd.u_kmem.override_valid_q``) through 61 cells into Ra
+(``u_ctl.ra_q``). It is the only path that misses: the next ones, from the override into the reconstructed
+pixel (0.05 ns) and from the forwarded bias flags (``u_fwd.pend_below_q``) into the reconstructed pixel and Ra
+(0.10 ns), meet, and so do the receive port into the parser's error flag (``u_rxparse.bad_q``, 0.76 ns), the
+APB address into the read DMA's sequencer (``u_rdma.u_seq.received_q``, 0.79 ns) and the APB read data (1.28
+ns). With ideal clocks and before repair the worst endpoint is the encoder's run interruption store
+(``g_enc[5].u_enc_lane.u_ctx.u_ctxmem.ri_a_q``, -4.23 ns). The decoder RTL of run L is that of runs I and J,
+which met by 0.02 ns and missed by 0.16 ns. The slack of the same decoder loop thus moves by 0.18 ns with
+changes elsewhere in the block, and the loop has no margin in the whole block. The wall times of runs K and L
+were taken on a less loaded machine than those of runs I and J.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
@@ -525,6 +578,46 @@ which inside the block is the read data of the receive parser's SRAM macro and a
 the clock, is registered before the bit fetch places it, so no path from that port runs through the fetch's
 logic.
 
+Layout of the color RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed for three-component color were laid out again by ``make pnr UNIT=name``, at full
+size and at their default parameters (COLOR 1), with the flow, settings and constraints of the release. The
+RTL of every row is that of commit 314c391. fb_csr, fb_ctx and fb_dlane were laid out on commit 15888fb,
+whose RTL of these three units is the same, and the other units on commit 314c391. fb_txmux, fb_rate and
+fb_genc were laid out as well, so that every unit of the block has a layout on this RTL. The logic of these
+three did not change, and the configuration input of fb_rate and fb_genc grew by the color fields, which
+neither reads. fb_txmux gives the figures of the release but for the time. The columns are those of the
+table above.
+
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
+                  cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+fb_txmux    full      1,146    2,693       0           0.030   25.8  6.465  0.768  6.928  0.200    0    1.4
+fb_rate     full      3,568    4,445       0           0.053   54.3  2.810  0.340  6.799  0.197    0    1.5
+fb_genc     full      2,706    3,874       0           0.056   59.6  4.804  0.756  8.158  0.196    0    1.3
+fb_csr      full      6,650   10,593       0           0.165   62.1  2.147  0.251  5.477  0.190    0    2.0
+fb_rdma     full      7,859   11,534       0           0.166   59.1  3.830  0.239  6.904  0.189    0    1.6
+fb_wdma     full     22,340   34,702       0           0.464   61.6  3.152  0.347  5.663  0.193    0    2.4
+fb_pack     full     12,164   18,137       4           0.634   33.6  4.547  0.512  6.717  0.143    0    3.3
+fb_linebuf  full     18,438   37,870      24           2.489   32.9  4.643  0.446  7.200  0.084    0    5.3
+fb_rxparse  full     20,363   51,224      32           3.762   33.1  0.353  0.635  5.912  0.147    0    7.2
+fb_run      full      8,990   11,361       0           0.122   54.9  1.431  0.262  4.803  0.198    0    1.7
+fb_ctx      full    156,541  218,506       0           3.107   57.8  0.149  0.717  6.319  0.137    0    8.7
+fb_dlane    full    213,756  281,708       0           3.772   57.2  0.171  0.486  5.877  0.153    0   13.3
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+
+Every unit of the table passes. fb_linebuf holds 16 x 2P_256x32 and 8 x 2P_64x32 macros, where it held 4 and 8
+on the release RTL, for the rows of three components, and keeps the least hold slack at the fast corner, 0.084
+ns above zero. fb_rxparse keeps 0.353 ns of setup slack at the slow corner, where it kept 0.973 ns. The lane
+units hold the least setup slack at the slow corner, as on the release RTL, but with less of it. fb_ctx grew
+from 183,245 to 218,506 cells and keeps 0.149 ns where it kept 0.695 ns, and fb_dlane grew from 271,279 to
+281,708 cells and keeps 0.171 ns where it kept 0.601 ns. A layout of fb_dlane on commit 07a976b, whose decoder
+loop adds Ra to a sum of the other operands formed ahead of it, kept 0.474 ns at the slow corner (281,562
+cells, no DRC violation, 0.165 ns of hold slack at the fast corner). That change was reverted in commit
+314c391, and the whole block built from it had missed the clock by 1.34 ns (run K of `Full design`_).
+
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
 default parameters.
@@ -667,6 +760,37 @@ The cells are those of the routed netlist, as the layout flow reports them, and 
 of `Layout`_ on the release RTL. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that
 synthesis did not place.
 
+On the color RTL the units laid out again (see `Layout of the color RTL`_) were each checked by one run of
+``make eq UNIT=name`` on their routed netlists, with the RTL of commit 314c391, the default budget of 3,600 s a
+proof and the same keys as above. Every proof read its stages. The references of fb_rdma, fb_wdma, fb_pack,
+fb_linebuf and fb_rxparse, and of the parts fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq, hold the
+unknown value of a case statement that no arm matches, as on the release RTL.
+
+===========  =======  ============================  ===========  ==========  ========  ==========
+Unit           Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
+===========  =======  ============================  ===========  ==========  ========  ==========
+fb_txmux       2,693  none                                  141           0         3  equivalent
+fb_rate        4,445  none                                   40           0         3  equivalent
+fb_genc        3,874  none                                  134           0         3  equivalent
+fb_csr        10,593  none                                  874           0         4  equivalent
+fb_rdma       11,534  none                                  420           0         5  equivalent
+fb_wdma       34,702  none                                  382           0        40  equivalent
+fb_pack       18,137  4 x 2P_256x32                         160       1,232        12  equivalent
+fb_linebuf    37,870  16 x 2P_256x32, 8 x 2P_64x32          872       5,616        10  equivalent
+fb_rxparse    51,224  32 x 2P_256x32                      2,211       9,856        14  equivalent
+fb_run        11,361  none                                  289           0        26  equivalent
+fb_ctx       218,506  none                                  354           0        72  equivalent
+fb_dlane     281,708  none                                  320           0       738  equivalent
+===========  =======  ============================  ===========  ==========  ========  ==========
+
+fb_ctx and fb_dlane were proved by parts, as described below, and their time is that of the whole run. In
+fb_ctx the layout link, the five parts (fb_ctxmem 34 s, fb_ctx_walk 26 s, fb_ctx_loop 16 s, fb_run 10 s and
+fb_ctx_seq 6 s, each from the reset) and the top (3,888 part pins and 354 output bits) were each proved
+equal. In fb_dlane the layout link, the ten parts and the top (3,339 part pins and 320 output bits) were each
+proved equal. fb_dlane_loop took 718 s, and every other part of fb_dlane took 51 s or less (fb_dlane_fetch
+51 s, fb_dlane_fwd 34 s). With every unit of the block laid out and proved on the RTL of commit 314c391, the
+routed netlists of all twelve units are equal to their RTL.
+
 Proof of the lane units by parts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -805,9 +929,10 @@ timing, and with the SRAM simulation models of ``dv/models``. It runs two checks
   readies, ``axi_wlast_o``, ``tx_tvalid_o``, ``tx_tlast_o``, ``rx_tready_o`` and ``irq_o``) to be low at every
   edge in the reset and at the first edge after it, as *Frogbit-LS interface*, section "Reset", holds them,
   and to be 0 or 1 at each of the 64 edges after the release, whatever their valid;
-* one top-level test of ``dv/tests/run_tests.py`` with its expected packets and frame from the reference
-  model. The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses a
-  netlist of another build.
+* the top-level tests of the build in ``dv/tests/run_tests.py``, with their expected packets and frames from
+  the reference model (one test at LANES 1 and MAX_BITS 8, and a grayscale and a color loopback at the default
+  parameters). The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses
+  a netlist of another build, LANES, MAX_BITS and COLOR alike.
 
 The checkers that the testbench binds into the RTL's modules do not exist in a netlist, so they do not run.
 Of the two records of such checkers that the testbench reads, the lengths that each lane reports to rate
@@ -821,7 +946,11 @@ The full-size checks were run again on the netlist of run G (2,984,745 cells, 41
 the earlier release's, and both passed. Once the last flags were formed from reset state, the reset check as
 described above passed on a reduced build of commit f2a826a from ``make netsim-syn`` (343,076 cells, 52,881
 registers), and so did ``random_42`` on the same netlist. Both checks then passed on the netlist of run H
-(2,974,579 cells, 412,897 registers), whose RTL is the release's.
+(2,974,579 cells, 412,897 registers), whose RTL is the release's. On the color RTL both checks, with the
+color loopback added to the tests of the default build, passed on the netlist of run K (3,560,736 cells,
+477,914 registers, commit 07a976b), and then on that of run L (3,555,813 cells, 477,915 registers, commit
+314c391), whose RTL is the color release candidate's, each in one run of
+``make netsim NETLIST=build/synth/fb_top.v``.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
@@ -840,6 +969,16 @@ f2a826a, reduced      Loopback test ``random_42``        ``make netsim-test``   
 Run H, release RTL    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
 Run H, release RTL    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``loopback_one_band``
+Run K, color RTL      Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run K, color RTL      Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+Run K, color RTL      Color loopback test                ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``color_loopback_m2_overlay_b8``
+Run L, color RTL      Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run L, color RTL      Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+Run L, color RTL      Color loopback test                ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``color_loopback_m2_overlay_b8``
 ====================  =================================  ====================================================  ======
 
 The runs of the full netlist also set ``NETSIM_LANES=8 NETSIM_MAX_BITS=16``.
@@ -851,6 +990,13 @@ type and writable bits of every register and the BUILD register. ``loopback_one_
 of the 10-bit phantom as one band with stalls on every port. Its 128 packets (512 beats, 62 of them sent
 raw) and its 1,024 decoded pixels equal the model's. On the reduced build the reset check took 5 s and the
 loopback test 43 s. On the full netlist they took 70 s (3.1 GB) and 225 s (4.3 GB).
+
+``color_loopback_m2_overlay_b8`` codes a 64 x 16 frame of the 8-bit color overlay in three components under
+the reversible color transform at NEAR 0, without stalls, and decodes it in loopback. Its 384 packets (1,531
+beats, 94 of them sent raw) and the 1,024 decoded pixels of each of its three components equal the model's.
+On the netlist of run K the whole of ``make netsim`` took 9.9 minutes and 5.0 GB: the reset check about
+20 s, ``loopback_one_band`` with the build of the testbench about 4 minutes, and the color loopback about
+5 minutes. On the netlist of run L it took 8.4 minutes and 4.8 GB.
 
 Two runs on changed copies of the reduced netlist, made as deliberate test changes, show that both checks
 can fail. With the reset of the ``tx_tvalid_o`` register tied off, the reset check failed, as
@@ -870,5 +1016,5 @@ Not run
 * An equivalence check of a whole-block netlist, reduced or full. The block is checked unit by unit.
 * Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
   synthesized netlists without delays.
-* More than one top-level test a build on a netlist, the bound checkers other than the receive wait checker,
+* More than two top-level tests a build on a netlist, the bound checkers other than the receive wait checker,
   which sees only the block's ports, and the comparison of the context stores.
