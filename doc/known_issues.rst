@@ -23,13 +23,21 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or
        changed, and they were run alone, not in a whole run of ``make mutants``.
+   * - Whole-block timing of the color RTL
+     - ``make synth`` misses 80 MHz at the slow corner by 0.003 ns on main's RTL (run L of *Frogbit-LS
+       implementation*, section "Full design", commit 314c391), on the decoder loop from the k store's override
+       flag to Ra in one lane; every other path meets. Runs J (0.16 ns short) and L differ only in the read
+       master, and run I, which met with 0.02 ns to spare, has the same decoder RTL. Run K tried a fix in the RTL,
+       the operands of the loop's Ra cases summed ahead of Ra, and missed by 1.34 ns, so it was reverted. The
+       units laid out alone meet (``make pnr``, fb_dlane 0.171 ns at the slow corner). Synthesis at a higher
+       effort, which the tool estimates at three to six times the run time, was not tried. The loop has no
+       margin in the whole block, so the release of the color RTL is not named.
    * - Margin of the whole-block timing
-     - ``make synth`` meets 80 MHz at the slow corner with 0.03 ns to spare on the release RTL (run H of
+     - ``make synth`` met 80 MHz at the slow corner with 0.03 ns to spare on the release 1.0 RTL (run H of
        *Frogbit-LS implementation*, section "Full design"), on the decoder loop. Synthesis spends time it does
        not need on area, so this slack is no measure of the margin, and runs of nearly the same RTL have
-       differed by about 0.5 ns. A later change to either loop can make the block miss again. Only one run of
-       the release RTL was made, and the build that keeps the layout's units apart (``SYNTH_MODE=kept``) was
-       run on the earlier release only, where it missed by 2.12 ns inside ``fb_ctx``.
+       differed by about 0.5 ns. The build that keeps the layout's units apart (``SYNTH_MODE=kept``) was run on
+       the earlier release only, where it missed by 2.12 ns inside ``fb_ctx``.
    * - Margin of the loops
      - At a 10.5 ns probe of ``make syn-unit`` the decoder lane meets with 0.12 ns to spare, short of the
        0.3 ns aimed at, with three groups of paths within 0.04 ns of each other, and the encoder lane misses by
