@@ -37,6 +37,9 @@ elab:
 # unit of the layout once, as a module of its own, and times the whole across them; SYNTH_MODE=flat builds
 # the whole as one module
 SYNTH_MODE ?= flat
+# the search of the whole-block run: effort 0 to 4 (2 the default) and a seed (0 the default draw)
+SYNTH_EFFORT ?= 2
+SYNTH_SEED ?= 0
 SYNTH_UNITS := fb_csr fb_rdma fb_rate fb_txmux fb_rxparse fb_wdma fb_linebuf fb_genc fb_pack fb_ctx fb_dlane
 SYNTH_KEEP_kept := $(SYNTH_UNITS)
 SYNTH_KEEP_flat :=
@@ -48,7 +51,8 @@ synth:
 	@test -n "$(SYNTH_OUT)" || { echo "synth: SYNTH_MODE is kept or flat, not $(SYNTH_MODE)"; exit 1; }
 	@mkdir -p $(SYNTH_OUT)
 	@start=$$(date +%s); \
-	PDK_ROOT=$(PDK_ROOT) SYNTH_KEEP="$(SYNTH_KEEP_$(SYNTH_MODE))" $(SYN_TOOL) tools/synth.tcl fb_top $(RTL_F) \
+	PDK_ROOT=$(PDK_ROOT) SYNTH_KEEP="$(SYNTH_KEEP_$(SYNTH_MODE))" SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_SEED=$(SYNTH_SEED) \
+	    $(SYN_TOOL) tools/synth.tcl fb_top $(RTL_F) \
 	    $(SYNTH_OUT) $(SYN_SDC) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYNTH_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(SYNTH_OUT)/synth.log; exit 1; }; \
 	echo "wall $$(( $$(date +%s) - start )) s" > $(SYNTH_OUT)/wall.txt

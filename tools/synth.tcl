@@ -8,6 +8,15 @@ set keep {}
 if {[info exists ::env(SYNTH_KEEP)]} {
     set keep $::env(SYNTH_KEEP)
 }
+# SYNTH_EFFORT and SYNTH_SEED in the environment choose the search; a seed above 0 draws the cells anew
+set effort 2
+if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
+    set effort $::env(SYNTH_EFFORT)
+}
+set seed 0
+if {[info exists ::env(SYNTH_SEED)] && $::env(SYNTH_SEED) ne ""} {
+    set seed $::env(SYNTH_SEED)
+}
 
 file mkdir $out
 foreach lib $libs {
@@ -46,7 +55,7 @@ read_rtl -top $top -include rtl/include -library_dir rtl {*}$files
 set_design_rules -same_polarity
 set_thread_count 8
 read_sdc $sdc
-synthesize -effort 2
+synthesize -effort $effort -seed $seed
 
 # a kept build is written flat, with the kept units' names as in a flat build
 if {[llength $keep] > 0} {
