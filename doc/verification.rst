@@ -1256,13 +1256,11 @@ The changed lines of the receive parser held no control line that an operator ap
 control row went to the run unit.
 
 Row 21, a fault in the context walker's left neighbour above, left the table when the color transform rewrote
-its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color changes,
-because their text is not unique in its file. The last whole run of ``make mutants``, within ``.ci/run``, was
-made after rows 5 and 21 were changed and before rows 29 and 30 were. It reported rows 29 and 30 as gone and
-passed the other 27 rows and the probe, mutant 5 caught on its new line among them. Mutants 29 and 30 were
-then run alone on their new lines: 30 was caught, and 29 was proved equivalent again. Rows 31 to 38 were run
-alone, each with ``run.py --only`` and one job, on the tree in which color is enabled. No whole run of ``make
-mutants`` was made with them.
+its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color changes and,
+for row 5, with the read master's frame-start fix, because their text is not unique in its file. The last
+whole run of ``make mutants``, within ``.ci/run`` on commit f3aac96, reported row 5 as gone, because its line
+had moved, and passed the other 36 rows and the probe. Row 5 was then pointed at its line, and ``make mutants``
+was run whole again on commit d54bd5b: all 37 rows and the probe passed, mutant 5 caught on its new line.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
