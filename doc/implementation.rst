@@ -95,7 +95,7 @@ instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up t
 synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
 paths of runs E to H are listed under `Worst paths`_.
 
-Runs I to M read RTL with three-component color built in every unit (COLOR 1, the default), again built
+Runs I to N read RTL with three-component color built in every unit (COLOR 1, the default), again built
 flat at LANES 8 and MAX_BITS 16.
 
 * Run I, commit 0c7672c: the first RTL with color in every unit, whose encoder still refuses the color modes
@@ -107,23 +107,23 @@ flat at LANES 8 and MAX_BITS 16.
 * Run L, commit 314c391: run J with a fix of the read DMA's sequencer (``fb_rdma_seq``), which counts a frame
   start after a re-enable and in its setup cycles. The change of run K is reverted, so the decoder RTL is
   again that of runs I and J.
-* Run M, commit 314c391: the RTL of run L, synthesized with another seed (``make synth SYNTH_SEED=1``), which
-  draws the netlist anew from the same RTL and constraints.
+* Runs M and N, commit 314c391: the RTL of run L, synthesized with other seeds (``make synth SYNTH_SEED=1`` and
+  ``SYNTH_SEED=2``), which draw the netlist anew from the same RTL and constraints.
 
-=====================================  =========  =========  =========  =========  =========
-Figure                                 Run I      Run J      Run K      Run L      Run M
-=====================================  =========  =========  =========  =========  =========
-Cells                                  3,550,120  3,545,403  3,560,736  3,555,813  3,561,397
-Registers                              477,914    477,914    477,914    477,915    477,915
-Area, cells and macros (mm\ :sup:`2`)  98.18      98.11      98.53      98.15      98.28
-Slack, estimate of the layout (ns)     0.02       -0.16      -1.34      -0.003     -0.02
-Worst slack, ideal clocks, unrepaired  -4.00      -4.56      -5.88      -4.23      -4.96
-Processor time (minutes)               37         38         36         40         41
-Wall time (minutes)                    35         31         23         13         15
-Peak memory (GB)                       10.8       10.8       11.3       11.2       10.9
-=====================================  =========  =========  =========  =========  =========
+=====================================  =========  =========  =========  =========  =========  =========
+Figure                                 Run I      Run J      Run K      Run L      Run M      Run N
+=====================================  =========  =========  =========  =========  =========  =========
+Cells                                  3,550,120  3,545,403  3,560,736  3,555,813  3,561,397  3,552,986
+Registers                              477,914    477,914    477,914    477,915    477,915    477,915
+Area, cells and macros (mm\ :sup:`2`)  98.18      98.11      98.53      98.15      98.28      98.46
+Slack, estimate of the layout (ns)     0.02       -0.16      -1.34      -0.003     -0.02      -0.56
+Worst slack, ideal clocks, unrepaired  -4.00      -4.56      -5.88      -4.23      -4.96      -5.45
+Processor time (minutes)               37         38         36         40         41         39
+Wall time (minutes)                    35         31         23         13         15         17
+Peak memory (GB)                       10.8       10.8       11.3       11.2       10.9       11.1
+=====================================  =========  =========  =========  =========  =========  =========
 
-All five runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
+All six runs use 448 x 2P_256x32 (43.13 mm\ :sup:`2`) and 64 x 2P_64x32 (3.37 mm\ :sup:`2`) SRAM macros, for
 the rows of three components in the line buffers of both lanes. In run I the latest path is again the
 decoder loop, of lane 7, from the registered escape field (``u_loop.u_code.escape_raw_q``) to the
 reconstructed pixel (``u_ctl.wr_pixel_q``), with 0.02 ns to spare.
@@ -162,8 +162,11 @@ were taken on a less loaded machine than those of runs I and J.
 
 Run M misses the clock by 0.02 ns. Its latest path is the decoder loop of lane 1, from the registered escape
 field (``u_loop.u_code.escape_raw_q``) to the reconstructed pixel (``u_ctl.wr_pixel_q``), the path that met by
-0.02 ns in run I. With ideal clocks and before repair its worst slack is -4.96 ns. No run at a higher effort
-of synthesis was made: the tool estimates it at five times the run time, for a gain of about 2.5%.
+0.02 ns in run I. With ideal clocks and before repair its worst slack is -4.96 ns. Run N misses by 0.56 ns,
+on the decoder loop of lane 7 from the forwarding's copy of the last written context
+(``u_fwd.written_ctx_q``) into Ra. Runs L, M and N of the same RTL thus spread over 0.56 ns by the draw alone.
+No run at a higher effort of synthesis was made: the tool estimates it at five times the run time, for a gain
+of about 2.5%.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,

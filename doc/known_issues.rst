@@ -27,8 +27,8 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - ``make synth`` misses 80 MHz at the slow corner by 0.003 ns on main's RTL (run L of *Frogbit-LS
        implementation*, section "Full design", commit 314c391), on the decoder loop from the k store's override
        flag to Ra in one lane; every other path meets. Runs J (0.16 ns short) and L differ only in the read
-       master, and run I, which met with 0.02 ns to spare, has the same decoder RTL. Run M, the RTL of run L
-       drawn with another seed, missed by 0.02 ns on the same loop. Run K tried a fix in the RTL,
+       master, and run I, which met with 0.02 ns to spare, has the same decoder RTL. Runs M and N, the RTL of run L
+       drawn with other seeds, missed by 0.02 and 0.56 ns on the same loop. Run K tried a fix in the RTL,
        the operands of the loop's Ra cases summed ahead of Ra, and missed by 1.34 ns, so it was reverted. The
        units laid out alone meet (``make pnr``, fb_dlane 0.171 ns at the slow corner). Synthesis at a higher
        effort, which the tool estimates at three to six times the run time, was not tried. The loop has no
