@@ -1391,19 +1391,18 @@ finding.
 ===============  ==============  ==============  ===========
 Measure          Hit             Total           Coverage
 ===============  ==============  ==============  ===========
-Lines            3,623           3,648           99.3%
-Branches         2,120           2,142           99.0%
+Lines            3,640           3,663           99.4%
+Branches         2,125           2,145           99.1%
 Cover points     32              33              the other is waived
 Covergroup bins  47              47              all
 ===============  ==============  ==============  ===========
 
-These figures are from a run of ``make coverage`` (its command with ``--jobs 2``) on the RTL with the color
-modes enabled. The run took 79 minutes, of which the three builds took about 33. Every color cover point was
-reached, and the four color waivers of the earlier release are gone. The run exited with status 1, because the
-unit test ``csr`` failed, so its data is not in these counts (see the known issues). The run lists the lines
-still missed in ``missed_lines.txt`` of its build folder: 9 in ``fb_dlane_ctl``, 7 in ``fb_rdma_seq``, 2 each in
-``fb_rate``, ``fb_ctx_seq``, ``fb_dlane_loop`` and ``fb_csr``, and 1 in ``fb_ctxmem``. The run before color was
-enabled traced the misses of the same units to the decoder lane's exits on a run or an interruption error out of
+These figures are from the run of ``make coverage`` on commit d54bd5b, the RTL with the color modes enabled,
+run after ``make mutants`` in the clone where ``.ci/run`` had stopped at the mutant table. Every color cover
+point was reached, and the four color waivers of the earlier release are gone. The run lists the lines still
+missed in ``missed_lines.txt`` of its build folder: 9 in ``fb_dlane_ctl``, 7 in ``fb_rdma_seq``, 2 each in
+``fb_rate``, ``fb_ctx_seq`` and ``fb_dlane_loop``, and 1 in ``fb_ctxmem``. The run before color was enabled
+traced the misses of the same units to the decoder lane's exits on a run or an interruption error out of
 range, an encoder start while the read sequencer is busy and a path of its configuration error, the virtual
 buffer's saturation at its top, a read of the context store in the cycle of a reset, and the default arms of
 state registers. The misses of this run were not traced again.
