@@ -22,6 +22,11 @@ package fb_ctxstore_pkg;
       run_index = '0;
     endfunction
 
+    // anything beyond the state that reset() leaves
+    function bit holds_state();
+      return valid != '0 || ri_valid[0] || ri_valid[1] || run_index != '0;
+    endfunction
+
     function fb_ctxstore_state copy();
       copy = new();
       copy.valid = valid;
@@ -156,7 +161,6 @@ module fb_ctxstore_probe #(
   fb_ctxstore_state resets[$];
   int unsigned writes_in_reset = 0;
   int unsigned tracking_errors = 0;
-  bit written;
 
   // A write in the reset cycle still belongs to the old contents, so it is part of the state taken. A reset
   // that finds the store in its reset state is not recorded, because the two ends may reset once or twice
@@ -166,7 +170,6 @@ module fb_ctxstore_probe #(
     if (!rst_ni) begin
       live.reset();
       resets.delete();
-      written = 1'b0;
     end else begin
       int index;
       bit tracked;
@@ -206,12 +209,10 @@ module fb_ctxstore_probe #(
         live.ri_nn[ri_wr_type_i] = ri_wr_nn_i;
       end
       if (run_index_wr_en_i) live.run_index = run_index_i;
-      written = live.valid != '0 || live.ri_valid[0] || live.ri_valid[1] || live.run_index != '0;
       if (clear_i) begin
         if (wr_en_i || ri_wr_en_i || run_index_wr_en_i) writes_in_reset++;
-        if (written) resets.push_back(live.copy());
+        if (live.holds_state()) resets.push_back(live.copy());
         live.reset();
-        written = 1'b0;
       end
     end
   end
