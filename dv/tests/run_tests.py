@@ -1959,20 +1959,26 @@ def check_rule(entry, headers, width):
         fill = [0]
         near = 0
         for index, header in enumerate(lines):
-            allowed = set()
-            for seen in (fill[index], fill[max(index - 1, 0)]):
-                step = near
-                if seen > settings["upper"]:
-                    step = near + 1
-                elif seen < settings["lower"]:
-                    step = max(near - 1, 0)
-                allowed.add(min(step, entry["near"]))
+            allowed = allowed_near(near, (fill[index], fill[max(index - 1, 0)]), settings, entry["near"])
             if header["near"] not in allowed:
                 problems.append(f"frame {header['frame']} line {header['line']} stripe {stripe} at NEAR "
                                 f"{header['near']} after {near}, V {fill[max(index - 1, 0)]} or {fill[index]}")
             near = header["near"]
             fill.append(max(fill[-1] + header["length"] - settings["budget"], 0))
     return problems
+
+
+def allowed_near(near, fills, settings, ceiling):
+    """The NEAR values the rule allows after near, for each V that the choice may have seen."""
+    allowed = set()
+    for seen in fills:
+        step = near
+        if seen > settings["upper"]:
+            step = near + 1
+        elif seen < settings["lower"]:
+            step = max(near - 1, 0)
+        allowed.add(min(step, ceiling))
+    return allowed
 
 
 def check_rule_color(entry, headers, width):
@@ -2000,14 +2006,7 @@ def check_rule_color(entry, headers, width):
         near = 0
         for index, header in enumerate(lines):
             if header["comp"] == 0:
-                allowed = set()
-                for seen in (fill[index], fill[max(index - 1, 0)]):
-                    step = near
-                    if seen > settings["upper"]:
-                        step = near + 1
-                    elif seen < settings["lower"]:
-                        step = max(near - 1, 0)
-                    allowed.add(min(step, entry["near"]))
+                allowed = allowed_near(near, (fill[index], fill[max(index - 1, 0)]), settings, entry["near"])
                 if header["near"] not in allowed:
                     problems.append(f"frame {header['frame']} line {header['line']} stripe {stripe} at NEAR "
                                     f"{header['near']} after {near}, V {fill[max(index - 1, 0)]} or {fill[index]}")
