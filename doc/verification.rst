@@ -1328,7 +1328,8 @@ mutant's, at any time. Every other register and every output must be equal in ev
 proves it by k-induction of depth 3 in about 3 s. The proof was seen to fail where the copies differ. Against
 mutant 10, in the same file and caught by the ``wdma`` test, the induction step fails. With the mutant's
 value changed by hand to 2 (the base of component 2) and the pair given as 0 and 2, the base case fails on the
-base address register.
+base address register. The two scripts only name their module, files, loose register and time limit, and share one
+proof runner (``prove.sh``), which removes the flattened copies once the proof has ended.
 
 Mutant 33 swaps the two choices of the first component-line to conceal outside the packet check
 (``owe_first_comp_o`` of ``fb_dlane_seq``). A malformed component-line then conceals the next expected

@@ -73,10 +73,34 @@ def prepare(row, build):
     return folder, None
 
 
-def run(row, build, units, timeout):
+def tidy(folder):
+    """Remove a mutant's copy and build but its log, which keeps a full run within little disk."""
+    for child in folder.iterdir():
+        if child.is_symlink() or child.is_file():
+            if child.name != "sim.log":
+                child.unlink()
+        else:
+            shutil.rmtree(child)
+
+
+def run(row, build, units, timeout, keep):
+    try:
+        outcome = attempt(row, build, units, timeout)
+    except Exception as error:  # a runner fault is reported as the row's outcome, never as a kill
+        outcome = "runner error: %s" % error
+    folder = build / ("m%s" % row["id"])
+    if not keep and folder.exists():
+        try:
+            tidy(folder)
+        except OSError as error:
+            print("mutant %s: copy not removed: %s" % (row["id"], error), flush=True)
+    return row, outcome
+
+
+def attempt(row, build, units, timeout):
     folder, problem = prepare(row, build)
     if problem:
-        return row, problem
+        return problem
     if row["test"].startswith("top:"):
         # a top-level test, run by the test runner in the copy with its own build folder
         name = row["test"][len("top:"):]
@@ -86,7 +110,7 @@ def run(row, build, units, timeout):
         command = units.get(row["test"])
         sim_log = None
     if command is None:
-        return row, "no such test"
+        return "no such test"
     log = folder / "sim.log"
     try:
         result = subprocess.run(shlex.split(command), cwd=folder, capture_output=True, text=True,
@@ -94,19 +118,19 @@ def run(row, build, units, timeout):
         text = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired:
-        return row, "time-out"
+        return "time-out"
     if sim_log is not None:
         if not sim_log.exists():
-            return row, "no simulator log"
+            return "no simulator log"
         text += sim_log.read_text()
     log.write_text(text)
     if COMPILE_ERROR.search(text):
-        return row, "does not build"
+        return "does not build"
     if run_units.passed(code, text):
-        return row, "survived"
+        return "survived"
     if row["expect"] and not re.search(row["expect"], text, re.MULTILINE):
-        return row, "failed elsewhere"
-    return row, "killed"
+        return "failed elsewhere"
+    return "killed"
 
 
 def main():
@@ -117,6 +141,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's copy and build")
     args = parser.parse_args()
 
     units = dict(run_units.read_list(ROOT / "tools" / "units.txt"))
@@ -129,7 +154,7 @@ def main():
     build = pathlib.Path(args.build).resolve()
     killed = survived = unexpected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, row, build, units, args.timeout) for row in rows]
+        futures = [pool.submit(run, row, build, units, args.timeout, args.keep) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             print("%-14s mutant %s %s %s:%d (%s)" % (outcome, row["id"], row["unit"], row["file"], row["line"],
@@ -139,7 +164,11 @@ def main():
             elif outcome == "survived" and row["id"] in proofs:
                 proof = subprocess.run(["bash", str(ROOT / proofs[row["id"]]), str(build / ("e%s" % row["id"]))],
                                        capture_output=True, text=True)
-                print("  " + (proof.stdout.strip().splitlines() or ["no output"])[-1])
+                lines = proof.stdout.strip().splitlines() or ["no output"]
+                print("  " + lines[-1])
+                if proof.returncode != 0:
+                    for line in lines[:-1][-5:] + proof.stderr.strip().splitlines()[-5:]:
+                        print("    " + line)
                 if proof.returncode == 0:
                     killed += 1
                 else:
