@@ -65,9 +65,17 @@ module fb_dlane_kmem (
   wire write_kept;
   reg [CTX_BANKS-1:0] write_view_q;
   wire [ROW_SLOTS-1:0] valid_slots[0:CTX_BANKS-1];
+  wire [CTX_ROW_W-1:0] view_row_next;
+  reg [CTX_BANKS-1:0] write_view_next;
+  reg [CTX_BANKS-1:0] override_valid_next;
+  reg [CTX_BANKS-1:0] rd_valid_next;
+  reg [CTX_BANKS-1:0] override_view_q;
+  reg [CTX_BANKS-1:0] array_view_q;
+  reg [CTX_BANKS-1:0] init_view_q;
   integer bank;
 
   assign write_kept = wr_en_i && !clear_i;
+  assign view_row_next = rd_en_i ? rd_row_i : view_row_q;
 
   // k as one slot of 17, every k past 16 in the last, registered with each source, so the
   // view only selects
@@ -104,6 +112,31 @@ module fb_dlane_kmem (
     end
   endgenerate
 
+  // next state of the view flags
+  always @(*) begin
+    for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
+      write_view_next[bank] = next_wr_en_i && (next_wr_bank_i == bank[CTX_BANK_W-1:0]) &&
+          (next_wr_row_i == view_row_next);
+      if (clear_i) begin
+        override_valid_next[bank] = 1'b0;
+        rd_valid_next[bank] = 1'b0;
+      end else begin
+        if (wr_en_i && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == view_row_next)) begin
+          override_valid_next[bank] = 1'b1;
+        end else if (rd_en_i) begin
+          override_valid_next[bank] = 1'b0;
+        end else begin
+          override_valid_next[bank] = override_valid_q[bank];
+        end
+        if (rd_en_i) begin
+          rd_valid_next[bank] = valid_slots[bank][rd_row_i];
+        end else begin
+          rd_valid_next[bank] = rd_valid_q[bank];
+        end
+      end
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
@@ -115,31 +148,17 @@ module fb_dlane_kmem (
       view_row_q <= {CTX_ROW_W{1'b0}};
       override_valid_q <= {CTX_BANKS{1'b0}};
     end else begin
-      if (rd_en_i) begin
-        view_row_q <= rd_row_i;
-      end
+      view_row_q <= view_row_next;
+      rd_valid_q <= rd_valid_next;
+      override_valid_q <= override_valid_next;
       if (clear_i) begin
         for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
           valid_q[bank] <= {CTX_ROWS{1'b0}};
         end
-        rd_valid_q <= {CTX_BANKS{1'b0}};
-        override_valid_q <= {CTX_BANKS{1'b0}};
         init_k_q <= init_k_i;
         init_slot_q <= k_slot(init_k_i);
-      end else begin
-        for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
-          if (rd_en_i) begin
-            rd_valid_q[bank] <= valid_slots[bank][rd_row_i];
-          end
-          if (wr_en_i && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == (rd_en_i ? rd_row_i : view_row_q))) begin
-            override_valid_q[bank] <= 1'b1;
-          end else if (rd_en_i) begin
-            override_valid_q[bank] <= 1'b0;
-          end
-        end
-        if (wr_en_i) begin
-          valid_q[wr_bank_i][wr_row_i] <= 1'b1;
-        end
+      end else if (wr_en_i) begin
+        valid_q[wr_bank_i][wr_row_i] <= 1'b1;
       end
     end
   end
@@ -152,21 +171,25 @@ module fb_dlane_kmem (
     end
   endgenerate
 
-  // the write of the next cycle against the row then in view, found a cycle ahead
+  // the source of each bank's view, one-hot: the write of the next cycle against the row then in
+  // view (found a cycle ahead), then later writes, then the array, then the initial entry
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_view_q <= {CTX_BANKS{1'b0}};
+      override_view_q <= {CTX_BANKS{1'b0}};
+      array_view_q <= {CTX_BANKS{1'b0}};
+      init_view_q <= {CTX_BANKS{1'b1}};
     end else begin
-      for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
-        write_view_q[bank] <= next_wr_en_i && (next_wr_bank_i == bank[CTX_BANK_W-1:0]) &&
-            (next_wr_row_i == (rd_en_i ? rd_row_i : view_row_q));
-      end
+      write_view_q <= write_view_next;
+      override_view_q <= ~write_view_next & override_valid_next;
+      array_view_q <= ~write_view_next & ~override_valid_next & rd_valid_next;
+      init_view_q <= ~write_view_next & ~override_valid_next & ~rd_valid_next;
     end
   end
 
   always @(posedge clk_i) begin
     for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
-      if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == (rd_en_i ? rd_row_i : view_row_q))) begin
+      if (write_kept && (wr_bank_i == bank[CTX_BANK_W-1:0]) && (wr_row_i == view_row_next)) begin
         override_q[bank*ENTRY_W+:ENTRY_W] <= wr_entry;
         override_slot_q[bank*K_SLOTS+:K_SLOTS] <= wr_slot_q;
       end
@@ -186,9 +209,12 @@ module fb_dlane_kmem (
   genvar v;
   generate
     for (v = 0; v < CTX_BANKS; v = v + 1) begin : g_view
-      assign rd_k_o[v*K_SLOTS+:K_SLOTS] = write_view_q[v] ? wr_slot_q :
-          (override_valid_q[v] ? override_slot_q[v*K_SLOTS+:K_SLOTS] :
-           (rd_valid_q[v] ? k_slot(array_row[v*ENTRY_W+:GOLOMB_K_W]) : init_slot_q));
+      wire [K_SLOTS-1:0] array_slot;
+
+      assign array_slot = k_slot(array_row[v*ENTRY_W+:GOLOMB_K_W]);
+      assign rd_k_o[v*K_SLOTS+:K_SLOTS] = ({K_SLOTS{write_view_q[v]}} & wr_slot_q) |
+          ({K_SLOTS{override_view_q[v]}} & override_slot_q[v*K_SLOTS+:K_SLOTS]) |
+          ({K_SLOTS{array_view_q[v]}} & array_slot) | ({K_SLOTS{init_view_q[v]}} & init_slot_q);
       assign rd_c_o[v*CTX_C_W+:CTX_C_W] = rd_entry[v*ENTRY_W+GOLOMB_K_W+:CTX_C_W];
       assign rd_invert_o[v] = rd_entry[v*ENTRY_W+GOLOMB_K_W+CTX_C_W];
     end
@@ -198,15 +224,10 @@ module fb_dlane_kmem (
   // because the line start empties the decode stage the cycle before, so the clear is left out here
   always @(*) begin
     for (bank = 0; bank < CTX_BANKS; bank = bank + 1) begin
-      if (write_view_q[bank]) begin
-        rd_entry[bank*ENTRY_W+:ENTRY_W] = wr_entry;
-      end else if (override_valid_q[bank]) begin
-        rd_entry[bank*ENTRY_W+:ENTRY_W] = override_q[bank*ENTRY_W+:ENTRY_W];
-      end else if (rd_valid_q[bank]) begin
-        rd_entry[bank*ENTRY_W+:ENTRY_W] = array_row[bank*ENTRY_W+:ENTRY_W];
-      end else begin
-        rd_entry[bank*ENTRY_W+:ENTRY_W] = init_entry;
-      end
+      rd_entry[bank*ENTRY_W+:ENTRY_W] = ({ENTRY_W{write_view_q[bank]}} & wr_entry) |
+          ({ENTRY_W{override_view_q[bank]}} & override_q[bank*ENTRY_W+:ENTRY_W]) |
+          ({ENTRY_W{array_view_q[bank]}} & array_row[bank*ENTRY_W+:ENTRY_W]) |
+          ({ENTRY_W{init_view_q[bank]}} & init_entry);
     end
   end
 

@@ -7,7 +7,12 @@ module fb_dlane_kmem_chk (
     input logic [5:0] view_row_q,
     input logic [8:0] write_view_q,
     input logic [4:0] wr_k_i,
-    input logic [16:0] wr_slot_q
+    input logic [16:0] wr_slot_q,
+    input logic [8:0] override_valid_q,
+    input logic [8:0] rd_valid_q,
+    input logic [8:0] override_view_q,
+    input logic [8:0] array_view_q,
+    input logic [8:0] init_view_q
 );
 
   logic [8:0] write_direct;
@@ -35,6 +40,13 @@ module fb_dlane_kmem_chk (
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|write_view_q || wr_en_i) |-> wr_slot_q == slot_direct)
   else $error("dlane kmem: written k slot differs from the written k");
+
+  // the registered view selects are the flags' priority, one source a bank
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      override_view_q == (~write_view_q & override_valid_q) &&
+      array_view_q == (~write_view_q & ~override_valid_q & rd_valid_q) &&
+      init_view_q == (~write_view_q & ~override_valid_q & ~rd_valid_q))
+  else $error("dlane kmem: view select differs from the write, override and read flags");
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) |write_view_q);
 
