@@ -19,6 +19,7 @@ fb_rate_monitor.sv
 ../checkers/fb_dlane_chk.sv
 ../checkers/fb_dlane_fwd_chk.sv
 ../checkers/fb_dlane_kmem_chk.sv
+../checkers/fb_dlanecolor_fv_chk.sv
 ../checkers/fb_wdma_chk.sv
 ../checkers/fb_rate_chk.sv
 ../checkers/fb_ctxstore_chk.sv

@@ -38,5 +38,6 @@ tb_dlane_pkg.sv
 ../../checkers/fb_dlane_chk.sv
 ../../checkers/fb_dlane_fwd_chk.sv
 ../../checkers/fb_dlane_kmem_chk.sv
+../../checkers/fb_dlanecolor_fv_chk.sv
 tb_dlane_lane.sv
 tb_fb_dlane.sv
