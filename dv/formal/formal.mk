@@ -2,7 +2,7 @@
 FORMAL_BUILD ?= $(abspath $(or $(BUILD),build))/formal
 FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := ctxmem:bits8 ctxmem:bits16 ctxmem:cover ctxloop:prove ctxloop:cover \
-    ctxloop:xform ctxloop:coverxform ctxcolor:prove ctxcolor:cover \
+    ctxloop:xform ctxloop:coverxform ctxcolor:prove ctxcolor:cover dlanecolor:prove dlanecolor:cover \
     txmux:lanes1 txmux:lanes2 txmux:lanes4 txmux:lanes8 txmux:cover4
 
 .PHONY: formal
