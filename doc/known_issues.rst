@@ -11,9 +11,10 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - Reason
    * - Three-component color, what was not run
      - Color is enabled and passes its tests (``make test``, ``make test-perf``). Neither loop was probed at
-       10.5 ns by ``make syn-unit`` on the color RTL. ``make formal`` proves the encoder's RUNindex of each
-       component and its loop with the transform, but not the decoder lane's loop or its RUNindex of each
-       component, which only simulation checks.
+       10.5 ns by ``make syn-unit`` on the color RTL. ``make formal`` proves the RUNindex of each component in
+       the encoder and in the decoder lane, and the encoder's loop with the transform, but not the decoder
+       lane's loop, which only simulation checks. The decoder lane's proof assumes its sequencer's and run
+       unit's rules, which simulation asserts.
    * - Frame after a re-enable
      - After CTRL.ENC_EN is cleared and set again in mid-frame, the frame after the continuing one is numbered
        0 and takes configuration copy 0, which the continuing frame may also use when its own number is even.

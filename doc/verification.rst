@@ -1089,54 +1089,66 @@ issues with the figures of the table above.
 Formal proofs
 -------------
 
-Four properties that simulation reaches only by chance are proved with SymbiYosys at small sizes. Each
+Five properties that simulation reaches only by chance are proved with SymbiYosys at small sizes. Each
 harness in ``dv/formal`` drives the unit's inputs freely within the unit's port contract, keeps a sequential
 reference beside it and asserts that the two agree. One arbitrary context or packet position, held constant
 through a run, stands for all of them, so a reference holds a single context. ``make formal`` runs every proof
 and prints one ``PASS`` or ``FAIL`` line each and a closing count. An undecided proof, a time-out or a tool
-error is a failure. The whole set takes about three and a half minutes.
+error is a failure. The whole set took 7 minutes in the last run, on a machine shared with simulations, of
+which the two decoder-lane tasks took 58 s.
 
-=========  ===================================  ==============================================  =========
-Proof      Unit, size and tasks                 Property                                        Result
-=========  ===================================  ==============================================  =========
-ctxmem     ``fb_ctxmem`` with its 9 x 41        The row in view equals a plain array in which   Unbounded
-           contexts, MAX_BITS 8 (``bits8``)     every write lands at once, with a write to
-           and 16 (``bits16``)                  that row shown in its own cycle. A reset or a
-                                                clear returns every context to its initial
-                                                value, with initial A from the bitstream
-                                                specification. The run interruption contexts
-                                                and RUNindex follow their writes the same way.
-ctxloop    ``fb_ctx_loop``, MAX_BITS 8,         Every regular pixel updates its context from    Unbounded
-           without the color transform          the value left by all earlier pixels in
-           (``prove``) and with it, as the      order, and its prediction used the C of that
-           COLOR 1 build has it (``xform``),    value and the residue of that C. This covers
-           with the store reduced to the        hits forwarded from the update and write
-           contract proved above                stages, a halving in the forwarded update,
-                                                stalls, flushed and kept pixels, and clears.
-ctxcolor   ``fb_ctx`` at COLOR 1 and MAX_BITS   From the third cycle of a component-line on,    Unbounded
-           8, with its store and RUNindex       the store holds the RUNindex of the line's
-           swap, and the sequencer, walker,     component, as an array of three RUNindex
-           loop and run unit cut off            values written only by lines of their own
-           (``prove``)                          component would. A clear resets all three, in
-                                                any cycle of the swap. The contexts and the
-                                                run interruption contexts equal the plain
-                                                store of ``ctxmem`` whichever component wrote
-                                                them, so the three components share one set.
-txmux      ``fb_txmux`` with LANES 1, 2, 4      Every beat leaves once, in the order line,      Unbounded
-           and 8 (``lanes1`` to ``lanes8``),    component, lane, with its own TLAST. Component
-           packets of 1 to 3 beats, each line   0 of line n leaves from lanes 0 to LANES-1,
-           grayscale or color as chosen         then components 1 and 2 if the line is color,
-           freely at reset                      then line n + 1. Only the lane in turn sees
-                                                ready. TDATA and TLAST hold under backpressure
-                                                and a packet has no gap. A beat offered by the
-                                                lane in turn is taken in the same cycle
-                                                whenever TREADY is high, except in the first
-                                                cycle after reset. The line event follows each
-                                                last beat by one cycle, and the frame event
-                                                the last beat of lane LANES-1 that ends a
-                                                frame, which is the last component of its
-                                                line.
-=========  ===================================  ==============================================  =========
+==========  ===================================  ==============================================  =========
+Proof       Unit, size and tasks                 Property                                        Result
+==========  ===================================  ==============================================  =========
+ctxmem      ``fb_ctxmem`` with its 9 x 41        The row in view equals a plain array in which   Unbounded
+            contexts, MAX_BITS 8 (``bits8``)     every write lands at once, with a write to
+            and 16 (``bits16``)                  that row shown in its own cycle. A reset or a
+                                                 clear returns every context to its initial
+                                                 value, with initial A from the bitstream
+                                                 specification. The run interruption contexts
+                                                 and RUNindex follow their writes the same way.
+ctxloop     ``fb_ctx_loop``, MAX_BITS 8,         Every regular pixel updates its context from    Unbounded
+            without the color transform          the value left by all earlier pixels in
+            (``prove``) and with it, as the      order, and its prediction used the C of that
+            COLOR 1 build has it (``xform``),    value and the residue of that C. This covers
+            with the store reduced to the        hits forwarded from the update and write
+            contract proved above                stages, a halving in the forwarded update,
+                                                 stalls, flushed and kept pixels, and clears.
+ctxcolor    ``fb_ctx`` at COLOR 1 and MAX_BITS   From the third cycle of a component-line on,    Unbounded
+            8, with its store and RUNindex       the store holds the RUNindex of the line's
+            swap, and the sequencer, walker,     component, as an array of three RUNindex
+            loop and run unit cut off            values written only by lines of their own
+            (``prove``)                          component would. A clear resets all three, in
+                                                 any cycle of the swap. The contexts and the
+                                                 run interruption contexts equal the plain
+                                                 store of ``ctxmem`` whichever component wrote
+                                                 them, so the three components share one set.
+dlanecolor  ``fb_dlane`` at COLOR 1 and          Inside a decoded component-line the store       Unbounded
+            MAX_BITS 8, with its RUNindex        holds the RUNindex of the line's component,
+            registers, the store and the J       from the cycle after the start, or after the
+            values beside it, and the            clear when the line begins with a reset, and
+            sequencer, line fields, line         the J values of that RUNindex and of the next
+            state machine and run unit cut off   one. The reference is an array of three
+            (``prove``)                          RUNindex values that a line beginning with a
+                                                 reset sets to 0 and that a run writes only
+                                                 for its own component. The clear comes
+                                                 exactly one cycle after the start of such a
+                                                 line.
+txmux       ``fb_txmux`` with LANES 1, 2, 4      Every beat leaves once, in the order line,      Unbounded
+            and 8 (``lanes1`` to ``lanes8``),    component, lane, with its own TLAST. Component
+            packets of 1 to 3 beats, each line   0 of line n leaves from lanes 0 to LANES-1,
+            grayscale or color as chosen         then components 1 and 2 if the line is color,
+            freely at reset                      then line n + 1. Only the lane in turn sees
+                                                 ready. TDATA and TLAST hold under backpressure
+                                                 and a packet has no gap. A beat offered by the
+                                                 lane in turn is taken in the same cycle
+                                                 whenever TREADY is high, except in the first
+                                                 cycle after reset. The line event follows each
+                                                 last beat by one cycle, and the frame event
+                                                 the last beat of lane LANES-1 that ends a
+                                                 frame, which is the last component of its
+                                                 line.
+==========  ===================================  ==============================================  =========
 
 ``fb_ctxmem`` has no COLOR parameter, and the transmit mux has neither COLOR nor a component count of its own,
 so their proofs hold for both builds. Each beat in the mux proof carries its lane, line, component, beat index
@@ -1144,24 +1156,28 @@ and flags, so a lost, repeated or reordered beat or component shows as a wrong t
 are grayscale (one packet a lane) or color (three packets a lane) in a pattern fixed at reset, so the proof
 covers frames of either kind and a change of kind from line to line.
 
-The unbounded results are k-induction proofs. Their base case checks 4 (store, loop and context stage) and 8
-(mux) cycles from reset, and a fault that needs more cycles to show fails the induction step instead, which
-counts as a failure too. The induction holds with helper assertions that tie the unit's registers to the
-reference, and each of them is proved as well. Cover tasks (``ctxmem cover``, ``ctxloop cover``, ``ctxloop
-coverxform``, ``ctxcolor cover``, ``txmux cover4``) show that the assumptions leave the interesting cases
-reachable: a write forwarded beside a read of its row after a clear, a forwarded halving, hits from the update
-and the write stage in one cycle, with the transform a forwarded hit on a pixel whose neighbours are negative
-differences, a nonzero RUNindex swapped in over another, a clear while a waiting component holds a nonzero
-RUNindex, three components holding three different nonzero RUNindex values, a context written in a line of
-one component and read in a line of another, two whole lines through four lanes, component 2 of a color line
-ending a frame, a stall inside a packet, and a frame event. Each harness was also run against a copy of its
-unit with a planted one-line fault, and every one of these runs failed:
+The unbounded results are k-induction proofs. Their base case checks 4 (store, loop, context stage and decoder
+lane) and 8 (mux) cycles from reset, and a fault that needs more cycles to show fails the induction step
+instead, which counts as a failure too. The induction holds with helper assertions that tie the unit's
+registers to the reference, and each of them is proved as well. Cover tasks (``ctxmem cover``, ``ctxloop
+cover``, ``ctxloop coverxform``, ``ctxcolor cover``, ``dlanecolor cover``, ``txmux cover4``) show that the
+assumptions leave the interesting cases reachable: a write forwarded beside a read of its row after a clear, a
+forwarded halving, hits from the update and the write stage in one cycle, with the transform a forwarded hit on
+a pixel whose neighbours are negative differences, a nonzero RUNindex swapped in over another, a clear while a
+waiting component holds a nonzero RUNindex, three components holding three different nonzero RUNindex values, a
+context written in a line of one component and read in a line of another, a nonzero RUNindex of each component
+swapped into the decoder lane's store over another value, a clear of the decoder lane while all three
+components hold nonzero RUNindex values, two whole lines through four lanes, component 2 of a color line ending
+a frame, a stall inside a packet, and a frame event. Each harness was also run against a copy of its unit with
+a planted one-line fault, and every one of these runs failed:
 
 - store and loop: a hit missed in the store, a stale C on a forwarded hit, a wrong threshold for the halved
   bias, and with the transform a hit on the write stage ignored;
 - context stage: a clear that leaves the waiting RUNindex values, component 0's value swapped in for
   component 2, the outgoing value saved in the incoming component's place, and no swap when a clear lands in
   the cycle that saves;
+- decoder lane: component 1's value swapped in for component 2, a clear that leaves the saved values, every
+  RUNindex write saved as component 0's, and a clear after every line start;
 - mux: a beat dropped under backpressure.
 
 The proofs rest on these choices.
@@ -1188,6 +1204,19 @@ The proofs rest on these choices.
   line start since reset and never in the two cycles after a line start, while the swap is under way. Clears
   and context writes may come in any cycle. The RUNindex is read only by runs, which start after the line
   head, and ``fb_ctx_chk`` asserts that the swap lands inside the head with no run in flight.
+- The decoder-lane proof cuts the signals that the sequencer, the line fields, the line state machine and the
+  run unit drive into the lane's RUNindex registers and store, and leaves them free. These are the line start
+  and close, the component, color, raw and reset fields, and the run unit's RUNindex write with its value. The
+  clear stays the line state machine's own register, fed by the free line start and reset field. The logic
+  behind the cut is removed, and the J tables are mapped to logic so that the induction step cannot start
+  them with other contents. The proof reads the whole RTL file list, so units that it removes may change
+  without an edit to it. It assumes five rules of the free signals. A line starts only after the last one has
+  closed, with component 0 to 2, and a grayscale line is component 0. The fields hold from the start to the
+  close. A line whose color flag differs from that of the line before begins with a reset, because a frame
+  begins with a band. The RUNindex is written only inside a line that is not raw, and never in the cycle after
+  its start, when the clear may land. Components, raw lines and resets may otherwise follow each other in any
+  order. ``fb_dlanecolor_fv_chk`` asserts these rules in simulation, and also that the run unit is idle in
+  the first two cycles of a line, so that nothing reads the store before the clear has landed.
 - The mux proof assumes two rules of each lane: it holds an offered beat until the beat is taken, and it sends
   a started packet without gaps. The packer's read side feeds its output queue one beat a cycle from the
   first beat on, which gives the second rule. The checker asserts both at every lane in simulation. The mux
@@ -1206,14 +1235,15 @@ Checker                    Bound into        Run with
 ``fb_ctxcolor_fv_chk``     ``fb_ctx``        The encoder context unit tests, both color modes and the
                                              COLOR 0 build among them, and every top-level test. It keeps
                                              the RUNindex of each component.
+``fb_dlanecolor_fv_chk``   ``fb_dlane``      The decoder lane unit tests, grayscale and color, and every
+                                             top-level test. It keeps the RUNindex of each component.
 ``fb_txmux_fv_chk``        ``fb_txmux``      ``tb_fb_txmux_fv``, random packets on every lane with random
                                              pauses and backpressure and a reset in mid-traffic, at LANES
                                              1, 2, 4 and 8, through frames of random mode and height.
 =========================  ================  ============================================================
 
-Not proved: the decoder lane's loop and its own RUNindex of each component, the sequencer's timing of the line
-start, the component and the RUNindex writes (asserted in simulation only), and the update, prediction and
-transform arithmetic themselves.
+Not proved: the decoder lane's loop, the sequencers' timing of the line start, the line fields and the RUNindex
+writes (asserted in simulation only), and the update, prediction and transform arithmetic themselves.
 
 Mutants
 -------
