@@ -26,7 +26,9 @@ module fb_rate_monitor #(
   logic [31:0] budget_value;
   logic [31:0] rate_value;
 
-  // settings taken when the encoder is enabled, kept until the next enable
+  // settings taken when the encoder is enabled, kept until the next enable. A test whose frames change NEAR
+  // or the lock mask under one enable clears near_rule and compares every packet with the model instead
+  bit near_rule = 1'b1;
   bit enabled_once = 1'b0;
   bit rate_enable;
   int ceiling;
@@ -78,18 +80,20 @@ module fb_rate_monitor #(
     lines_seen++;
     if (near > near_max) near_max = near;
 
-    if (locked) begin
-      if (near != 0) report($sformatf("locked stripe at NEAR %0d, %s", near, where));
-    end else if (!rate_enable) begin
-      if (near != ceiling)
-        report($sformatf("NEAR %0d without rate control, the ceiling is %0d, %s", near, ceiling, where));
-    end else begin
-      rate_lines++;
-      if (near > ceiling) report($sformatf("NEAR %0d above the ceiling %0d, %s", near, ceiling, where));
-      if (last_near[stripe] >= 0 && (near > last_near[stripe] + 1 || near < last_near[stripe] - 1)) begin
-        report($sformatf("NEAR moved from %0d to %0d, %s", last_near[stripe], near, where));
+    if (near_rule) begin
+      if (locked) begin
+        if (near != 0) report($sformatf("locked stripe at NEAR %0d, %s", near, where));
+      end else if (!rate_enable) begin
+        if (near != ceiling)
+          report($sformatf("NEAR %0d without rate control, the ceiling is %0d, %s", near, ceiling, where));
+      end else begin
+        rate_lines++;
+        if (near > ceiling) report($sformatf("NEAR %0d above the ceiling %0d, %s", near, ceiling, where));
+        if (last_near[stripe] >= 0 && (near > last_near[stripe] + 1 || near < last_near[stripe] - 1)) begin
+          report($sformatf("NEAR moved from %0d to %0d, %s", last_near[stripe], near, where));
+        end
+        if (last_near[stripe] >= 0 && near != last_near[stripe]) moves++;
       end
-      if (last_near[stripe] >= 0 && near != last_near[stripe]) moves++;
     end
     last_near[stripe] = near;
 

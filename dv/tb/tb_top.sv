@@ -1085,6 +1085,12 @@ module tb_top;
   // NEAR of each stripe-line from the packets sent when the encoder ran, else from the expected packets
   function automatic void check_destination(input bit exact);
     int near_of[];
+    if (u_sink.beat_queue.size() != 0) collect_near(u_sink.beat_queue, u_sink.last_queue, near_of);
+    else collect_near(expected_beats, expected_last, near_of);
+    check_destination_near(exact, near_of);
+  endfunction
+
+  function automatic void check_destination_near(input bit exact, input int near_of[]);
     int unsigned mismatches = 0;
     int unsigned unwritten = 0;
     int unsigned bound_misses = 0;
@@ -1092,8 +1098,6 @@ module tb_top;
     int unsigned kept_unwritten = 0;
     int unsigned skipped = 0;
     int bits_per_pixel = container_bits(dst_fmt);
-    if (u_sink.beat_queue.size() != 0) collect_near(u_sink.beat_queue, u_sink.last_queue, near_of);
-    else collect_near(expected_beats, expected_last, near_of);
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
         int stripe = x / stripe_width;
