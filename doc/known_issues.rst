@@ -17,8 +17,18 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Frame after a re-enable
      - After CTRL.ENC_EN is cleared and set again in mid-frame, the frame after the continuing one is numbered
        0 and takes configuration copy 0, which the continuing frame may also use when its own number is even.
-       If software changes the encoder registers in between, the continuing frame's last lines may be coded
-       with the new settings. No test changes the registers in that window.
+       If software changes the encoder registers in between, the continuing frame's last lines are coded
+       with the new settings, as ``encoder_reenable_config_even`` and ``color_reenable_to_gray_even``
+       show. When the continuing frame's number is odd the two frames hold different copies, and
+       ``encoder_reenable_config_odd`` and ``color_reenable_from_gray_odd`` pass.
+   * - Test ``encoder_reenable_config_even``
+     - Known failure of the frame after a re-enable. Lines 14 and 15 of the continuing frame 0 are sent with
+       the next frame's BITS, thresholds, NEAR and lock mask, so its packets and its decoded lines differ from
+       the model's.
+   * - Test ``color_reenable_to_gray_even``
+     - Known failure of the frame after a re-enable. Component 2 of line 15 of the continuing MODE 2 frame 0 is
+       sent in six stripes as grayscale packets with the next frame's NEAR and lock mask, so its packets and its
+       decoded lines differ from the model's.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or

@@ -235,13 +235,15 @@ lane reports against the LENGTH of that lane's packet on the transmit port, in o
 the payload length and by SW x BITS for a raw line. A packet whose length never reached the controller fails the
 test.
 
-The testbench model ``fb_rate_monitor`` checks the packets on the transmit port in every top-level test. It
-takes NEAR.CEILING, NEAR.LOCK, RATE.ENABLE and BUDGET as software last wrote them when it set CTRL.ENC_EN, so
-it assumes that a test does not change them while the encoder runs. A locked stripe must be at NEAR 0, and with
-RATE.ENABLE clear every other stripe at the ceiling. With RATE.ENABLE set, NEAR never exceeds the ceiling and
-moves by at most one step from one packet of a stripe to the next, within and across bands and frames, until the
-encoder is enabled again. A test with rate control enabled that sees no packet fails. The monitor prints the
-mean payload a stripe-line of every frame against the budget as a ``MEASURE`` line.
+The testbench model ``fb_rate_monitor`` checks the packets on the transmit port in every top-level test. It takes
+NEAR.CEILING, NEAR.LOCK, RATE.ENABLE and BUDGET as software last wrote them when it set CTRL.ENC_EN, so it assumes
+that a test does not change them while the encoder runs. The ``reenable_config`` tests change them between frames
+under one enable, so they turn these rules off and compare every packet with the model's coding of its frame
+instead. A locked stripe must be at NEAR 0, and with RATE.ENABLE clear every other stripe at the ceiling. With
+RATE.ENABLE set, NEAR never exceeds the ceiling and moves by at most one step from one packet of a stripe to the
+next, within and across bands and frames, until the encoder is enabled again. A test with rate control enabled
+that sees no packet fails. The monitor prints the mean payload a stripe-line of every frame against the budget as
+a ``MEASURE`` line.
 
 After a rate test, ``run_tests.py`` checks the same rules on the captured packets, fails a run in which NEAR
 never moved, and has the model code the frames with the NEAR of each header, which must give the captured
@@ -509,6 +511,17 @@ Test or group                      Purpose
                                    next one is sent as frame number 0 again
 ``encoder_reenable_fast``          The same at a 20-cycle line pace, so that the next frame's pulses come
                                    before the continuing frame has been fetched
+``encoder_reenable_config_even``   ENC_EN cleared and set again after line 0 of frame 0 has been sent,
+                                   and the registers of the next frame (BITS 10 to 12, NEAR 0 to 3, a
+                                   lock mask, another band length, source and destination) written
+                                   after the re-enable. The next frame is number 0 again, so it takes
+                                   the copy that the continuing frame holds. Every packet is compared
+                                   with the model's coding of each frame in its own settings, and each
+                                   frame with the model's reconstruction in its own destination. The
+                                   test requires the next frame's first read before the continuing
+                                   frame's last packet. A known failure, listed in the known issues
+``encoder_reenable_config_odd``    The same with the re-enable in frame 1 and the registers written
+                                   before it, so the two frames hold different copies
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
@@ -792,6 +805,11 @@ Test or group                      Purpose
 ``color_encoder_restart``          The encoder disabled after two color frames and started again with
                                    another NEAR, lock mask and band length
 ``color_encoder_reenable``         CTRL.ENC_EN cleared and set again in the middle of a MODE 1 frame
+``color_reenable_to_gray_even``    As ``encoder_reenable_config_even``, from a MODE 2 frame 0 to a
+                                   grayscale frame of 8 bits, the registers written before the
+                                   re-enable. A known failure, listed in the known issues
+``color_reenable_from_gray_odd``   As ``encoder_reenable_config_odd``, from grayscale frames 0 and 1 to
+                                   a MODE 1 frame of 12 bits, the registers written after the re-enable
 ``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read
 ``color0_refuses``                 COLOR 0: a color FRAME stops the encoder with CFG_ERR before any read,
                                    and color packets are counted in HDR_ERRORS with nothing written

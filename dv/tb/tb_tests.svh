@@ -1131,6 +1131,253 @@ task automatic test_mode_inflight();
   report_counters();
 endtask
 
+// settings of one frame, for a test whose frames differ in them
+typedef struct {
+  int mode;
+  int width;
+  int height;
+  int bits;
+  int src_fmt;
+  int dst_fmt;
+  int src_stride;
+  int dst_stride;
+  int near;
+  int lock;
+  int restart;
+  logic [2:0][ADDR_W-1:0] src_base;
+  logic [2:0][ADDR_W-1:0] dst_base;
+} frame_settings_t;
+
+// planes of the frame after the current one
+int unsigned next_plane_source[3][];
+int unsigned next_plane_recon[3][];
+
+function automatic frame_settings_t current_frame_settings();
+  frame_settings_t settings;
+  settings.mode = mode;
+  settings.width = width;
+  settings.height = height;
+  settings.bits = bits;
+  settings.src_fmt = src_fmt;
+  settings.dst_fmt = dst_fmt;
+  settings.src_stride = src_stride;
+  settings.dst_stride = dst_stride;
+  settings.near = near_ceiling;
+  settings.lock = lock_mask;
+  settings.restart = restart_lines;
+  for (int k = 0; k < 3; k++) begin
+    settings.src_base[k] = plane_src_base[k];
+    settings.dst_base[k] = plane_dst_base[k];
+  end
+  return settings;
+endfunction
+
+function automatic void take_frame_settings(input frame_settings_t settings);
+  mode = settings.mode;
+  components = mode == 0 ? 1 : 3;
+  width = settings.width;
+  height = settings.height;
+  bits = settings.bits;
+  stripe_width = width / LANES;
+  src_fmt = settings.src_fmt;
+  dst_fmt = settings.dst_fmt;
+  src_stride = settings.src_stride;
+  dst_stride = settings.dst_stride;
+  near_ceiling = settings.near;
+  lock_mask = settings.lock;
+  restart_lines = settings.restart;
+  for (int k = 0; k < 3; k++) begin
+    plane_src_base[k] = settings.src_base[k];
+    plane_dst_base[k] = settings.dst_base[k];
+  end
+endfunction
+
+// the frame of the +*_b= plusargs, with source and destination planes of its own
+task automatic load_next_frame(output frame_settings_t next);
+  int file_width, file_height, file_bits;
+  string path;
+  next.mode = required_plusarg("mode_b");
+  next.near = required_plusarg("near_b");
+  next.lock = required_plusarg("lock_b");
+  next.restart = required_plusarg("restart_b");
+  for (int k = 0; k < 3; k++) begin
+    string suffix = k == 0 ? "_b" : $sformatf("_b_c%0d", k);
+    next_plane_source[k] = new[0];
+    next_plane_recon[k] = new[0];
+    if (k > 0 && next.mode == 0) continue;
+    if (!$value$plusargs({"frame", suffix, "=%s"}, path)) fb_tb_pkg::fail("top", {"+frame", suffix, "= is needed"});
+    load_plane(path, next_plane_source[k], file_width, file_height, file_bits);
+    if (k == 0) begin
+      next.width = file_width;
+      next.height = file_height;
+      next.bits = file_bits;
+    end else if (file_width != next.width || file_height != next.height || file_bits != next.bits) begin
+      fb_tb_pkg::fail("top", $sformatf("component %0d of the next frame differs in size", k));
+    end
+    if (!$value$plusargs({"recon", suffix, "=%s"}, path)) fb_tb_pkg::fail("top", {"+recon", suffix, "= is needed"});
+    load_plane(path, next_plane_recon[k], file_width, file_height, file_bits);
+    if (file_width != next.width || file_height != next.height)
+      fb_tb_pkg::fail("top", $sformatf("reconstruction of component %0d of the next frame differs in size", k));
+  end
+  next.src_fmt = plusarg_int("src_fmt_b", default_container(next.bits));
+  next.dst_fmt = plusarg_int("dst_fmt_b", default_container(next.bits));
+  next.src_stride = ((next.width * container_bits(next.src_fmt) + 7) / 8 + 31) / 32 * 32 + 64;
+  next.dst_stride = ((next.width * container_bits(next.dst_fmt) + 7) / 8 + 31) / 32 * 32 + 32;
+  for (int k = 0; k < 3; k++) begin
+    next.src_base[k] = 32'h8800_0000 + k * 32'h0100_0000;
+    next.dst_base[k] = 32'h4800_0000 + k * 32'h0100_0000;
+  end
+endtask
+
+// the frame of given settings and planes becomes the one that the stores, writes and checks work on
+task automatic select_frame(input frame_settings_t settings, input bit next);
+  take_frame_settings(settings);
+  if (next) begin
+    for (int k = 0; k < 3; k++) begin
+      plane_source[k] = next_plane_source[k];
+      plane_recon[k] = next_plane_recon[k];
+      plane_line_state[k] = new[0];
+    end
+  end
+  select_plane(0);
+endtask
+
+// the registers of the next frame as software writes them, its source stored first
+task automatic program_next_frame(input frame_settings_t next);
+  select_frame(next, 1'b1);
+  store_source_planes();
+  program_encoder();
+  program_decoder();
+  fb_tb_pkg::note("frames", $sformatf("next frame programmed: MODE %0d, %0d x %0d at %0d bits, NEAR %0d, lock %h, band %0d",
+                                      mode, width, height, bits, near_ceiling, lock_mask, restart_lines));
+endtask
+
+// the packets [first, first + count) of the expected stream
+function automatic void expected_packet_range(input int unsigned first, input int unsigned count,
+                                              ref logic [BEAT_W-1:0] beats[$], ref bit last[$]);
+  int unsigned packet = 0;
+  beats.delete();
+  last.delete();
+  foreach (expected_beats[i]) begin
+    if (packet >= first && packet < first + count) begin
+      beats.push_back(expected_beats[i]);
+      last.push_back(expected_last[i]);
+    end
+    if (expected_last[i]) packet++;
+  end
+endfunction
+
+// the encoder re-enabled in mid-frame, with the registers of the next frame written while the continuing frame
+// is still coded, before the re-enable or after it (+config_at=). The continuing frame is coded throughout with
+// the settings of its own start, the next frame is number 0 with its new settings, and each is decoded to a
+// destination of its own and compared with the model's reconstruction
+task automatic test_reenable_config();
+  frame_settings_t first;
+  frame_settings_t next;
+  int unsigned first_source[3][];
+  int unsigned first_recon[3][];
+  logic [BEAT_W-1:0] frame_beats[$];
+  bit frame_last[$];
+  int near_of[];
+  string config_at;
+  int period = line_period == 0 ? 1 : line_period;
+  int unsigned first_packets;
+  int unsigned next_packets;
+  int unsigned lead_packets;
+  longint unsigned next_read;
+  longint unsigned first_done = 0;
+  if (!$value$plusargs("config_at=%s", config_at)) config_at = "after";
+  if (config_at != "before" && config_at != "after") fb_tb_pkg::fail("top", "+config_at= is before or after");
+  first = current_frame_settings();
+  for (int k = 0; k < 3; k++) begin
+    first_source[k] = plane_source[k];
+    first_recon[k] = plane_recon[k];
+  end
+  load_next_frame(next);
+  first_packets = height * LANES * components;
+  next_packets = next.height * LANES * (next.mode == 0 ? 1 : 3);
+  lead_packets = (frames - 1) * first_packets;
+  if (next_packets != required_plusarg("packets_b") || lead_packets + first_packets + next_packets != expected_packets)
+    fb_tb_pkg::fail("top", "the expected packets do not hold the frames of this test");
+
+  // the monitor takes NEAR and the lock mask at the enable, so each packet is compared with the model instead
+  u_rate_monitor.near_rule = 1'b0;
+  fb_tb_pkg::note("rate", "NEAR rule of the monitor off, every packet is compared with the model");
+
+  program_encoder();
+  program_decoder();
+  enable_loopback();
+  set_enables(1'b1, 1'b1);
+  for (int i = 1; i < frames; i++) u_pacer.run_frame(height, period);
+  u_pacer.run_frame(height / 2, period);
+  // the encoder may lag the source by more than half a frame, and the enable is cleared only once it has sent
+  // line 0 of the continuing frame, so that the frame it finishes is that one
+  wait_packets(lead_packets + LANES * components, 20000);
+  set_enables(1'b0, 1'b1);
+  repeat (20) @(posedge clk);
+  if (config_at == "before") program_next_frame(next);
+  set_enables(1'b1, 1'b1);
+  if (config_at == "after") program_next_frame(next);
+  fb_tb_pkg::note("frames", $sformatf("next frame programmed %s the re-enable, at line %0d of frame %0d", config_at,
+                                      first.height / 2, frames - 1));
+  for (int y = first.height / 2; y < first.height; y++) begin
+    u_pacer.pulse(1'b0);
+    repeat (period) @(posedge clk);
+  end
+  u_pacer.run_frame(next.height, period);
+  wait_packets(expected_packets, 20000);
+  wait_writes_done(20000);
+  final_packets = 1'b1;
+
+  // the next frame's configuration is applied no later than its first read, which must come before the
+  // continuing frame's last packet has left, or the two frames never met in the block
+  next_read = 0;
+  foreach (u_mem.read_log[i]) begin
+    if (u_mem.read_log[i].addr >= next.src_base[0]) begin
+      next_read = u_mem.read_log[i].cycle;
+      break;
+    end
+  end
+  if (u_sink.packet_end_cycle.size() >= lead_packets + first_packets) begin
+    first_done = u_sink.packet_end_cycle[lead_packets+first_packets-1];
+  end
+  fb_tb_pkg::note("frames", $sformatf("first read of the next frame at cycle %0d, last packet of the continuing frame at %0d",
+                                      next_read, first_done));
+  if (next_read == 0 || first_done == 0 || next_read >= first_done) begin
+    fb_tb_pkg::fail("top", "the case was not reached: the next frame was not read while the continuing frame was sent");
+  end
+
+  // the continuing frame, then the next one, each in its own destination with its own packets' NEAR
+  for (int f = 0; f < 2; f++) begin
+    if (f == 0) begin
+      take_frame_settings(first);
+      for (int k = 0; k < 3; k++) begin
+        plane_source[k] = first_source[k];
+        plane_recon[k] = first_recon[k];
+      end
+      select_plane(0);
+      expected_packet_range(lead_packets, first_packets, frame_beats, frame_last);
+    end else begin
+      select_frame(next, 1'b1);
+      expected_packet_range(lead_packets + first_packets, next_packets, frame_beats, frame_last);
+    end
+    collect_near(frame_beats, frame_last, near_of);
+    for (int k = 0; k < components; k++) begin
+      select_plane(k);
+      fb_tb_pkg::note("decode", $sformatf("%s frame, component %0d at %h", f == 0 ? "continuing" : "next", k,
+                                          dst_base));
+      check_destination_near(1'b1, near_of);
+    end
+  end
+  select_plane(0);
+  check_clean_counters();
+  check_counter(REG_ENC_FRAMES, frames + 1, "ENC_FRAMES");
+  check_counter(REG_DEC_FRAMES, frames + 1, "DEC_FRAMES");
+  check_counter(REG_ENC_LINES, expected_packets, "ENC_LINES");
+  check_counter(REG_DEC_LINES, expected_packets, "DEC_LINES");
+  report_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -1146,6 +1393,7 @@ task automatic run_test(input string name);
     "stop_quiet_source": test_stop_quiet_source();
     "encoder_restart": test_encoder_restart();
     "encoder_reenable": test_encoder_reenable();
+    "reenable_config": test_reenable_config();
     "rate": test_rate();
     "monitor": test_monitor();
     "axi_errors": test_axi_errors();

@@ -50,7 +50,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
          color=None, premise=None, mix=None, reserved=()):
     """One entry of the list.
 
-    second holds the NEAR, lock mask and band length after an encoder restart. Link faults are given by packet
+    second holds the NEAR, lock mask and band length after an encoder restart, and in a reenable_config test
+    also the next frame's frame and MODE. Link faults are given by packet
     index in the stream: drop, flip (packet, beat, bit; beat -1 is the trailer), cut (packet, beats kept, the last
     of them with tlast) and extend (packet, copies of the trailer sent after it, the last with tlast). shorten
     (packet, bits) cuts a packet's payload to a whole number of beats, with LENGTH and the CRC made to match, so
@@ -168,6 +169,15 @@ def test_list():
         # the same at a pace where the next frame's pulses arrive before the continuing frame has been fetched
         test("encoder_reenable_fast", "encoder_reenable", seed=78, frame="phantom_s64_b10",
              second=dict(near=0, lock=0, restart=16), plusargs=("+period=20",)),
+        # the registers of the next frame written while the continuing frame is coded, after the re-enable
+        # when that frame is number 0 and before it when it is number 1, so the next frame, number 0, takes the
+        # copy that the continuing frame holds or the other one. Each frame has its own source and destination
+        test("encoder_reenable_config_even", "reenable_config", seed=81, frame="phantom_s128_b10", restart=16,
+             second=dict(frame="overlay_ramp_s128_b12", near=3, lock=0x18, restart=4),
+             plusargs=("+period=20", "+tx_stall=30", "+config_at=after")),
+        test("encoder_reenable_config_odd", "reenable_config", seed=82, frame="phantom_s128_b10", restart=16,
+             frames=2, second=dict(frame="overlay_ramp_s128_b12", near=3, lock=0x18, restart=4),
+             plusargs=("+period=20", "+tx_stall=30", "+config_at=before")),
         test("reset_mid_encode", "reset_mid", seed=72, frame="noise_full_s64_b12",
              plusargs=("+side=encoder", "+reset_at=700") + STALLS),
         test("reset_mid_decode", "reset_mid", seed=73, frame="overlay_black_s64_b8",
@@ -511,6 +521,16 @@ def color_tests():
              second=dict(near=4, lock=0x01, restart=8)),
         test("color_encoder_reenable", "encoder_reenable", seed=491, frame="color_phantom_s64_b10", mode=1,
              second=dict(near=0, lock=0, restart=16), plusargs=("+period=200",)),
+        # the registers of the next frame written around a re-enable in mid-frame, as in
+        # encoder_reenable_config_even and _odd, with the MODE changing between color and grayscale
+        test("color_reenable_to_gray_even", "reenable_config", seed=492, frame="color_phantom_s64_b12",
+             mode=2, near=2, lock=0x81, restart=8,
+             second=dict(frame="overlay_ramp_s64_b8", mode=0, near=5, lock=0x24, restart=4),
+             plusargs=("+period=20", "+tx_stall=30", "+config_at=before")),
+        test("color_reenable_from_gray_odd", "reenable_config", seed=493, frame="phantom_s64_b10",
+             frames=2, near=1, lock=0x02, restart=4,
+             second=dict(frame="color_overlay_s64_b12", mode=1, near=4, lock=0x40, restart=8),
+             plusargs=("+period=20", "+tx_stall=30", "+config_at=after")),
         test("color_reset_mid", "reset_mid", seed=471, frame="color_noise_low_s64_b12", mode=2,
              plusargs=("+reset_at=2500",) + STALLS),
     ]
@@ -1765,6 +1785,48 @@ def prepare_color(entry, work, frames, model):
     return plusargs + color_plusargs(name, recon_paths, frames)
 
 
+def prepare_reenable_config(entry, work, frames, model):
+    """A reenable_config test: the test's frame coded entry["frames"] times from frame number 0, the last of
+    them the frame that continues through the re-enable, then the frame of entry["second"] with its own MODE,
+    BITS, NEAR, lock and band length as frame number 0. Each frame gets the model's reconstruction of its own
+    planes. The first frame takes the grayscale or color plusargs, the second the same ones ending in _b."""
+    second = entry["second"]
+    runs = []
+    for tag, name, frame_mode, settings, copies in (
+            ("a", entry["frame"], entry["mode"], entry, entry["frames"]),
+            ("b", second["frame"], second.get("mode", 0), second, 1)):
+        width, height, bits = frame_geometry(dict(frame=name))
+        raw = work / f"frames_{tag}.raw"
+        if frame_mode == 0:
+            write_raw_frames(read_pgm(frames / f"{name}.pgm"), copies, raw)
+        else:
+            write_color_frames(read_color(frames, name), copies, raw)
+        coded = dict(near=settings["near"], lock=settings["lock"], restart=settings["restart"], mode=frame_mode)
+        packets, recon = model_encode(model, work, tag, entry, coded, width, height, bits, raw, 0)
+        if frame_mode == 0:
+            planes = [last_frame(recon, width, height)]
+            sources = [frames / f"{name}.hex"]
+        else:
+            planes = split_color(recon.read_bytes(), width, height)
+            sources = [frames / f"{name}_c{component}.hex" for component in range(3)]
+        recons = write_plane_hex(work, f"recon_{tag}", planes, width, height, bits)
+        runs.append(dict(packets=packets, sources=sources, recons=recons, mode=frame_mode, width=width))
+    if runs[0]["width"] != runs[1]["width"]:
+        raise RuntimeError("the two frames of a reenable_config test must have one width")
+    expected = work / "expected.hex"
+    expected.write_text(runs[0]["packets"].read_text() + runs[1]["packets"].read_text())
+    plusargs = [f"+expect={expected}", f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                f"+restart={entry['restart']}", f"+mode_b={second.get('mode', 0)}", f"+near_b={second['near']}",
+                f"+lock_b={second['lock']}", f"+restart_b={second['restart']}",
+                f"+packets_b={len(read_packets(runs[1]['packets']))}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    for side, suffix in zip(runs, ("", "_b")):
+        for component, (source, recon) in enumerate(zip(side["sources"], side["recons"])):
+            plane_suffix = suffix if component == 0 else f"{suffix}_c{component}"
+            plusargs += [f"+frame{plane_suffix}={source}", f"+recon{plane_suffix}={recon}"]
+    return plusargs
+
+
 def prepare_color0_gray_after(entry, work, frames, model):
     """A grayscale loopback in a COLOR 0 build after a refused color FRAME: the grayscale files as for a loopback,
     and the model's packets of the color frame in mix, which the build must discard as bad headers."""
@@ -1788,6 +1850,8 @@ def prepare(entry, work, frames, model):
         return prepare_color0_gray_after(entry, work, frames, model)
     target = "test-perf" if entry["group"] == "perf" else "test"
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
+    if entry["kind"] == "reenable_config":
+        return plusargs + prepare_reenable_config(entry, work, frames, model)
     if entry["mode"] or entry["kind"] in ("mode_mix", "mode_inflight"):
         return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
@@ -2234,7 +2298,8 @@ def make_frames(tests, frames):
         GENERATOR_MODULE.write_drawn(frames, kind, width, height, bits, lanes)
     wanted = sorted({name for entry in tests if not entry["drawn"]
                      for name in [entry["frame"]] + (entry["sequence"] or []) +
-                     [frame for _, frame, _ in entry["mix"] or []] if name} |
+                     [frame for _, frame, _ in entry["mix"] or []] +
+                     [(entry["second"] or {}).get("frame")] if name} |
                     {segment["source"] for entry in tests for segment in entry["segments"] or []
                      if isinstance(segment.get("source"), str)})
     if not wanted:
