@@ -610,7 +610,8 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - Credited like any pulse, so the next frame starts when the current one has been fetched
      - ``loopback_overlay_ramp_s64_b8`` (two frames, every line ready at once)
    * - CTRL.ENC_EN cleared and set again in mid-frame
-     - The current frame continues, and the next frame after the re-enable starts at frame number 0
+     - The current frame continues, and the next frame takes the next frame number, so the two frames hold
+       different configuration copies. Only an enable from idle starts again at frame number 0
      - ``encoder_reenable``
    * - Several lanes finish lines in the same cycle
      - The order of their writes to memory is free, and each line is complete when its last write response

@@ -15,24 +15,11 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        the encoder and in the decoder lane, and the encoder's loop with the transform, but not the decoder
        lane's loop, which only simulation checks. The decoder lane's proof assumes its sequencer's and run
        unit's rules, which simulation asserts.
-   * - Frame after a re-enable
-     - After CTRL.ENC_EN is cleared and set again in mid-frame, the frame after the continuing one is numbered
-       0 and takes configuration copy 0, which the continuing frame may also use when its own number is even.
-       If software changes the encoder registers in between, the continuing frame's last lines are coded
-       with the new settings, as ``encoder_reenable_config_even`` and ``color_reenable_to_gray_even``
-       show. The decoder takes its destination copy by the same parity, and in both tests lines of the
-       continuing frame whose packets equal the model's are missing or wrong in its destination. When the
-       continuing frame's number is odd the two frames hold different copies, and ``encoder_reenable_config_odd``
-       and ``color_reenable_from_gray_odd`` pass.
-   * - Test ``encoder_reenable_config_even``
-     - Known failure of the frame after a re-enable. Lines 14 and 15 of the continuing frame 0 are sent with
-       the next frame's BITS, thresholds, NEAR and lock mask, and its decoded lines 11 to 13 are not written in
-       its destination.
-   * - Test ``color_reenable_to_gray_even``
-     - Known failure of the frame after a re-enable. Line 15 of the continuing MODE 2 frame 0 is sent with the
-       next frame's thresholds from component 1 on, and component 2 in six stripes as grayscale packets with the
-       next frame's NEAR and lock mask. Its decoded lines 8 to 14 of components 1 and 2 differ in its
-       destination.
+   * - Enable from idle while the last frame is coded
+     - Only an enable from idle starts the frame numbers at 0 again. If ENC_EN is cleared at a frame's end and
+       set again once the read DMA has gone idle but before the lanes have sent that frame's last lines, and
+       both frames are even, the new frame takes the copy that the old one still uses. No test changes the
+       registers in that window.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or

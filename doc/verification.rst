@@ -508,20 +508,19 @@ Test or group                      Purpose
 ``stop_quiet_source``              ENC_EN cleared in mid-frame with no further pulses, the frame completes
 ``encoder_restart``                The encoder restarts at frame 0 with new settings, the decoder follows
 ``encoder_reenable``               ENC_EN cleared and set again in mid-frame: the frame goes on, and the
-                                   next one is sent as frame number 0 again
+                                   next one is sent with the next frame number
 ``encoder_reenable_fast``          The same at a 20-cycle line pace, so that the next frame's pulses come
                                    before the continuing frame has been fetched
 ``encoder_reenable_config_even``   ENC_EN cleared and set again after line 0 of frame 0 has been sent,
                                    and the registers of the next frame (BITS 10 to 12, NEAR 0 to 3, a
                                    lock mask, another band length, source and destination) written
-                                   after the re-enable. The next frame is number 0 again, so it takes
-                                   the copy that the continuing frame holds. Every packet is compared
-                                   with the model's coding of each frame in its own settings, and each
-                                   frame with the model's reconstruction in its own destination. The
-                                   test requires the next frame's first read before the continuing
-                                   frame's last packet. A known failure, listed in the known issues
+                                   after the re-enable. The next frame is number 1 and takes the
+                                   other copy. Every packet is compared with the model's coding of
+                                   each frame in its own settings, and each frame with the model's
+                                   reconstruction in its own destination. The test requires the next
+                                   frame's first read before the continuing frame's last packet
 ``encoder_reenable_config_odd``    The same with the re-enable in frame 1 and the registers written
-                                   before it, so the two frames hold different copies
+                                   before it
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
@@ -807,7 +806,7 @@ Test or group                      Purpose
 ``color_encoder_reenable``         CTRL.ENC_EN cleared and set again in the middle of a MODE 1 frame
 ``color_reenable_to_gray_even``    As ``encoder_reenable_config_even``, from a MODE 2 frame 0 to a
                                    grayscale frame of 8 bits, the registers written before the
-                                   re-enable. A known failure, listed in the known issues
+                                   re-enable
 ``color_reenable_from_gray_odd``   As ``encoder_reenable_config_odd``, from grayscale frames 0 and 1 to
                                    a MODE 1 frame of 12 bits, the registers written after the re-enable
 ``color_mode3_refused``            MODE 3 stops the encoder with CFG_ERR before any read

@@ -129,7 +129,9 @@ module fb_rdma_seq #(
   // a color line is three component-lines, and only the frame's last one is marked last
   assign comp_last = !color_q || (comp_q == COMP_LAST);
   assign line_last_o = ((issued_q + 1'b1) == {1'b0, height_q}) && comp_last;
-  assign frame_next = (first_q || enc_start_i || restart_q) ? {FRAME_W{1'b0}} : frame_q + 1'b1;
+  // numbering starts at 0 only from idle; after a re-enable in mid-frame it goes on, so the next frame
+  // takes the other configuration copy than the frame that continues
+  assign frame_next = first_q ? {FRAME_W{1'b0}} : frame_q + 1'b1;
   assign start_ok = enc_cfg_ok_i;
   assign setup_o = (state_q == ST_SETUP) && (setup_count_q == SETUP_CAPTURE);
   assign setup_parity_o = parity_q;
@@ -265,9 +267,6 @@ module fb_rdma_seq #(
         end
 
         ST_WAIT: begin
-          if (enc_start_i) begin
-            first_q <= 1'b1;
-          end
           if (!enc_en_i) begin
             state_q <= ST_IDLE;
           end else if (line_pulse_q && frame_pulse_q) begin
@@ -305,7 +304,7 @@ module fb_rdma_seq #(
 
         ST_RUN: begin
           if (!more_lines && issue_idle_i) begin
-            // after a re-enable in mid-frame the next frame follows as usual, at frame number 0
+            // after a re-enable in mid-frame the next frame follows as usual
             if (drop_n || !enc_en_i) begin
               state_q <= ST_DRAIN;
             end else if (next_seen_n) begin
@@ -329,7 +328,6 @@ module fb_rdma_seq #(
               end
             end else begin
               state_q   <= ST_WAIT;
-              first_q   <= restart_q || enc_start_i;
               restart_q <= 1'b0;
             end
           end
@@ -343,7 +341,6 @@ module fb_rdma_seq #(
             next_seen_q <= 1'b0;
             if (enc_en_i && !stop_q && (drop_q || restart_q)) begin
               state_q <= ST_WAIT;
-              first_q <= restart_q;
             end else begin
               state_q <= ST_IDLE;
             end

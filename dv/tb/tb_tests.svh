@@ -769,7 +769,7 @@ task automatic test_encoder_restart();
   report_counters();
 endtask
 
-// the enable cleared and set again in mid-frame: the frame goes on, and the next one starts at frame number 0
+// the enable cleared and set again in mid-frame: the frame goes on, and the next one takes the next frame number
 task automatic test_encoder_reenable();
   int period = line_period == 0 ? 1 : line_period;
   start_encoder_frame();
@@ -1269,8 +1269,8 @@ endfunction
 
 // the encoder re-enabled in mid-frame, with the registers of the next frame written while the continuing frame
 // is still coded, before the re-enable or after it (+config_at=). The continuing frame is coded throughout with
-// the settings of its own start, the next frame is number 0 with its new settings, and each is decoded to a
-// destination of its own and compared with the model's reconstruction
+// the settings of its own start, the next frame takes the next number and its new settings, and each is decoded
+// to a destination of its own and compared with the model's reconstruction
 task automatic test_reenable_config();
   frame_settings_t first;
   frame_settings_t next;

@@ -163,15 +163,15 @@ def test_list():
         test("stop_quiet_source", "stop_quiet_source", seed=70, frame="overlay_ramp_s64_b8"),
         test("encoder_restart", "encoder_restart", seed=71, frame="phantom_s64_b12", frames=2,
              second=dict(near=4, lock=0x01, restart=8)),
-        # the second frame, the first after the re-enable, is coded by the model as frame number 0 again
+        # the second frame, the first after the re-enable, is coded by the model as frame number 1
         test("encoder_reenable", "encoder_reenable", seed=78, frame="phantom_s64_b10",
              second=dict(near=0, lock=0, restart=16), plusargs=("+period=200",)),
         # the same at a pace where the next frame's pulses arrive before the continuing frame has been fetched
         test("encoder_reenable_fast", "encoder_reenable", seed=78, frame="phantom_s64_b10",
              second=dict(near=0, lock=0, restart=16), plusargs=("+period=20",)),
         # the registers of the next frame written while the continuing frame is coded, after the re-enable
-        # when that frame is number 0 and before it when it is number 1, so the next frame, number 0, takes the
-        # copy that the continuing frame holds or the other one. Each frame has its own source and destination
+        # when that frame is number 0 and before it when it is number 1; the next frame is numbered on, so it
+        # takes the other copy than the continuing frame. Each frame has its own source and destination
         test("encoder_reenable_config_even", "reenable_config", seed=81, frame="phantom_s128_b10", restart=16,
              second=dict(frame="overlay_ramp_s128_b12", near=3, lock=0x18, restart=4),
              plusargs=("+period=20", "+tx_stall=30", "+config_at=after")),
@@ -517,6 +517,7 @@ def color_tests():
              restart=4, segments=[dict(mode=2, start=0, end=16)], stop_after=color_packet(dict(lanes=lane), 9, 1, 4)),
         # the encoder disabled after two frames and restarted with another NEAR, lock and band length, and the
         # enable cleared and set again in mid-frame, each second frame coded by the model as frame number 0
+        # after the restart and as the next number after the re-enable
         test("color_encoder_restart", "encoder_restart", seed=490, frame="color_phantom_s64_b12", mode=2, frames=2,
              second=dict(near=4, lock=0x01, restart=8)),
         test("color_encoder_reenable", "encoder_reenable", seed=491, frame="color_phantom_s64_b10", mode=1,
@@ -1707,11 +1708,12 @@ def prepare_color(entry, work, frames, model):
     expected.write_text(packets.read_text())
     plusargs = []
     if entry["second"]:
-        # the frame after an encoder restart or re-enable, frame number 0 again, with the second settings
+        # the frame after an encoder restart, frame number 0 again, or after a re-enable, numbered on, with
+        # the second settings
         single = work / "frame.raw"
         write_color_frames(planes, 1, single)
         packets_b, recon_raw = model_encode(model, work, "b", entry, dict(entry["second"], mode=entry["mode"]),
-                                            width, height, bits, single, 0)
+                                            width, height, bits, single, next_frame_number(entry))
         expected.write_text(packets.read_text() + packets_b.read_text())
         plusargs += [f"+near_b={entry['second']['near']}", f"+lock_b={entry['second']['lock']}",
                      f"+restart_b={entry['second']['restart']}"]
@@ -1785,16 +1787,22 @@ def prepare_color(entry, work, frames, model):
     return plusargs + color_plusargs(name, recon_paths, frames)
 
 
+def next_frame_number(entry):
+    """Frame number of the frame of entry["second"]: 0 after the encoder is restarted from idle, and the next
+    number after a re-enable in mid-frame, whose frame goes on."""
+    return 0 if entry["kind"] == "encoder_restart" else entry["frames"]
+
+
 def prepare_reenable_config(entry, work, frames, model):
     """A reenable_config test: the test's frame coded entry["frames"] times from frame number 0, the last of
     them the frame that continues through the re-enable, then the frame of entry["second"] with its own MODE,
-    BITS, NEAR, lock and band length as frame number 0. Each frame gets the model's reconstruction of its own
+    BITS, NEAR, lock and band length as the next frame number. Each frame gets the model's reconstruction of its own
     planes. The first frame takes the grayscale or color plusargs, the second the same ones ending in _b."""
     second = entry["second"]
     runs = []
-    for tag, name, frame_mode, settings, copies in (
-            ("a", entry["frame"], entry["mode"], entry, entry["frames"]),
-            ("b", second["frame"], second.get("mode", 0), second, 1)):
+    for tag, name, frame_mode, settings, copies, number in (
+            ("a", entry["frame"], entry["mode"], entry, entry["frames"], 0),
+            ("b", second["frame"], second.get("mode", 0), second, 1, next_frame_number(entry))):
         width, height, bits = frame_geometry(dict(frame=name))
         raw = work / f"frames_{tag}.raw"
         if frame_mode == 0:
@@ -1802,7 +1810,7 @@ def prepare_reenable_config(entry, work, frames, model):
         else:
             write_color_frames(read_color(frames, name), copies, raw)
         coded = dict(near=settings["near"], lock=settings["lock"], restart=settings["restart"], mode=frame_mode)
-        packets, recon = model_encode(model, work, tag, entry, coded, width, height, bits, raw, 0)
+        packets, recon = model_encode(model, work, tag, entry, coded, width, height, bits, raw, number)
         if frame_mode == 0:
             planes = [last_frame(recon, width, height)]
             sources = [frames / f"{name}.hex"]
@@ -1887,7 +1895,8 @@ def prepare(entry, work, frames, model):
     if entry["second"]:
         single = work / "frame.raw"
         write_raw_frames(pixels, 1, single)
-        packets_b, recon_raw = model_encode(model, work, "b", entry, entry["second"], width, height, bits, single, 0)
+        packets_b, recon_raw = model_encode(model, work, "b", entry, entry["second"], width, height, bits, single,
+                                            next_frame_number(entry))
         expected.write_text(packets.read_text() + packets_b.read_text())
         plusargs += [f"+near_b={entry['second']['near']}", f"+lock_b={entry['second']['lock']}",
                      f"+restart_b={entry['second']['restart']}"]
