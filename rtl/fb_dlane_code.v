@@ -64,20 +64,18 @@ module fb_dlane_code #(
   wire [K_MAX-1:0] qbpp_mask;
   wire [WIN_W-1:0] escape_window;
   wire [K_MAX-1:0] escape_raw;
-  wire [ERR_W-1:0] escape_value;
 
-  // the field is cut from the window and registered; an escape waits a cycle for it, so the cut
-  // stays out of the loop
-  reg [K_MAX-1:0] escape_raw_q;
+  // the field is cut from the window, incremented and registered; an escape waits a cycle for it, so
+  // the cut and the increment stay out of the loop
+  reg [ERR_W-1:0] escape_value_q;
 
   assign too_long_o = zeros_i > escape_zeros_q;
   assign qbpp_mask = ~({K_MAX{1'b1}} << qbpp_q);
   assign escape_window = window_i >> escape_shift_q;
   assign escape_raw = escape_window[K_MAX-1:0] & qbpp_mask;
-  assign escape_value = {1'b0, escape_raw_q} + 1'b1;
 
   always @(posedge clk_i) begin
-    escape_raw_q <= escape_raw;
+    escape_value_q <= {{(ERR_W - K_MAX) {1'b0}}, escape_raw} + 1'b1;
   end
 
   wire unused_window;
@@ -100,7 +98,7 @@ module fb_dlane_code #(
         assign regular = ({{(ERR_W + K_MAX - ZEROS_W) {1'b0}}, zeros_i} << g) |
             {{(ERR_W + K_MAX - g) {1'b0}}, tail_i[K_MAX-1-:g]};
       end else begin : g_escape
-        assign regular = {{K_MAX{1'b0}}, escape_value};
+        assign regular = {{K_MAX{1'b0}}, escape_value_q};
       end
       assign code = regular[ERR_W-1:0];
       wire unused_regular;
