@@ -1304,10 +1304,11 @@ control row went to the run unit.
 
 Row 21, a fault in the context walker's left neighbour above, left the table when the color transform rewrote
 its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color changes and,
-for row 5, with the read master's frame-start fix, because their text is not unique in its file. The last
-whole run of ``make mutants``, within ``.ci/run`` on commit f3aac96, reported row 5 as gone, because its line
-had moved, and passed the other 36 rows and the probe. Row 5 was then pointed at its line, and ``make mutants``
-was run whole again on commit d54bd5b: all 37 rows and the probe passed, mutant 5 caught on its new line.
+for row 5, with the read master's frame-start fix and its frame numbering after a re-enable, because their text
+is not unique in its file. A runner reports such a row as gone and fails, which two whole runs of ``make
+mutants`` within ``.ci/run`` did after the line moved. Each time row 5 was pointed at its line and caught there.
+Each mutant's copy is removed, but for its log, once its outcome is known, which keeps a whole run within about
+a gigabyte of disk.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record

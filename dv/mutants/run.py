@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of rtl/ and run its test; every mutant must be caught."""
 import argparse
+import collections
 import concurrent.futures
 import os
 import pathlib
@@ -112,25 +113,61 @@ def attempt(row, build, units, timeout):
     if command is None:
         return "no such test"
     log = folder / "sim.log"
-    try:
-        result = subprocess.run(shlex.split(command), cwd=folder, capture_output=True, text=True,
-                                timeout=timeout)
-        text = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        return "time-out"
+    # a killed mutant can print an error every cycle, so the output goes to a file and is read line by line
+    with open(log, "w") as out:
+        try:
+            code = subprocess.run(shlex.split(command), cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "time-out"
+    logs = [log]
     if sim_log is not None:
         if not sim_log.exists():
             return "no simulator log"
-        text += sim_log.read_text()
-    log.write_text(text)
-    if COMPILE_ERROR.search(text):
+        logs.append(sim_log)
+    found = scan(logs, row["expect"])
+    shorten(log)
+    if found["compile"]:
         return "does not build"
-    if run_units.passed(code, text):
+    if code == 0 and found["passed"] and not found["failed"]:
         return "survived"
-    if row["expect"] and not re.search(row["expect"], text, re.MULTILINE):
+    if row["expect"] and not found["expect"]:
         return "failed elsewhere"
     return "killed"
+
+
+def scan(logs, expect):
+    """The markers that decide a row, looked for in every line of the logs."""
+    found = dict(compile=False, passed=False, failed=False, expect=False)
+    pattern = re.compile(expect) if expect else None
+    for path in logs:
+        with open(path, errors="replace") as text:
+            for line in text:
+                found["compile"] = found["compile"] or COMPILE_ERROR.search(line) is not None
+                found["passed"] = found["passed"] or run_units.PASSED.search(line) is not None
+                found["failed"] = found["failed"] or run_units.FAILED.search(line) is not None
+                if pattern is not None and not found["expect"]:
+                    found["expect"] = pattern.search(line) is not None
+    return found
+
+
+def shorten(path, keep=2000):
+    """Keep the first and last lines of a long log."""
+    with open(path, errors="replace") as text:
+        lines = text.readlines() if path.stat().st_size < 8_000_000 else None
+    if lines is not None and len(lines) <= 2 * keep:
+        return
+    head = []
+    tail = collections.deque(maxlen=keep)
+    count = 0
+    with open(path, errors="replace") as text:
+        for line in text:
+            if count < keep:
+                head.append(line)
+            else:
+                tail.append(line)
+            count += 1
+    path.write_text("".join(head) + "... %d lines left out ...\n" % (count - len(head) - len(tail)) + "".join(tail))
 
 
 def main():
