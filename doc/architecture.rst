@@ -176,10 +176,12 @@ fb_dlane_code forms, from the registered zero count and tail, the code value of 
 each it splits off the error's sign bit and forms the error times 2 x NEAR + 1, as sum and carry rows for the
 reconstruction and as sums for the context update. Each of the 9 banks then picks a value by the k of its
 context, which the k store reads out one-hot. The k of the last update reaches the pick, through the
-forwarding or the store's bypass, as a slot registered with it. For the rows of the reconstruction the
+forwarding or the store's bypass, as a slot registered with it. The store chooses among the write of the
+next cycle, a later write to the row in view, the array and the initial entry by select registers set one-hot
+a cycle ahead, so its view is a single AND-OR of registers. For the rows of the reconstruction the
 registered escape test puts the escape's value into every slot of k beforehand, so the banks' pick of them
-depends on k alone. An escape's value field is cut from the registered window and registered, and the escape
-is decoded one cycle later, so an escape takes two cycles.
+depends on k alone. An escape's value field is cut from the registered window, incremented and registered,
+and the escape is decoded one cycle later, so an escape takes two cycles.
 
 fb_dlane_rec forms the reconstruction of each q3 value for each case of the median (Rb, Ra and Ra + Rb - Rc).
 The prediction of each case is clamped by the sign bits of two sums formed side by side, each a single sum of
