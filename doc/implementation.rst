@@ -95,7 +95,7 @@ instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up t
 synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
 paths of runs E to H are listed under `Worst paths`_.
 
-Runs I to N read RTL with three-component color built in every unit (COLOR 1, the default), again built
+Runs I to P read RTL with three-component color built in every unit (COLOR 1, the default), again built
 flat at LANES 8 and MAX_BITS 16.
 
 * Run I, commit 0c7672c: the first RTL with color in every unit, whose encoder still refuses the color modes
@@ -167,6 +167,43 @@ on the decoder loop of lane 7 from the forwarding's copy of the last written con
 (``u_fwd.written_ctx_q``) into Ra. Runs L, M and N of the same RTL thus spread over 0.56 ns by the draw alone.
 No run at a higher effort of synthesis was made: the tool estimates it at five times the run time, for a gain
 of about 2.5%.
+
+Runs O and P shorten the decoder loop's paths that started at registers feeding its late selects.
+
+* Run O, commit 4a8a2b6: run L with the k store's view (``fb_dlane_kmem``) chosen by select registers set
+  one-hot a cycle ahead, one for each of the write of the next cycle, a later write to the row in view, the
+  array and the initial entry, in place of a priority chain of three registered flags. Two copies of the old
+  and the new store were proved equal in every output from reset by k-induction before the run.
+* Run P, commit 32a6db3: run O with the escape value of the decoder's code unit (``fb_dlane_code``) registered
+  already incremented, which takes a 16-bit increment out of the loop, and with the read DMA's numbering of
+  the frame after a re-enable (``fb_rdma_seq``).
+
+=====================================  =========  =========
+Figure                                 Run O      Run P
+=====================================  =========  =========
+Cells                                  3,541,649  3,550,567
+Registers                              478,131    478,139
+Area, cells and macros (mm\ :sup:`2`)  98.35      98.45
+Slack, estimate of the layout (ns)     -0.44      0.07
+Worst slack, ideal clocks, unrepaired  -4.87      -5.19
+Processor time (minutes)               38         37
+Wall time (minutes)                    14         31
+Peak memory (GB)                       11.4       11.1
+=====================================  =========  =========
+
+Run O misses the clock by 0.44 ns. The path from the k store's override flag is no longer among the latest, and
+the latest path is the decoder loop of lane 5 from the registered escape field (``u_loop.u_code.escape_raw_q``)
+into the reconstructed pixel and Ra, through the escape value's increment. Ra into the reconstructed pixel
+misses by 0.21 ns in the same run.
+
+Run P meets the clock with 0.07 ns to spare on the estimate of the layout, so ``make synth`` passes on the RTL
+of commit 32a6db3. The latest paths are the decoder loop of lane 5 from the bit fetch's zero count
+(``u_fetch.zeros_o``) into Ra and the reconstructed pixel (0.07 ns), and the loop of lane 4 from Ra into Ra
+(0.08 ns). The first path outside the decoder loop is the APB address into the read DMA's sequencer
+(``u_rdma.u_seq.issued_q``, 0.71 ns), then the APB read data (0.98 ns). With ideal clocks and before repair the
+worst endpoint is a line buffer macro's address (-5.19 ns), which the repair buffers. The run took 31 minutes
+of wall time beside a run of the whole test suite. Its 0.07 ns is well inside the 0.56 ns that runs L, M and N
+of one RTL spread over by the draw alone, so the decoder loop still has no margin in the whole block.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
@@ -628,6 +665,21 @@ loop adds Ra to a sum of the other operands formed ahead of it, kept 0.474 ns at
 cells, no DRC violation, 0.165 ns of hold slack at the fast corner). That change was reverted in commit
 314c391, and the whole block built from it had missed the clock by 1.34 ns (run K of `Full design`_).
 
+Release 1.1 changes the RTL of two units after commit 314c391: fb_dlane (the k store's view and the escape
+value of runs O and P) and fb_rdma (the frame numbering after a re-enable). Both were laid out again on
+commit 32a6db3 by ``make pnr UNIT=name``. The other ten units keep their layouts of the table above, whose RTL
+is the same.
+
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
+                  cells                       (mm\ :sup:`2`)  (%)    slow   slow   fast   fast        (min)
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+fb_rdma     full      7,852   11,536       0           0.166   59.8  3.770  0.238  6.963  0.188    0    4.2
+fb_dlane    full    213,031  283,570       0           3.772   57.3  0.368  0.345  5.378  0.159    0    9.7
+==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
+
+Both pass. fb_dlane keeps 0.368 ns of setup slack at the slow corner, where it kept 0.171 ns on commit 15888fb.
+
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
 default parameters.
@@ -801,6 +853,15 @@ proved equal. fb_dlane_loop took 718 s, and every other part of fb_dlane took 51
 51 s, fb_dlane_fwd 34 s). With every unit of the block laid out and proved on the RTL of commit 314c391, the
 routed netlists of all twelve units are equal to their RTL.
 
+The two units laid out again for release 1.1 (commit 32a6db3) were checked the same way. fb_rdma (11,536
+cells, 420 output bits) is equivalent in 4 s. Its ladder over the synthesis stages ran out of its budget
+with 270 compare points open in two runs, and the verdict came from the proof without the stages, which
+passed with exit 0. fb_dlane (283,570 cells) is equivalent by parts in 21 minutes beside a run of the test
+suite: the layout link, the ten parts and the top were each proved, every part read its stages, and
+fb_dlane_loop took 1,218 s, fb_dlane_fwd 96 s and every other part 68 s or less. With the other ten units
+proved on commit 314c391, whose RTL of them is the same, the routed netlists of all twelve units are equal to
+the RTL of release 1.1.
+
 Proof of the lane units by parts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -959,8 +1020,9 @@ registers), and so did ``random_42`` on the same netlist. Both checks then passe
 (2,974,579 cells, 412,897 registers), whose RTL is the release's. On the color RTL both checks, with the
 color loopback added to the tests of the default build, passed on the netlist of run K (3,560,736 cells,
 477,914 registers, commit 07a976b), and then on that of run L (3,555,813 cells, 477,915 registers, commit
-314c391), whose RTL is the color release candidate's, each in one run of
-``make netsim NETLIST=build/synth/fb_top.v``.
+314c391), and on that of run P (3,550,567 cells, 478,139 registers, commit 32a6db3), whose RTL is release
+1.1's, each in one run of ``make netsim NETLIST=build/synth/fb_top.v``. On the run-P netlist the reset check
+found the 12 control outputs idle at each of 9 edges in reset and known at each of 64 edges after it.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
@@ -988,6 +1050,11 @@ Run L, color RTL      Reset from unknown state           ``make netsim-reset NET
 Run L, color RTL      Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``loopback_one_band``
 Run L, color RTL      Color loopback test                ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``color_loopback_m2_overlay_b8``
+Run P, release 1.1    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run P, release 1.1    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+                      ``loopback_one_band``
+Run P, release 1.1    Color loopback test                ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``color_loopback_m2_overlay_b8``
 ====================  =================================  ====================================================  ======
 

@@ -22,18 +22,14 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        registers in that window.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
-       row was drawn in its place. The eight rows 31 to 38 were drawn from the lines that color added or
-       changed, and they were run alone, not in a whole run of ``make mutants``.
+       row was drawn in its place.
    * - Whole-block timing of the color RTL
-     - ``make synth`` misses 80 MHz at the slow corner by 0.003 ns on main's RTL (run L of *Frogbit-LS
-       implementation*, section "Full design", commit 314c391), on the decoder loop from the k store's override
-       flag to Ra in one lane; every other path meets. Runs J (0.16 ns short) and L differ only in the read
-       master, and run I, which met with 0.02 ns to spare, has the same decoder RTL. Runs M and N, the RTL of run L
-       drawn with other seeds, missed by 0.02 and 0.56 ns on the same loop. Run K tried a fix in the RTL,
-       the operands of the loop's Ra cases summed ahead of Ra, and missed by 1.34 ns, so it was reverted. The
-       units laid out alone meet (``make pnr``, fb_dlane 0.171 ns at the slow corner). Synthesis at a higher
-       effort, which the tool estimates at three to six times the run time, was not tried. The loop has no
-       margin in the whole block, so the release of the color RTL is not named.
+     - ``make synth`` meets 80 MHz at the slow corner with 0.07 ns to spare on release 1.1's RTL (run P of
+       *Frogbit-LS implementation*, section "Full design", commit 32a6db3), on the decoder loop. The same
+       loop missed by 0.003 to 0.56 ns in runs L, M and N of one earlier RTL, which differ only by the draw of
+       synthesis, and by 0.44 ns in run O. Runs O and P shortened the paths from the k store's view and the
+       escape value, but the loop as a whole has no margin in the whole block, and a run with another seed
+       may miss again. Synthesis at a higher effort was not tried to completion.
    * - Margin of the whole-block timing
      - ``make synth`` met 80 MHz at the slow corner with 0.03 ns to spare on the release 1.0 RTL (run H of
        *Frogbit-LS implementation*, section "Full design"), on the decoder loop. Synthesis spends time it does
