@@ -1307,8 +1307,10 @@ its line. Rows 5, 29 and 30 name the new line numbers of their lines, which move
 for row 5, with the read master's frame-start fix and its frame numbering after a re-enable, because their text
 is not unique in its file. A runner reports such a row as gone and fails, which two whole runs of ``make
 mutants`` within ``.ci/run`` did after the line moved. Each time row 5 was pointed at its line and caught there.
-Each mutant's copy is removed, but for its log, once its outcome is known, which keeps a whole run within about
-a gigabyte of disk.
+Each mutant's copy is removed once its outcome is known, and its log keeps its first and last 2,000 lines,
+because a caught mutant can print an error every cycle. A whole run of ``make mutants`` on commit 6f83ddd left
+7.4 MB in its build folder, where one on commit c371445 had left 6.5 GB, nearly all of it in the logs of three
+caught mutants; all 37 rows and the probe passed in both.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
