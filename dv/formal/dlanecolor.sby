@@ -12,7 +12,7 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -f rtl/fb_rtl.f fb_dlanecolor_ref.sv fb_dlanecolor_fv.sv --top fb_dlanecolor_fv -G MAX_BITS=8
+read_slang -f rtl/fb_rtl.f fb_ctxcolor_ref.sv fb_dlanecolor_ref.sv fb_dlanecolor_fv.sv --top fb_dlanecolor_fv -G MAX_BITS=8
 prep -top fb_dlanecolor_fv
 flatten
 cutpoint w:u_dlane.line_start w:u_dlane.line_close
@@ -30,5 +30,6 @@ setundef -anyseq
 
 [files]
 rtl ../../rtl
+fb_ctxcolor_ref.sv
 fb_dlanecolor_ref.sv
 fb_dlanecolor_fv.sv

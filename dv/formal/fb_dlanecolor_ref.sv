@@ -8,8 +8,6 @@ module fb_dlanecolor_ref (
     input logic [4:0] run_index_i
 );
 
-  localparam int COMPONENTS = 3;
-
   // J table of the bitstream specification
   function automatic logic [3:0] j_of(input logic [4:0] index);
     logic [3:0] table_j[32] = '{
@@ -19,31 +17,26 @@ module fb_dlanecolor_ref (
     return table_j[index];
   endfunction
 
-  // RUNindex of each component: a component-line that begins with a reset sets all three to 0, and a
-  // run of a component-line writes its own component's only
-  logic [4:0] run_index[COMPONENTS];
+  // RUNindex of each component as the encoder's reference keeps it; in the decoder a component-line that
+  // begins with a reset is the clear
+  fb_ctxcolor_ref u_index (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(line_start_i && line_reset_i),
+      .comp_i(comp_i),
+      .run_index_wr_en_i(run_index_wr_en_i),
+      .run_index_i(run_index_i)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int comp = 0; comp < COMPONENTS; comp++) run_index[comp] <= '0;
-    end else if (line_start_i && line_reset_i) begin
-      for (int comp = 0; comp < COMPONENTS; comp++) run_index[comp] <= '0;
-    end else if (run_index_wr_en_i) begin
-      for (int comp = 0; comp < COMPONENTS; comp++) begin
-        if (comp_i == 2'(comp)) run_index[comp] <= run_index_i;
-      end
-    end
-  end
-
+  logic [4:0] run_index[3];
   logic [4:0] current;
   logic [4:0] current_after;
   logic [3:0] j_current;
   logic [3:0] j_after;
 
   always_comb begin
-    current = run_index[0];
-    if (comp_i == 2'd1) current = run_index[1];
-    if (comp_i == 2'd2) current = run_index[2];
+    for (int comp = 0; comp < 3; comp++) run_index[comp] = u_index.run_index[comp];
+    current = u_index.current;
     current_after = (current == 5'd31) ? current : current + 5'd1;
     j_current = j_of(current);
     j_after = j_of(current_after);
