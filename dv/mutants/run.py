@@ -153,10 +153,6 @@ def scan(logs, expect):
 
 def shorten(path, keep=2000):
     """Keep the first and last lines of a long log."""
-    with open(path, errors="replace") as text:
-        lines = text.readlines() if path.stat().st_size < 8_000_000 else None
-    if lines is not None and len(lines) <= 2 * keep:
-        return
     head = []
     tail = collections.deque(maxlen=keep)
     count = 0
@@ -167,7 +163,8 @@ def shorten(path, keep=2000):
             else:
                 tail.append(line)
             count += 1
-    path.write_text("".join(head) + "... %d lines left out ...\n" % (count - len(head) - len(tail)) + "".join(tail))
+    if count > 2 * keep:
+        path.write_text("".join(head) + "... %d lines left out ...\n" % (count - 2 * keep) + "".join(tail))
 
 
 def main():
@@ -203,12 +200,11 @@ def main():
                                        capture_output=True, text=True)
                 lines = proof.stdout.strip().splitlines() or ["no output"]
                 print("  " + lines[-1])
-                if proof.returncode != 0:
-                    for line in lines[:-1][-5:] + proof.stderr.strip().splitlines()[-5:]:
-                        print("    " + line)
                 if proof.returncode == 0:
                     killed += 1
                 else:
+                    for line in lines[:-1][-5:] + proof.stderr.strip().splitlines()[-5:]:
+                        print("    " + line)
                     survived += 1
                     unexpected += 1
             elif outcome == "survived" and row["id"] in waived:
