@@ -123,11 +123,11 @@ It is carried in every packet header, modulo 65,536.
 Stopping
 ~~~~~~~~
 
-Clearing CTRL.ENC_EN stops the encoder at the next frame boundary. The current frame is finished and sent,
-and STATUS.ENC_BUSY falls when its last packet has left the transmit port and its last read has completed.
-If no ``lines_ready_i`` pulse arrives for 65,536 cycles while the encoder is disabled in mid-frame, the
-remaining lines of the frame are taken as ready, so the encoder always reaches idle. Those lines are fetched
-from memory as they are.
+Clearing CTRL.ENC_EN stops the encoder at the next frame boundary, and a frame that has been credited but not
+begun is not coded. The current frame is finished and sent, and STATUS.ENC_BUSY falls when its last packet has
+left the transmit port and its last read has completed. If no ``lines_ready_i`` pulse arrives for 65,536 cycles
+while the encoder is disabled in mid-frame, the remaining lines of the frame are taken as ready, so the encoder
+always reaches idle. Those lines are fetched from memory as they are.
 
 Source memory
 ~~~~~~~~~~~~~
@@ -398,20 +398,22 @@ Rate control and NEAR
 Every stripe-line is coded with a NEAR of 0 to 15, carried in its header. A stripe whose bit is set in
 NEAR.LOCK is always coded at NEAR 0. With RATE.ENABLE clear, every other stripe is coded at NEAR.CEILING.
 
-With RATE.ENABLE set, each unlocked stripe keeps a virtual buffer V of bits and a current NEAR, both cleared
-when the encoder is enabled and kept from frame to frame. When a stripe-line has been coded, V grows by its
-payload length (SW x BITS for a raw line) and shrinks by BUDGET.BITS_PER_STRIPE_LINE, and it never goes below
-zero. When the lane starts its next line, its NEAR is chosen from V and from the number of beats waiting in
-the lane's packet store, as they stand at that moment:
+Each stripe keeps a virtual buffer V of bits and a current NEAR, both cleared when the encoder is enabled and
+kept from frame to frame. When a stripe-line has been coded, V grows by its payload length (SW x BITS for a raw
+line) and shrinks by BUDGET.BITS_PER_STRIPE_LINE, and it never goes below zero. V counts every line of the
+stripe, locked or not, and the current NEAR is held through lines coded while the stripe is locked or
+RATE.ENABLE is clear. With RATE.ENABLE set, when the lane of an unlocked stripe starts its next line, its NEAR
+is chosen from V and from the number of beats waiting in the lane's packet store, as they stand at that
+moment:
 
 * one step up when V is above RATE_THRESH.UPPER or the beats waiting are more than RATE.WATERMARK,
 * else one step down when V is below RATE_THRESH.LOWER and the beats waiting are fewer than RATE.WATERMARK,
 * else unchanged,
 
-and then limited to NEAR.CEILING. The NEAR therefore moves by at most one step from one line of a stripe to
-the next and never exceeds the ceiling. A lane may start a line before the previous line's length has been
-added to V, so the sequence of NEAR values depends on the timing of the memory and the stream, and the header
-of each packet is the record of it.
+and then limited to NEAR.CEILING. The NEAR therefore never exceeds the ceiling and moves by at most one step
+from one line of a stripe to the next, except that a ceiling lowered below the current NEAR applies at once. A
+lane may start a line before the previous line's length has been added to V, so the sequence of NEAR values
+depends on the timing of the memory and the stream, and the header of each packet is the record of it.
 
 Configuration shadowing
 -----------------------
@@ -420,8 +422,10 @@ The configuration registers are written by software at any time. The encoder cop
 SRC_*, NEAR, BUDGET, RATE, RATE_THRESH and THRESH_* into one of two applied copies at each encoder frame start,
 selected by the frame number's bit 0, and every line of that frame is coded with that copy. The decoder copies
 DST_* likewise at each decoder frame start. The tail of one frame and the head of the next therefore each see
-their own configuration. A register write in the same cycle as the frame start that applies it is applied
-with its new value.
+their own configuration. The encoder frame start is the second clock edge after the edge that takes the
+frame's ``frame_start_i`` pulse, or, for a frame credited while the one before was being fetched, the edge
+after the last read burst of the frame before has been issued. A register write in the same cycle as the
+frame start that applies it is applied with its new value.
 
 Interrupt
 ---------
@@ -609,6 +613,9 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
    * - ``frame_start_i`` pulse after the current frame's HEIGHT pulses, before its last line is fetched
      - Credited like any pulse, so the next frame starts when the current one has been fetched
      - ``loopback_overlay_ramp_s64_b8`` (two frames, every line ready at once)
+   * - CTRL.ENC_EN written in the cycle of a ``frame_start_i`` pulse
+     - A write that sets ENC_EN misses that frame. A write that clears it stops the encoder before that frame
+     - none
    * - CTRL.ENC_EN cleared and set again in mid-frame
      - The current frame continues, and the next frame takes the next frame number, so the two frames hold
        different configuration copies. Only an enable from idle starts again at frame number 0

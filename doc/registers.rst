@@ -83,9 +83,9 @@ The default build (LANES 8, COLOR 1, MAX_BITS 16, ADDR_W 32) reads 0x01201018 fr
 in every build, and a build with COLOR set sends color packets with version 2.
 
 Writing CTRL.ENC_EN from 0 to 1 starts the encoder. It waits for the next frame start on the source sideband
-and begins that frame at frame number 0. Clearing ENC_EN stops the encoder at the next frame boundary.
-Setting it again before the encoder has gone idle lets the current frame continue, and the next frame takes
-the next frame number.
+and begins that frame at frame number 0. Clearing ENC_EN stops the encoder at the next frame boundary, and a
+frame that has been credited but not begun is not coded. Setting it again before the encoder has gone idle
+lets the current frame continue, and the next frame takes the next frame number.
 Setting CTRL.DEC_EN starts the decoder with the next packet. Clearing it makes the receive port drop further
 packets, and each lane finishes its frame by concealing the lines it has not received, as *Frogbit-LS interface
 specification*, section "Stopping", describes for the decoder. When the encoder finds an invalid configuration at a frame
