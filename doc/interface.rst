@@ -280,9 +280,10 @@ HDR_ERRORS counts. A discarded packet has no other effect. When the header fails
 packet, up to ``rx_tlast_i``, is taken and dropped.
 
 While the decoder is disabled, ``rx_tready_o`` is high and every packet is taken and dropped without being
-counted. While it is enabled, ``rx_tready_o`` falls after header beat 0 of a packet whose stripe has both of its
-receive buffers in use, and stays low until one of them is free. It never falls for any other reason, and
-in particular never while a lane conceals lines.
+counted, except a packet begun while the decoder was enabled (see the decoder's "Stopping" below). While it is
+enabled, ``rx_tready_o`` falls after header beat 0 of a packet whose stripe has both of its receive buffers in
+use, and stays low until one of them is free. It never falls for any other reason, and in particular never
+while a lane conceals lines.
 
 A lane frees a receive buffer when it has finished the packet in it. A wait therefore lasts while the lane
 decodes, or, when the packet it holds would start a third run of owed lines (see `Concealment`_), until the
@@ -337,11 +338,12 @@ written. Consecutive losses with no decoded line between them lengthen one run.
 
 When a lane starts a new frame, the lines it still owes for the old frame are not written, so they can never
 overwrite lines of the newer frame, and each of them counts in LOST_LINES only. This includes the lines of a
-frame that is cut short by a packet of a new frame. A concealed line that the write master has already begun
-is completed.
+frame that is cut short by a packet of a new frame. A concealed line already taken by the write master, which
+can be before its first address is issued, is completed.
 
 The first packet of a new frame in the whole decoder, by arrival order, is the decoder frame start for the
-purpose of `Configuration shadowing`_. Its frame parity is FRAME bit 0.
+purpose of `Configuration shadowing`_. The DST_* copy is taken at the clock edge after the one that takes
+that packet's last beat. Its frame parity is FRAME bit 0.
 
 Write-back order
 ~~~~~~~~~~~~~~~~
@@ -386,11 +388,14 @@ is high whenever the block is out of reset.
 Stopping
 ~~~~~~~~
 
-Clearing CTRL.DEC_EN makes the receive port drop every following packet. Lines already received are decoded
-and written. Once the receive port holds no packet, the lines of each lane's current frame that have not been
-received are concealed, each lane forgets its frame, and STATUS.DEC_BUSY falls when the last write response has
-returned. Each of these lines counts in LOST_LINES, CONCEALED_LINES and DEC_LINES, like any concealed line. The decoder therefore reaches idle even when the link has gone quiet in mid-frame. After DEC_EN is set
-again every lane starts a new frame with its next packet.
+Clearing CTRL.DEC_EN makes the receive port drop every following packet. A packet whose header beat 0 was taken
+while DEC_EN was set is received and decoded whole, and ``rx_tready_o`` can fall for it after DEC_EN is
+cleared. Lines already received are decoded and written. Once the receive port holds no packet, the lines of
+each lane's current frame that have not been received are concealed, each lane forgets its frame, and
+STATUS.DEC_BUSY falls when the last write response has returned. Each of these lines counts in LOST_LINES,
+CONCEALED_LINES and DEC_LINES, like any concealed line. The decoder therefore reaches idle even when the link
+has gone quiet in mid-frame. After DEC_EN is set again every lane that has acted on the stop starts a new frame
+with its next packet. A lane that has not acted on the stop when DEC_EN is set again keeps its frame.
 
 Rate control and NEAR
 ---------------------
@@ -434,7 +439,8 @@ Interrupt
 events and cleared by writing ones. ENC_FRAME is set when the last packet of an encoder frame has been sent.
 A decoder frame ends when every lane has finished it, that is, has written its last line (decoded or concealed)
 or has left the frame for a newer one. DEC_FRAME is set and DEC_FRAMES counts one at that moment, once per
-frame.
+frame. A lane that receives no packet of a frame takes no part in it: it writes and counts none of that frame's
+lines, and the frame sets no DEC_FRAME and no count in DEC_FRAMES.
 
 Three-component color
 ---------------------
