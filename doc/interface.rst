@@ -246,10 +246,11 @@ no payload beats.
 Trailer and CRC
 ~~~~~~~~~~~~~~~
 
-The trailer beat carries the CRC-32 in bits [31:0], bits [127:32] are zero. The CRC is the IEEE 802.3 CRC-32
-(reflected polynomial 32'hEDB88320, initial value 32'hFFFFFFFF, final exclusive-or 32'hFFFFFFFF), computed over
-the bytes of the header beats and the payload beats, padding included, in stream order with byte 0 of each beat
-first and each byte least significant bit first. The CRC of the ASCII string "123456789" is 32'hCBF43926.
+The trailer beat carries the CRC-32 in bits [31:0]. Bits [127:32] are zero when sent and ignored when received.
+The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 32'hEDB88320, initial value 32'hFFFFFFFF, final
+exclusive-or 32'hFFFFFFFF), computed over the bytes of the header beats and the payload beats, padding
+included, in stream order with byte 0 of each beat first and each byte least significant bit first. The CRC of
+the ASCII string "123456789" is 32'hCBF43926.
 
 Bands and context resets
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -372,18 +373,19 @@ Destination memory
 
 Decoded stripe-line y of stripe s is written at DST_BASE + y x DST_STRIDE, at the x positions of the stripe, in
 the container given by DST_FMT, with the layouts of `Source memory`_. The destination configuration of the
-frame parity of the packet is used. For the 16-bit container the unused high bits are written as zero. Since
-SW is a multiple of 8, every stripe starts and ends on a byte boundary in every container, and the write
-master writes only the stripe's own bytes, with byte strobes where two stripes share a beat. A finished line
-increments DEC_LINES when its last write response has returned. A write response other than OKAY increments
-WR_ERRORS and sets IRQ_STATUS.AXI_ERR.
+frame parity of the packet is used. In every container the bits above BITS are written as zero. DST_FMT must
+name a container that holds the BITS of the frames received, or what is written is undefined. Since SW is a
+multiple of 8, every stripe starts and ends on a byte boundary in every container, and the write master writes
+only the stripe's own bytes, with byte strobes where two stripes share a beat. A finished line increments
+DEC_LINES when its last write response has returned. A write response other than OKAY increments WR_ERRORS and
+sets IRQ_STATUS.AXI_ERR.
 
 Write master
 ~~~~~~~~~~~~
 
 The write master issues INCR bursts of 1 to 16 beats of 32 bytes on ID 0, at most 8 outstanding, none crossing
-a 4 KB boundary. Write data never precedes its address by more than the bursts already accepted. ``axi_bready_o``
-is high whenever the block is out of reset.
+a 4 KB boundary. A burst's data is presented no earlier than its address. ``axi_bready_o`` is high whenever the
+block is out of reset.
 
 Stopping
 ~~~~~~~~
