@@ -328,9 +328,10 @@ Concealment
 Every line of a frame that a lane does not decode is concealed: it is written to the destination as a copy of
 the last line that the lane decoded or concealed above it in the same frame, or as zeros when no line of the
 frame has been decoded yet, and it increments CONCEALED_LINES and DEC_LINES when its last write response has
-returned. This covers lost lines, lines dropped while the lane waits for a band start, malformed lines, and
-the rest of a frame when the decoder is stopped (see the decoder's "Stopping" below). A concealed line counts
-in LOST_LINES when the loss is found, and in CONCEALED_LINES when it has been written.
+returned. This covers lost lines, lines dropped while the lane waits for a band start, malformed lines, and the
+rest of a frame when the decoder is stopped (see the decoder's "Stopping" below). A concealed line counts in
+LOST_LINES when its lane reports it after the loss is found (see `Counters`_), and in CONCEALED_LINES when it
+has been written.
 
 A lane keeps a copy of its last good line and writes the lines it owes in the background, in line order, while
 it decodes the next band. Reception never waits on concealment, with one exception: a lane holds at most two

@@ -36,7 +36,8 @@ Offset       Name               Access  Reset value      Contents
 0x084        DEC_LINES          CNT     0x00000000       Stripe-lines written by the decoder
 0x088        ENC_FRAMES         CNT     0x00000000       Frames sent by the encoder
 0x08C        DEC_FRAMES         CNT     0x00000000       Frames finished by every decoder lane
-0x090        RAW_LINES          CNT     0x00000000       Stripe-lines sent raw
+0x090        RAW_LINES          CNT     0x00000000       Stripe-lines coded raw, counted at the lane's raw
+                                                         decision
 0x094        CRC_ERRORS         CNT     0x00000000       Received packets with a bad CRC
 0x098        HDR_ERRORS         CNT     0x00000000       Received packets with a bad header or length
 0x09C        LOST_LINES         CNT     0x00000000       Stripe-lines lost on the link
@@ -161,9 +162,11 @@ Counters
 ~~~~~~~~
 
 Every counter is 32 bits wide and saturates at 0xFFFFFFFF. RAW_LINES and LOST_LINES can count several
-stripe-lines in one cycle, one for each lane that reports one. NEAR_MAX_SEEN holds the largest NEAR, in bits
-[3:0], of the packets that the receive parser has committed since it was last cleared. A write to a counter in
-the same cycle as an event that it counts clears the counter, and that event is not counted.
+stripe-lines in one cycle, one for each lane that reports one. A lane reports its lost lines one a cycle from
+the moment the loss is found, so LOST_LINES can lag a large loss, and the DEC_FRAME of a frame cut short, by
+one cycle a line. NEAR_MAX_SEEN holds the largest NEAR, in bits [3:0], of the packets that the receive parser
+has committed since it was last cleared. A write to a counter in the same cycle as an event that it counts
+clears the counter, and that event is not counted.
 
 In a color frame every component-line is one packet, and ENC_LINES, DEC_LINES, RAW_LINES, LOST_LINES and
 CONCEALED_LINES count component-lines, three for each stripe-line. ENC_FRAMES and DEC_FRAMES count frames in
