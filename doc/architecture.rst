@@ -63,8 +63,8 @@ pulse is acted on one cycle after it arrives. Every lane's first beat address fo
 while the current one is read, and each lane forms its own burst length from its own address and beats left.
 A line start then only loads these registers, and the round-robin pick only selects among them. Bursts enter
 a two-entry address queue in front of ``axi_ar*``, so the issue decision waits for room in the queue and never
-for ``axi_arready_i``. ``axi_arvalid_o`` rises for a credited line at most 3 cycles after the edge that takes
-its pulse, and for a frame's first line at most 8.
+for ``axi_arready_i``. When no earlier line is waiting and a source slot is free, ``axi_arvalid_o`` rises for a
+credited line at most 3 cycles after the edge that takes its pulse, and for a frame's first line at most 8.
 The line buffer unpacks its own words with a fixed byte shift and streams them to the loop unit as 8-pixel
 words, together with the matching words of the reconstructed row above.
 
