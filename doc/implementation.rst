@@ -2,11 +2,9 @@ Frogbit-LS implementation
 =========================
 
 The block is synthesized for IHP SG13G2 at the slow corner (1.08 V, 125 C) against the timing constraints in
-``syn/fb.sdc``. These give one clock of 12.5 ns (80 MHz) with 0.3 ns of uncertainty, a maximum delay of
-2.5 ns and a minimum delay of 0.5 ns outside every port, and no other exception than the reset described
-below. Standard cells come from the kit's slow-corner library. The SRAM macros are read from their own
-slow-corner Liberty files and stay black boxes, and their simulation models in ``dv/models`` are never read by
-synthesis. The technology and cell LEF files give the wire estimate.
+``syn/fb.sdc`` (see `Constraints`_). Standard cells come from the kit's slow-corner library. The SRAM macros
+are read from their own slow-corner Liberty files and stay black boxes, and their simulation models in
+``dv/models`` are never read by synthesis. The technology and cell LEF files give the wire estimate.
 
 Every figure below was measured by one of two make targets. The tools that run them, and their versions, are
 listed in ``tools/README.rst``.
@@ -21,6 +19,54 @@ Target                         Design                                       Resu
 =============================  ===========================================  ==================================
 
 ``make synth`` fails when the clock is missed, so it passes only once the whole design meets timing.
+
+Constraints
+-----------
+
+One file, ``syn/fb.sdc``, constrains every run: the whole block (``make synth``) and each unit alone
+(``make syn-unit``, ``make pnr``). A unit's ports stand for the wires to its neighbours inside the block, and
+are constrained as such.
+
+=========================  ===================================  ==============================================
+Ports                      Constraint                           Reason
+=========================  ===================================  ==============================================
+``clk_i``                  clock of 12.5 ns (80 MHz), 0.3 ns    the block's one clock
+                           of uncertainty
+inputs and outputs but     maximum delay 2.5 ns, minimum        the peers are registered, a fifth of the
+``clk_i`` and ``rst_ni``   0.5 ns, outside the port             period outside on each side
+inputs but ``clk_i``       driven by ``sg13g2_buf_4``,          a mid-size buffer at the far end of 400 um of
+                           load 0.069 pF                        wire
+outputs                    load 0.073 pF                        400 um of wire and the input of
+                                                                ``sg13g2_buf_4`` (4 fF)
+``rst_ni`` of a unit       input delay: maximum 5.5 ns,         the release of ``fb_rst_sync``, timed for
+                           minimum 0.25 ns                      recovery and removal
+``rst_ni`` of ``fb_top``   false path                           asynchronous, enters ``fb_rst_sync`` alone
+=========================  ===================================  ==============================================
+
+A unit's neighbour may lie across the die, and the wiring between units is buffered, so each port sees a
+mid-size buffer at the other end of a wire of a few hundred micrometres. The wire is taken as 400 um at the
+platform's wire estimate of 0.173 fF a micrometre (69 fF). An input adds that wire to its own load and an
+output drives it and the buffer's input.
+
+Inside the block a unit's ``rst_ni`` is the output of ``fb_rst_sync``, which asserts the reset at once and
+releases it on a clock edge. The release must meet recovery and removal at every register of the unit, so a
+unit run times ``rst_ni`` as a synchronous input. Its maximum delay holds the synchronizer's clock-to-output
+at the slow corner (0.4 ns) and a buffered wire from the middle of the die to a corner, about 11 mm for the
+block's 66 mm\ :sup:`2` of cells and macros at about half utilization, at 0.45 ns a millimetre (a
+``sg13g2_buf_8`` every millimetre). The minimum is the clock-to-output at the fast corner (0.15 ns) and one
+buffer. The block's own ``rst_ni`` reaches only the synchronizer's asynchronous reset pins and is the one
+false path. The file tells the two cases apart by the synchronizer's instance ``u_rst_sync``, which only
+``fb_top`` holds. In ``make synth`` every path from the synchronizer to the registers is timed. No multicycle
+path is declared.
+
+Synthesis only warns on a line of the constraints that it cannot apply. Every target that synthesizes reads
+its logs for that warning and fails on one, and ``make elab`` reads the file against ``fb_top`` at both of
+its builds and against every unit of the layout, without synthesis, and fails the same way.
+
+Synthesis times recovery at the slow corner, beside setup, and times no hold or removal. ``make synth`` and
+``make syn-unit`` print the worst recovery path into an asynchronous reset pin, with ideal clocks and before
+repair, and ``make synth`` writes it to ``summary.txt``. They fail when the log holds no such path. ``make
+pnr`` reports recovery and removal at both corners (see `Layout`_).
 
 Timing figures
 --------------
@@ -47,7 +93,8 @@ Full design
 
 ``make synth`` reads the whole design at its default parameters in one run. Runs A to H in the table were
 built flat, as one module, which is the default of ``make synth``. Each column names the commit of
-this repository whose RTL was read.
+this repository whose RTL was read. Every run of this section was made with an earlier form of
+``syn/fb.sdc``, whose ports had no load or driving cell. The block's ``rst_ni`` was a false path then as now.
 
 * Run A, commit bcc2eec: the design before the timing work described here.
 * Run B, RTL of commit c8f648d: the read DMA with its registered sideband, the split packer, and the first
@@ -348,7 +395,8 @@ of fb_txmux, fb_wdma, fb_rxparse and fb_dlane were measured on commit 0dfc93a, t
 commit 50a7b45 (run F). Each commit holds the release's RTL of the unit in its row.
 ``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each.
 The ports of a unit carry the 2.5 ns delays of the block's own ports. Inside the block a path between two
-units has one period for both parts, which no unit run checks.
+units has one period for both parts, which no unit run checks. The rows were measured with an earlier form of
+``syn/fb.sdc``, in which a unit's ``rst_ni`` was a false path and the ports had no load or driving cell.
 
 ===========  =======  ===================  ===========================  ==========
 Unit           Cells  Area (mm\ :sup:`2`)  SRAM macros                  Slack (ns)
@@ -550,16 +598,17 @@ the stock OpenROAD flow scripts of the IHP SG13G2 platform take that netlist thr
 clock tree, routing and fill to GDS, with the settings of ``syn/pnr/config.mk``. The tools that run each step,
 and the netlists and logs that every unit leaves in ``build/pnr``, are listed in ``tools/README.rst``.
 
-The constraints are those of synthesis, with nothing added for layout. The clock, its uncertainty, the
-minimum and maximum delays at every port and the reset false path are unchanged. Timing is checked at two
-corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C for the cells and -55 C for the SRAM macros, whose
-library has no -40 C view), for both setup and hold, on parasitics extracted from the routed layout. Hold is
-repaired to 0.2 ns of slack (``HOLD_SLACK_MARGIN``) so that the fast corner keeps a margin.
+The constraints are those of synthesis (see `Constraints`_), with nothing added for layout. Timing is checked
+at two corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C for the cells and -55 C for the SRAM macros,
+whose library has no -40 C view), for setup, hold, recovery and removal, on parasitics extracted from the
+routed layout. Hold is repaired to 0.2 ns of slack (``HOLD_SLACK_MARGIN``) so that the fast corner keeps a
+margin.
 
-The reset input reaches only the asynchronous reset pins of the registers and is a false path, so data pins
-are the only timed ends. This matters most before placement, where the reset is still one unbuffered net
-that drives every register, and it holds after placement too. Once cells are placed, the flow buffers the
-reset net as it does every net of high fan-out.
+Before placement the reset is still one unbuffered net that drives every register, so the floorplan and the
+global placement time data pins only (``syn/pnr/reset_untimed.tcl``). The constraints that a step writes
+keep that setting, so ``syn/pnr/reset_timed.tcl`` restores it at the end of each of the two steps. From the
+repair after global placement on, which buffers the reset net as it does every net of high fan-out,
+recovery and removal are timed in every step.
 
 Floorplans are sized by utilization: 45% of the core for the units of standard cells, 30% for the units with
 SRAM macros, and 15% for fb_txmux, whose 1,192 port bits and not its 1,146 cells set its die. The flow's macro
@@ -568,9 +617,16 @@ Metal5 stripes (2 um wide, every 20 um) to the TopMetal1 stripes of the core gri
 inserted, because the kit's decap cells break its rule M1.b.
 
 A unit passes when every signal net with two or more pins is routed, the router reports no DRC violation,
-and no setup or hold slack is negative at either corner. ``syn/pnr/results.py`` checks this on the reports of
-each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a report that is missing or
-cannot be read.
+no setup, hold, recovery or removal slack is negative at either corner, and every asynchronous reset pin that
+``rst_ni`` reaches has a timed recovery and removal check at both corners (registers without a reset have
+that pin tied off). The setup and hold figures are the worst of
+all checks of their kind, so they include recovery and removal. ``syn/pnr/results.py`` checks this on the
+reports of each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a report that is
+missing, lacks a figure or has a line that it cannot read.
+
+The layouts of the tables below were made with an earlier form of ``syn/fb.sdc``, in which ``rst_ni`` was a
+false path in every run and the ports had no load or driving cell, so they give no recovery or removal
+figures.
 
 Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
 every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release RTL (commit b585307), with
@@ -683,12 +739,6 @@ Both pass. fb_dlane keeps 0.368 ns of setup slack at the slow corner, where it k
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
 default parameters.
-
-Timing exceptions
------------------
-
-The constraints hold one exception. Paths from ``rst_ni`` are false paths, because the reset is asynchronous
-at every register and is released through ``fb_rst_sync``. No multicycle path is declared.
 
 Not run
 -------

@@ -41,6 +41,12 @@ export TNS_END_PERCENT ?= 100
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
 
+# data pins only in the steps before the reset net is buffered
+export PRE_FLOORPLAN_TCL = $(PNR_HOME)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(PNR_HOME)/reset_timed.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_HOME)/reset_untimed.tcl
+export POST_GLOBAL_PLACE_TCL = $(PNR_HOME)/reset_timed.tcl
+
 # hold on the routed layout
 export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/route_hold.tcl
 

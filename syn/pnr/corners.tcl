@@ -9,6 +9,43 @@ foreach corner $::env(CORNERS) {
   puts $out [format "hold_slack_%s %.4f" $corner [worst_slack -min -corner $corner]]
 }
 
+# recovery and removal at each corner: the worst path into an asynchronous reset pin that rst_ni reaches, and
+# how many of these pins have a timed check, which must be all of them; registers without a reset have their
+# pins tied off
+set async_names {}
+foreach pin [all_registers -async_pins] {
+  dict set async_names [get_full_name $pin] 1
+}
+set reset_pins {}
+foreach pin [get_fanout -from [get_ports rst_ni] -endpoints_only] {
+  if {[dict exists $async_names [get_full_name $pin]]} {
+    lappend reset_pins $pin
+  }
+}
+puts $out "reset_pins [llength $reset_pins]"
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set worst none
+    set timed {}
+    if {[llength $reset_pins] > 0} {
+      set ends [find_timing_paths -to $reset_pins -path_delay $delay -corner $corner \
+        -group_path_count [llength $reset_pins] -endpoint_path_count 1]
+      foreach end $ends {
+        dict set timed [get_full_name [get_property $end endpoint]] 1
+        set slack [get_property $end slack]
+        if {$worst eq "none" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+    }
+    if {$worst ne "none"} {
+      set worst [format %.4f $worst]
+    }
+    puts $out "${check}_slack_$corner $worst"
+    puts $out "${check}_pins_$corner [dict size $timed]"
+  }
+}
+
 # cells without fill, and their area over the core
 set cells 0
 set macros 0

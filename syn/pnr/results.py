@@ -7,9 +7,10 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
-FIGURES = ["cells", "macros", "area_um2", "core_um2", "utilization_pct", "unrouted_nets"] + [
-    f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")
-]
+SLACKS = [f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold", "recovery", "removal")]
+RESET_PINS = [f"{check}_pins_{corner}" for corner in CORNERS for check in ("recovery", "removal")]
+FIGURES = ["cells", "macros", "area_um2", "core_um2", "utilization_pct", "unrouted_nets", "reset_pins"]
+FIGURES += SLACKS + RESET_PINS
 
 
 def read_pairs(path, names):
@@ -18,7 +19,10 @@ def read_pairs(path, names):
         fields = line.split()
         if len(fields) != 2 or fields[0] not in names:
             raise ValueError(f"{path}: unparsed line '{line}'")
-        values[fields[0]] = float(fields[1])
+        try:
+            values[fields[0]] = float(fields[1])
+        except ValueError:
+            raise ValueError(f"{path}: no value in line '{line}'") from None
     missing = [name for name in names if name not in values]
     if missing:
         raise ValueError(f"{path}: no {', '.join(missing)}")
@@ -52,15 +56,21 @@ def unit_line(unit_dir):
         unmet.append(f"{int(figures['unrouted_nets'])} unrouted nets")
     if drc > 0:
         unmet.append(f"{drc} router DRC violations")
-    for name in FIGURES[6:]:
+    for name in SLACKS:
         if figures[name] < 0:
             unmet.append(f"{name} {figures[name]:.3f} ns")
+    if figures["reset_pins"] < 1:
+        unmet.append("rst_ni reaches no asynchronous reset pin")
+    for name in RESET_PINS:
+        if figures[name] != figures["reset_pins"]:
+            unmet.append(f"{name} {int(figures[name])} of {int(figures['reset_pins'])} reset pins timed")
 
     minutes = (runtime["synthesis_s"] + runtime["layout_s"]) / 60
     line = (
         f"{unit:<11} cells {int(figures['cells']):>7} macros {int(figures['macros']):>2}"
         f" area_mm2 {figures['area_um2'] / 1e6:6.3f} util_pct {figures['utilization_pct']:4.1f}"
-        + "".join(f" {name} {figures[name]:6.3f}" for name in FIGURES[6:])
+        + "".join(f" {name} {figures[name]:6.3f}" for name in SLACKS)
+        + f" reset_pins {int(figures['reset_pins'])}"
         + f" drc {drc} minutes {minutes:5.1f}"
     )
     return line, unmet
