@@ -61,6 +61,7 @@ else
 	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/eqsyn.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
 	    $(EQ_SYN_OUT)/stages $(or $(PARAMS),-) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(EQ_SYN_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(EQ_SYN_OUT)/synth.log; exit 1; }
+	@$(call syn_sdc_check,$(EQ_SYN_OUT)/synth.log,eq-syn)
 	@grep -E '^(cells|registers|area) ' $(EQ_SYN_OUT)/synth.log
 	@echo "eq-syn: $(EQ_SYN_OUT)/$(UNIT).v and $(EQ_SYN_OUT)/stages"
 endif

@@ -26,6 +26,7 @@ netsim-syn:
 	    $(BUILD)/netsim/$(NETSIM_BUILD)/stages LANES=$(NETSIM_LANES),MAX_BITS=$(NETSIM_MAX_BITS) $(SYN_SLOW_LIB) \
 	    $(SYN_SRAM_SLOW_LIBS) > $(BUILD)/netsim/$(NETSIM_BUILD)/synth.log 2>&1 \
 	    || { tail -40 $(BUILD)/netsim/$(NETSIM_BUILD)/synth.log; exit 1; }
+	@$(call syn_sdc_check,$(BUILD)/netsim/$(NETSIM_BUILD)/synth.log,netsim-syn)
 	@grep -E '^(cells|registers|area) ' $(BUILD)/netsim/$(NETSIM_BUILD)/synth.log
 
 # the netlist's top is renamed, so that the testbench's fb_top is the wrapper that checks the build

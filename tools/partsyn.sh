@@ -21,6 +21,11 @@ fail() {
     exit 1
 }
 
+# gatesyn only warns (SDC-002) on a constraint that it cannot apply
+sdc_check() {
+    ! grep -H 'SDC-002' "$1" || fail "a line of the constraints was not applied in $1"
+}
+
 rm -rf "$out/parts" "$out/stages"
 mkdir -p "$out/parts" "$out/stages"
 box_args=()
@@ -75,6 +80,7 @@ while read -r module box values; do
     gatesyn $flags --top "$module" "${parameters[@]}" "rtl/$module.v" --stages "$out/stages/$module" \
         --stat "$out/parts/$module.stat" -o "$out/parts/$module.v" > "$out/parts/$module.log" 2>&1 \
         || { tail -20 "$out/parts/$module.log"; fail "$module was not synthesized"; }
+    sdc_check "$out/parts/$module.log"
     echo "partsyn $unit: $module ($values) $(grep -o 'FLOW-040\] [0-9]* cells, [0-9]* of them registers' \
         "$out/parts/$module.log" | cut -d' ' -f2-), $(( $(date +%s) - start )) s"
 done < "$out/parts/list.txt"
@@ -84,6 +90,7 @@ done < "$out/parts/list.txt"
 gatesyn $flags --top "$unit" "${box_args[@]}" --boxes-by-parameters "rtl/$unit.v" --stages "$out/stages/$unit" \
     --stat "$out/parts/$unit.stat" -o "$out/parts/$unit.v" > "$out/parts/$unit.log" 2>&1 \
     || { tail -20 "$out/parts/$unit.log"; fail "the top was not synthesized"; }
+sdc_check "$out/parts/$unit.log"
 echo "partsyn $unit: top $(grep -o 'FLOW-040\] [0-9]* cells, [0-9]* of them registers' "$out/parts/$unit.log" \
     | cut -d' ' -f2-)"
 

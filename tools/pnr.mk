@@ -62,6 +62,7 @@ pnr-unit:
 	@start=$$(date +%s); \
 	$(call pnr_synthesize,$(PNR_UNIT_DIR)) > $(PNR_UNIT_DIR)/synth.log 2>&1 \
 	    || { tail -20 $(PNR_UNIT_DIR)/synth.log; exit 1; }; \
+	$(call syn_sdc_check,$(PNR_UNIT_DIR)/synth.log,pnr $(UNIT)); \
 	echo "synthesis_s $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/runtime.txt
 	@echo "pnr: $(UNIT) layout"
 	@start=$$(date +%s); \

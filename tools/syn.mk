@@ -6,6 +6,11 @@ SYN_SRAM_SLOW_LIBS = $(wildcard $(SYN_KIT)/sg13g2_sram/lib/*_slow_1p08V_125C.lib
 SYN_TOOL := gatesyn
 SYN_SDC ?= syn/fb.sdc
 
+# gatesyn only warns (SDC-002) on a constraint that it cannot apply, so every log that read the constraints is
+# searched for it, and such a line fails the target: $(1) the logs, $(2) the target
+syn_sdc_check = for log in $(1); do test -s $$log || { echo "$(2): no log $$log"; exit 1; }; done; \
+    ! grep -H 'SDC-002' $(1) || { echo "$(2): a line of the constraints was not applied"; exit 1; }
+
 # one unit alone at the slow corner, top file found in rtl/; SYN_SDC and SYN_UNIT_OUT select a probe's
 # constraints and folder
 SYN_UNIT_OUT ?= build/syn/$(UNIT)
@@ -16,7 +21,10 @@ syn-unit:
 	@PDK_ROOT=$(PDK_ROOT) SYNTH_KEEP= $(SYN_TOOL) tools/synth.tcl $(UNIT) rtl/$(UNIT).v $(SYN_UNIT_OUT) $(SYN_SDC) \
 	    $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYN_UNIT_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(SYN_UNIT_OUT)/synth.log; exit 1; }
+	@$(call syn_sdc_check,$(SYN_UNIT_OUT)/synth.log,syn-unit)
 	@grep -E 'FLOW-040|FLOW-042' $(SYN_UNIT_OUT)/synth.log || { echo "syn-unit: no timing summary in the log"; exit 1; }
+	@python3 tools/synth_summary.py --recovery-only $(SYN_UNIT_OUT)/synth.log \
+	    || { echo "syn-unit: no recovery slack in the log"; exit 1; }
 
 # whole design read by synthesis: no latch, loop, undriven or multiply driven net
 SYN_MACRO_MODELS := $(shell cat dv/models/sram_models.f 2>/dev/null)
@@ -31,7 +39,19 @@ elab:
 	        $(addprefix --ours ,$(SYN_MACRO_MODELS)) -f $(RTL_F) > $(BUILD)/elab_$${lanes}_$${bits}.log 2>&1 \
 	        || { cat $(BUILD)/elab_$${lanes}_$${bits}.log; exit 1; }; \
 	    grep -E 'Warning' $(BUILD)/elab_$${lanes}_$${bits}.log || true; \
+	    $(call syn_elab_sdc,fb_top,$(RTL_F),LANES=$$lanes$(syn_comma)MAX_BITS=$$bits,top_$${lanes}_$${bits}); \
 	done
+	@set -e; for unit in $(PNR_UNITS); do \
+	    $(call syn_elab_sdc,$$unit,rtl/$$unit.v,-,$$unit); \
+	done
+
+syn_comma := ,
+
+# the constraints read against a design and every line applied: $(1) top, $(2) files, $(3) parameters, $(4) log
+syn_elab_sdc = $(SYN_TOOL) tools/sdc_check.tcl $(1) $(2) $(SYN_SDC) $(3) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) \
+	    > $(BUILD)/elab_sdc_$(4).log 2>&1 || { cat $(BUILD)/elab_sdc_$(4).log; exit 1; }; \
+	grep '^sdc_check ' $(BUILD)/elab_sdc_$(4).log || { cat $(BUILD)/elab_sdc_$(4).log; exit 1; }; \
+	$(call syn_sdc_check,$(BUILD)/elab_sdc_$(4).log,elab)
 
 # the whole block at its default parameters (LANES 8, MAX_BITS 16), slow corner. SYNTH_MODE=kept builds each
 # unit of the layout once, as a module of its own, and times the whole across them; SYNTH_MODE=flat builds
@@ -56,6 +76,7 @@ synth:
 	    $(SYNTH_OUT) $(SYN_SDC) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYNTH_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(SYNTH_OUT)/synth.log; exit 1; }; \
 	echo "wall $$(( $$(date +%s) - start )) s" > $(SYNTH_OUT)/wall.txt
+	@$(call syn_sdc_check,$(SYNTH_OUT)/synth.log,synth)
 	@python3 tools/synth_summary.py --mode $(SYNTH_MODE) --units "$(SYNTH_KEEP_$(SYNTH_MODE))" \
 	    --wall $(SYNTH_OUT)/wall.txt --paths $(SYNTH_OUT)/paths.txt $(SYNTH_OUT)/synth.log > $(SYNTH_OUT)/summary.txt \
 	    || { cat $(SYNTH_OUT)/summary.txt; echo "synth: the log could not be read in full"; exit 1; }

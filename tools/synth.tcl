@@ -71,6 +71,15 @@ if {[llength $keep] > 0} {
 report_estimate -path_count 4
 report_checks -path_count 4
 
+# recovery at the asynchronous reset pins, the only corner that synthesis times; a design without such pins,
+# or whose pins are all untimed, leaves the section without a slack
+set async_pins [all_registers -async_pins]
+puts "Recovery: [llength $async_pins] asynchronous reset pins"
+if {[llength $async_pins] > 0} {
+    report_checks -path_count 4 -to $async_pins
+}
+puts "Recovery end"
+
 # paths that cross a border of a kept unit pass a net outside the units, the nets without a slash; the
 # pattern */* would also take the pins of the cells outside, so each instance is named
 if {[llength $keep] > 0} {

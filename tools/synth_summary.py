@@ -16,6 +16,8 @@ MODULE = re.compile(r"^Module (\S+): period")
 PATH = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack (-?[0-9.]+)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)(?:, from (\S+))?$")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
+RECOVERY = re.compile(r"^Recovery: ([0-9]+) asynchronous reset pins$")
+RECOVERY_END = "Recovery end"
 UNIT_MARK = "Border paths from unit to unit"
 ANY_MARK = "Border paths of any kind"
 FULL_MARK = "Border paths from unit to unit, in full"
@@ -90,6 +92,29 @@ def common(lines, top, out):
     out.extend(notes)
     slack = float(clock[0].group(2)) * (-1 if clock[0].group(1) == "missed by" else 1)
     return slack
+
+
+def recovery(lines):
+    """The worst recovery path into an asynchronous reset pin, from the section that synth.tcl writes."""
+    starts = [index for index, line in enumerate(lines) if RECOVERY.match(line)]
+    if len(starts) != 1:
+        raise Missing("no single recovery section")
+    pins = int(RECOVERY.match(lines[starts[0]]).group(1))
+    try:
+        last = lines.index(RECOVERY_END, starts[0] + 1)
+    except ValueError as error:
+        raise Missing("the recovery section has no end") from error
+    if pins == 0:
+        raise Missing("no asynchronous reset pin")
+    section_lines = lines[starts[0] + 1:last]
+    ends = endpoints(section_lines)
+    if not ends:
+        raise Missing(f"no timed recovery path into the {pins} asynchronous reset pins")
+    end, slack, _ = ends[0]
+    start = next((STARTPOINT.match(line).group(1) for line in section_lines if STARTPOINT.match(line)), None)
+    if start is None:
+        raise Missing("the worst recovery path has no start")
+    return f"recovery, worst (ideal clocks, slow corner) {slack:.3f} from {start} to {end} ({pins} asynchronous reset pins)"
 
 
 def usage_by_module(lines):
@@ -202,13 +227,23 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("log")
     parser.add_argument("--top", default="fb_top")
-    parser.add_argument("--mode", choices=["kept", "flat"], required=True)
+    parser.add_argument("--recovery-only", action="store_true", help="print the recovery line of a unit's log")
+    parser.add_argument("--mode", choices=["kept", "flat"])
     parser.add_argument("--units", default="")
-    parser.add_argument("--wall", required=True)
-    parser.add_argument("--paths", required=True)
+    parser.add_argument("--wall")
+    parser.add_argument("--paths")
     args = parser.parse_args()
 
     lines = pathlib.Path(args.log).read_text(errors="replace").splitlines()
+    if args.recovery_only:
+        try:
+            print(recovery(lines))
+        except Missing as error:
+            print(f"synth_summary: {error}", file=sys.stderr)
+            return 1
+        return 0
+    if not (args.mode and args.wall and args.paths):
+        parser.error("--mode, --wall and --paths are needed")
     units = args.units.split()
     out = [f"mode {args.mode}" + (" (kept units: " + " ".join(units) + ")" if units else "")]
     try:
@@ -220,6 +255,7 @@ def main():
             raise Missing("no wall time")
         out.append(wall)
         out.append(f"whole slack (estimate of the layout) {slack:.2f}")
+        out.append(recovery(lines))
         if args.mode == "kept":
             kept(lines, args.top, units, out)
         pathlib.Path(args.paths).write_text("\n".join(lines[first_module(lines):]) + "\n")
