@@ -452,7 +452,8 @@ def main():
     known = run_tests.known_failures()
     unexpected = 0
     for name, detail in sorted(failed):
-        if name in known and detail.startswith(("fail", "norun")):
+        # a listed test counts as known only when it ran and failed
+        if name in known and detail.startswith("fail"):
             print(f"not counted, known failure {name}: {known[name]} ({detail})")
         else:
             print(f"not counted, unexpected: {name} {detail}")

@@ -2399,10 +2399,8 @@ def main():
     for name, verdict, detail in sorted(results):
         if verdict == "PASS":
             continue
-        if verdict == "NORUN" and name in known:
-            # a listed test that could not run is still a failure, reported with its cause
-            print(f"known failure {name}: {known[name]} (could not run: {detail})")
-        elif verdict == "NORUN":
+        if verdict == "NORUN":
+            # a test that could not run fails, whether or not it is listed
             unexpected.append(f"{name} could not run: {detail}")
         elif name in known:
             print(f"known failure {name}: {known[name]}")
