@@ -56,11 +56,13 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        row above is a constant. Two changes were tried in the reference model (other initial context values, and
        the first line coded in one dimension); each made other frames larger, so neither was adopted, and these
        figures are the best ones (*Frogbit-LS verification*, section "Cost of bands").
-   * - Test ``outage_beyond_rate``
-     - Known failure, and not a product failure. The test loses lines 8 to 39 on every lane of a 64-line frame,
-       which asks the write master for about 0.91 beats a cycle until the next frame. The requirement's rate is
-       tested by ``outage_half_frame``, which passes. Owed lines still due when the next frame starts are dropped
-       as the interface specification says (6 of 256 in this test).
+   * - Test ``outage_half_frame``
+     - Missed target. *Frogbit-LS interface specification*, section "Write-back order", has the lines owed after
+       an outage of half a frame on every lane written within a third of a frame after the loss is found. The
+       test loses lines 8 to 39 on every lane of a 3840 x 64 frame and finds the loss at line 40, 24 line periods
+       before the next frame. 6 of the 256 owed stripe-lines are still owed when the next frame starts and are
+       dropped, so their destination keeps an older frame's pixels. The other 250 are written, the last 14,530
+       cycles after the loss is found, and the next frame starts 14,714 cycles after it (``make test``).
    * - Concealment of a third run of lost lines
      - A loss that would start a third run of owed lines makes reception wait until the oldest run is
        written. The wait follows the pace at which the memory takes writes, and is bounded in *Frogbit-LS

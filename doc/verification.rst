@@ -493,10 +493,11 @@ Test or group                      Purpose
 ``conceal_meets_decode``           Losses on six lanes followed at once by raw lines queued back to
                                    back, under write backpressure, so that concealment writes and
                                    decoded lines meet on the decoder line buffer's read port
-``outage_half_frame``              Lines 4 to 23 of a 3840 x 64 frame lost on every lane, then a clean
-                                   frame, packets paced at one line every 617 cycles (see below)
-``outage_beyond_rate``             Lines 8 to 39 lost in the same way, which asks more than the
-                                   requirement's rate (see below)
+``outage_half_frame``              Lines 8 to 39 of a 3840 x 64 frame lost on every lane, then a clean
+                                   frame, packets paced at one line every 617 cycles and a memory that
+                                   takes every beat (see below)
+``outage_lines_4_to_23``           Lines 4 to 23 lost in the same way, through the memory model's
+                                   default ready rate and latency (see below)
 ``loss_l2``                        Losses, a corrupted packet and a packet cut short at LANES 2
 ``stop_quiet_link_l2``             The decoder's stop with the link quiet at LANES 2
 ``axi_errors``                     SLVERR on source reads and DECERR on destination writes, RD_ERRORS,
@@ -657,24 +658,21 @@ waived. The interface specification keeps ``axi_rready_o`` high whenever the blo
 testbench asserts that in every test, and a read master that stalls read data would break that rule, so no
 test can reach the point without showing a fault.
 
-An outage of half a frame on every lane must be written within the following frame while decoding goes on at
-full rate. At full size that is 1,080 owed lines a lane written within 2,160 line periods, half an owed line
-per line period. Because a lane writes nothing more for a frame once its next frame has started, the owed
-lines must be written before the first packet of the next frame. ``outage_half_frame`` runs this rate scaled
-by the frame height, 64 lines for 2,160, with the full width of 3840 pixels and the 4K60 pace of one line of
-8 packets every 617 cycles kept, and with the memory model's default ready rate and latency. Lines 4 to 23 are
-lost on every lane and found at the band start of line 24 (RESTART_LINES 4), which leaves 40 line periods for
-20 owed lines a lane while lines 24 to 63 are decoded. A clean frame follows. The test fails when an owed line
-has no write response before the first packet of the next frame has arrived, when a decoded line of either
-frame takes longer than the decoder latency target from its last receive beat to its last write response, or
-when the receive port holds back any beat. CONCEALED_LINES and DEC_LINES equal to the model's counts show that
-no owed line was dropped.
-
-``outage_beyond_rate`` loses lines 8 to 39 and finds the loss at line 40 (RESTART_LINES 8), with a memory that
-takes every beat at once. The lanes then owe 32 lines each in 24 line periods, about 0.91 write beats a cycle
-with the decoded lines, which is more than the requirement asks. Some owed lines are still owed when the next
-frame starts and are dropped as the specification says, so the test is a known failure that shows the margin,
-not a product failure.
+*Frogbit-LS interface specification*, section "Write-back order", has the lines owed after an outage of half a
+frame on every lane written within a third of a frame after the loss is found, while decoding goes on at full
+rate, with a memory that takes a beat every cycle. Because a lane writes nothing more for a frame once its next
+frame has started, the owed lines must be written before the first packet of the next frame.
+``outage_half_frame`` runs this outage scaled by the frame height, 64 lines for 2,160, with the full width of
+3840 pixels and the 4K60 pace of one line of 8 packets every 617 cycles kept, and with a memory that takes every
+beat. Lines 8 to 39 are lost on every lane and found at the band start of line 40 (RESTART_LINES 8), which
+leaves 24 line periods for 32 owed lines a lane while lines 40 to 63 are decoded. A clean frame follows. The
+test fails when an owed line has no write response before the first packet of the next frame has arrived, when
+a decoded line of either frame takes longer than the decoder latency target from its last receive beat to its
+last write response, or when the receive port holds back any beat. CONCEALED_LINES and DEC_LINES equal to the
+model's counts show that no owed line was dropped. The test is a known failure, listed in the known issues with
+its figures. ``outage_lines_4_to_23`` runs the same checks with lines 4 to 23 lost and found at line 24
+(RESTART_LINES 4), 20 owed lines a lane in the 40 line periods left, through the memory model's default ready
+rate and latency.
 
 Not covered
 -----------

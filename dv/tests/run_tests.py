@@ -344,12 +344,13 @@ def test_list():
              drop=tuple(line * lane + s for line in range(1, 40) for s in range(lane)) + (41 * lane + 2,
                                                                                           45 * lane + 2),
              plusargs=("+ready=15", "+lat_min=60", "+lat_max=160")),
-        # the requirement's rate scaled to 64 lines: 20 owed lines a lane in the 40 line periods left
-        test("outage_half_frame", "decode_loss", seed=161, frame="phantom_full_b12", restart=4, frames=2,
+        # lines 4 to 23 lost on every lane and found at line 24: 20 owed lines a lane in the 40 line periods left
+        test("outage_lines_4_to_23", "decode_loss", seed=161, frame="phantom_full_b12", restart=4, frames=2,
              drop=tuple(range(4 * lane, 24 * lane)),
              plusargs=("+period=617", "+outage_first=4", "+outage_end=24", "+no_rx_stall", "+check_targets=1")),
-        # beyond that rate: 32 owed lines a lane in 24 line periods, about 0.91 write beats a cycle
-        test("outage_beyond_rate", "decode_loss", seed=164, frame="phantom_full_b12", restart=8, frames=2,
+        # half a frame scaled to 64 lines: lines 8 to 39 lost on every lane and found at line 40, 32 owed lines a
+        # lane in the 24 line periods left, with a memory that takes every beat
+        test("outage_half_frame", "decode_loss", seed=164, frame="phantom_full_b12", restart=8, frames=2,
              drop=tuple(range(8 * lane, 40 * lane)),
              plusargs=("+period=617", "+ready=100", "+outage_first=8", "+outage_end=40", "+no_rx_stall",
                        "+check_targets=1")),
