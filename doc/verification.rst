@@ -92,7 +92,7 @@ memory once the packets of the one before have been sent. For the monitor tests 
 NEAR pattern of 0 to the ceiling and decodes its own packets, with the test's faults applied, to give the
 expected frame and status. The script prints one line per test and closes with ``N passed, N failed``. A failure
 listed in ``dv/known_failures.txt`` with a reason is reported but does not fail the run. Any other failure, or a
-test that could not run, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
+test that could not run, listed or not, does. ``--group quick`` is the per-landing set, ``--group perf`` measures the targets,
 ``--group random`` holds the random tests that are not in the quick group, ``--sim verilator`` runs the same
 tests in Verilator, and ``--only`` takes test names as regular expressions. ``make test-random`` runs every
 random test (``--group all --only 'random_[0-9]+'``). ``make sim-selftest`` runs the models against each other
