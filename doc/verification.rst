@@ -471,6 +471,30 @@ Test or group                      Purpose
                                    all, in line order, and the lines left unwritten are taken off the
                                    model's CONCEALED_LINES and DEC_LINES. The test fails when no owed
                                    line is left at the new frame
+``dst_same_frame_twice_l8``,       Two frames of FRAME 4 (128 x 8, 8 bits) back to back, as from a
+``_l1``                            restarted encoder, the second one's DST_BASE written once the first
+                                   has a line in memory, write addresses taken in bursts (AWREADY high
+                                   1 to 3 cycles, low 10 to 40). A ``frame_destinations`` test: every
+                                   byte that reaches memory is checked against the frame whose
+                                   destination holds it, each frame against the model in its own
+                                   destination, and the counters against the model's decode. The test
+                                   fails when the first frame was wholly in memory before the second
+                                   started, since the case was then not reached
+``dst_lane_two_frames_behind``     Frames 10 to 14 at one band a frame, each with its own destination.
+                                   Lane 7 loses line 2 of frame 10 and drops the rest while it waits
+                                   for a band start, loses frame 11, and the link pauses 1,500 to 4,000
+                                   cycles before its first packet of frame 12, with slow write
+                                   addresses. Lane 7's owed lines of frame 10 are written at frame 10's
+                                   destination, whole, or not at all, and must still be owed when frame
+                                   12 starts
+``dec_frames_even_numbers``        Frames 0, 2, ..., 78 at 3840 x 64, every lane receiving only line 0
+                                   of each, back to back, write responses 200 cycles after the last
+                                   beat. DEC_FRAMES against the frames that every lane has left in the
+                                   model's decode
+``lost_lines_cut_short_l8``,       Six frames of WIDTH 8 x LANES and HEIGHT 4,095 with consecutive
+``_l1``                            numbers, every lane receiving only line 0 of each, back to back.
+                                   LOST_LINES against the model, whose count the script also checks
+                                   against a count by the rules of "Frames and lines"
 ``frame_number_repeat``            Frame 7 cut in mid-frame, reception resumes at a lower line of frame
                                    263 (the same low 8 bits of the 16-bit FRAME), on four lanes at a band
                                    start. Those four finish the frame, the others are cut again, then

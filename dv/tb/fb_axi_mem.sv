@@ -125,6 +125,46 @@ module fb_axi_mem #(
   log_t write_log[$];
   log_t read_log[$];
 
+  // write addresses taken in bursts: AWREADY high for a drawn number of cycles, then low; off while the high
+  // maximum is 0
+  int unsigned aw_high_min = 0;
+  int unsigned aw_high_max = 0;
+  int unsigned aw_low_min = 0;
+  int unsigned aw_low_max = 0;
+  int unsigned aw_phase_left = 0;
+  bit aw_phase_high = 1'b0;
+
+  // every data beat written, with its cycle, for checks of what reached each address and when
+  typedef struct {
+    longint unsigned   cycle;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] data;
+    logic [BYTES-1:0]  strb;
+  } trace_t;
+
+  bit trace_writes = 1'b0;
+  trace_t write_trace[$];
+
+  function automatic void set_aw_bursts(input int unsigned high_min, input int unsigned high_max,
+                                        input int unsigned low_min, input int unsigned low_max);
+    aw_high_min = high_min;
+    aw_high_max = high_max;
+    aw_low_min = low_min;
+    aw_low_max = low_max;
+    aw_phase_left = 0;
+  endfunction
+
+  function automatic bit aw_ready_draw();
+    if (aw_high_max == 0) return fb_tb_pkg::chance(awready_percent);
+    if (aw_phase_left == 0) begin
+      aw_phase_high = !aw_phase_high;
+      aw_phase_left = aw_phase_high ? fb_tb_pkg::rand_range(aw_high_min, aw_high_max) :
+          fb_tb_pkg::rand_range(aw_low_min, aw_low_max);
+    end
+    aw_phase_left--;
+    return aw_phase_high;
+  endfunction
+
   initial begin
     for (int i = 0; i < ERROR_WINDOWS; i++) window_used[i] = 1'b0;
     cycle = 0;
@@ -393,6 +433,7 @@ module fb_axi_mem #(
           write_burst_resp = resp;
         end else begin
           write_beat_data(beat_addr, beat.data, beat.strb);
+          if (trace_writes) write_trace.push_back('{cycle, beat_addr, beat.data, beat.strb});
         end
         if (is_last) begin
           bresp_t response;
@@ -413,9 +454,7 @@ module fb_axi_mem #(
         end
       end
 
-      awready_o <= (write_addr_queue.size() + write_resp_queue.size() < max_writes_outstanding) && fb_tb_pkg::chance(
-          awready_percent
-      );
+      awready_o <= (write_addr_queue.size() + write_resp_queue.size() < max_writes_outstanding) && aw_ready_draw();
       wready_o <= (write_data_queue.size() < write_buffer_beats) && fb_tb_pkg::chance(wready_percent);
 
       if (bvalid_o && bready_i) begin

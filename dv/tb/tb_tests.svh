@@ -1378,6 +1378,226 @@ task automatic test_reenable_config();
   report_counters();
 endtask
 
+// frames in one stream, each with a destination of its own that software writes once the frame before has its
+// first line in memory, while that frame's tail is still in flight. Every byte that reaches memory is checked
+// against the frame whose destination holds it, so a line written at another frame's destination fails even
+// when a later write covers it
+int unsigned dest_recon[][];
+int dest_state[][];
+
+// the planned frame, line and byte in the line of an address, -1 outside every frame's lines
+function automatic int dest_region(input longint address, output int line, output int line_byte);
+  foreach (frame_plan[k]) begin
+    longint offset = address - longint'(frame_plan[k].dst_base);
+    int used = (frame_plan[k].width * container_bits(frame_plan[k].dst_fmt) + 7) / 8;
+    if (offset < 0 || offset >= longint'(frame_plan[k].height) * frame_plan[k].dst_stride) continue;
+    line = offset / frame_plan[k].dst_stride;
+    line_byte = offset % frame_plan[k].dst_stride;
+    if (line_byte >= used) return -1;
+    return k;
+  end
+  return -1;
+endfunction
+
+// a byte of planned frame k's line as the model's pixels give it, with the mask of the bits that BITS defines
+function automatic logic [7:0] dest_expected_byte(input int k, input int line, input int line_byte,
+                                                  output logic [7:0] mask);
+  int pixel_bits = container_bits(frame_plan[k].dst_fmt);
+  int first_bit = 8 * line_byte;
+  logic [7:0] value = '0;
+  mask = '0;
+  for (int x = first_bit / pixel_bits; x < frame_plan[k].width && x * pixel_bits < first_bit + 8; x++) begin
+    longint unsigned pixel = dest_recon[k][line*frame_plan[k].width+x];
+    longint unsigned defined = pixel_bits == 16 ? 64'hFFFF : (64'd1 << frame_plan[k].bits) - 1;
+    int shift = x * pixel_bits - first_bit;
+    if (shift >= 0) begin
+      value |= 8'((pixel << shift) & 64'hFF);
+      mask |= 8'((defined << shift) & 64'hFF);
+    end else begin
+      value |= 8'((pixel >> -shift) & 64'hFF);
+      mask |= 8'((defined >> -shift) & 64'hFF);
+    end
+  end
+  return value & mask;
+endfunction
+
+// every traced byte against the frame whose destination holds it; the cycle at which each stripe-line of each
+// frame was last written comes back for the premise
+task automatic check_dest_trace(output longint unsigned last_write[][]);
+  int unsigned wrong = 0;
+  int unsigned unwanted = 0;
+  int unsigned checked = 0;
+  last_write = new[frame_plan.size()];
+  foreach (frame_plan[k]) begin
+    last_write[k] = new[frame_plan[k].height * LANES];
+    foreach (last_write[k][i]) last_write[k][i] = 0;
+  end
+  foreach (u_mem.write_trace[t]) begin
+    for (int i = 0; i < AXI_W / 8; i++) begin
+      longint address;
+      int k, line, line_byte, stripe, state;
+      logic [7:0] got, expected, mask;
+      if (!u_mem.write_trace[t].strb[i]) continue;
+      address = longint'(u_mem.write_trace[t].addr) + i;
+      k = dest_region(address, line, line_byte);
+      if (k < 0) continue;
+      stripe = (8 * line_byte / container_bits(frame_plan[k].dst_fmt)) / (frame_plan[k].width / LANES);
+      state = dest_state[k][line*LANES+stripe];
+      if (u_mem.write_trace[t].cycle > last_write[k][line*LANES+stripe])
+        last_write[k][line*LANES+stripe] = u_mem.write_trace[t].cycle;
+      checked++;
+      if (state == -1) begin
+        unwanted++;
+        if (unwanted <= 4) begin
+          fb_tb_pkg::fail("frames", $sformatf(
+                          "cycle %0d: byte %h written in line %0d of stripe %0d of frame %0d, which the model leaves unwritten",
+                          u_mem.write_trace[t].cycle, address, line, stripe, k));
+        end
+        continue;
+      end
+      got = u_mem.write_trace[t].data[i*8+:8];
+      expected = dest_expected_byte(k, line, line_byte, mask);
+      if ((got & mask) != expected) begin
+        wrong++;
+        if (wrong <= 4) begin
+          fb_tb_pkg::fail("frames", $sformatf(
+                          "cycle %0d: byte %h of line %0d stripe %0d at frame %0d's destination written as %h, the frame's line holds %h",
+                          u_mem.write_trace[t].cycle, address, line, stripe, k, got & mask, expected));
+        end
+      end
+    end
+  end
+  if (checked == 0) fb_tb_pkg::fail("frames", "no byte written at any frame's destination");
+  fb_tb_pkg::note("frames", $sformatf("%0d bytes written at the frames' destinations, %0d differ from their frame, %0d in lines the model leaves unwritten",
+                                      checked, wrong, unwanted));
+endtask
+
+// the arrival of a packet by its index in the stream, 0 when it never arrived
+function automatic longint unsigned dest_arrival(input int packet);
+  foreach (u_source.packet_end_index[i]) if (u_source.packet_end_index[i] == packet) return u_source.packet_end_cycle[i];
+  return 0;
+endfunction
+
+// the case needs lines of frame older still to write when the first packet of frame newer arrives
+task automatic check_dest_premise(input int older, input int newer, input longint unsigned last_write[][]);
+  longint unsigned start = dest_arrival(frame_plan[newer].first_packet);
+  int unsigned pending = 0;
+  int unsigned lines = 0;
+  if (start == 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("the first packet of frame %0d never arrived", newer));
+    return;
+  end
+  foreach (dest_state[older][i]) begin
+    if (dest_state[older][i] < 0 || dest_state[older][i] == 2) continue;
+    lines++;
+    if (last_write[older][i] == 0 || last_write[older][i] > start) pending++;
+  end
+  fb_tb_pkg::note("frames", $sformatf("%0d of %0d stripe-lines of frame %0d not yet in memory when frame %0d started at cycle %0d",
+                                      pending, lines, older, newer, start));
+  if (pending == 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: frame %0d was in memory before frame %0d started", older, newer));
+  end
+endtask
+
+task automatic wait_dest_first_line(input int k);
+  int unsigned seen = 0;
+  for (int unsigned cycles = 0; cycles < 200000; cycles++) begin
+    while (seen < u_mem.write_log.size()) begin
+      int line, line_byte;
+      if (dest_region(longint'(u_mem.write_log[seen].first_byte), line, line_byte) == k) return;
+      seen++;
+    end
+    @(posedge clk);
+  end
+  fb_tb_pkg::fail("frames", $sformatf("no line of frame %0d reached memory", k));
+endtask
+
+task automatic test_frame_destinations();
+  string plan_path;
+  string input_path;
+  string text;
+  logic [127:0] beats[$];
+  bit lasts[$];
+  int packet_start[$];
+  int premise_pairs[$];
+  longint unsigned last_write[][];
+  int pause_at = plusarg_int("pause_at", -1);
+  int unsigned dropped = 0;
+  int unsigned outside;
+  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen;
+  int exp_lines = required_plusarg("exp_dec_lines");
+  int exp_concealed = required_plusarg("exp_concealed");
+  if (!$value$plusargs("frame_plan=%s", plan_path) || !$value$plusargs("input=%s", input_path)) begin
+    fb_tb_pkg::fail("top", "+frame_plan= and +input= are needed by this test");
+    return;
+  end
+  if ($value$plusargs("premise_pairs=%s", text)) parse_list(text, premise_pairs);
+  load_frame_plan(plan_path);
+  if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
+  if (frame_plan.size() == 0) return;
+  packet_start.push_back(0);
+  foreach (lasts[i]) if (lasts[i]) packet_start.push_back(i + 1);
+  if (frame_plan[$].end_packet != packet_start.size() - 1) fb_tb_pkg::fail("top", "the plan leaves packets out");
+  dest_recon = new[frame_plan.size()];
+  dest_state = new[frame_plan.size()];
+  foreach (frame_plan[k]) begin
+    select_planned_frame(k);
+    dest_recon[k] = recon_pixels;
+    dest_state[k] = line_state;
+  end
+  if (plusarg_int("aw_high_max", 0) != 0) begin
+    u_mem.set_aw_bursts(plusarg_int("aw_high_min", 1), plusarg_int("aw_high_max", 0), plusarg_int("aw_low_min", 0),
+                        plusarg_int("aw_low_max", 0));
+  end
+  u_mem.trace_writes = 1'b1;
+
+  take_planned_destination(0);
+  program_decoder();
+  set_enables(1'b0, 1'b1);
+  foreach (frame_plan[k]) begin
+    if (k != 0) begin
+      wait_dest_first_line(k - 1);
+      take_planned_destination(k);
+      program_decoder();
+    end
+    for (int p = frame_plan[k].first_packet; p < frame_plan[k].end_packet; p++) begin
+      if (p == pause_at) begin
+        int unsigned pause = fb_tb_pkg::rand_range(plusarg_int("pause_min", 0), plusarg_int("pause_max", 0));
+        while (u_source.pending_beats() != 0 || rx_tvalid) @(posedge clk);
+        repeat (pause) @(posedge clk);
+        fb_tb_pkg::note("frames", $sformatf("link quiet for %0d cycles before packet %0d", pause, p));
+      end
+      for (int i = packet_start[p]; i < packet_start[p+1]; i++) u_source.push_beat(beats[i], lasts[i]);
+    end
+  end
+  wait_writes_done(20000);
+
+  foreach (frame_plan[k]) begin
+    check_planned_frame(k, beats, lasts, packet_start, "at the end");
+    dropped += owed_lines_dropped();
+  end
+  check_dest_trace(last_write);
+  for (int i = 0; i + 1 < premise_pairs.size(); i += 2) check_dest_premise(premise_pairs[i], premise_pairs[i+1], last_write);
+  outside = writes_outside_plan();
+  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines of every frame", outside));
+
+  // owed lines that a lane left unwritten at its new frame are taken off the model's counts
+  fb_tb_pkg::note("counters", $sformatf("%0d owed stripe-lines left unwritten at a new frame", dropped));
+  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
+  if (lines_done != exp_lines - dropped)
+    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines - dropped));
+  if (concealed_lines != exp_concealed - dropped) begin
+    fb_tb_pkg::fail("counters", $sformatf("CONCEALED_LINES is %0d, the model gives %0d", concealed_lines,
+                                          exp_concealed - dropped));
+  end
+  check_counter(REG_LOST_LINES, required_plusarg("exp_lost"), "LOST_LINES");
+  check_counter(REG_DEC_FRAMES, required_plusarg("exp_dec_frames"), "DEC_FRAMES");
+  check_counter(REG_CRC_ERRORS, required_plusarg("exp_crc"), "CRC_ERRORS");
+  check_counter(REG_HDR_ERRORS, required_plusarg("exp_hdr"), "HDR_ERRORS");
+  check_counter(REG_WR_ERRORS, 0, "WR_ERRORS");
+  report_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -1386,6 +1606,7 @@ task automatic run_test(input string name);
     "decode": test_decode();
     "decode_loss": test_decode_loss();
     "decode_frames": test_decode_frames();
+    "frame_destinations": test_frame_destinations();
     "loopback": test_loopback();
     "reset_mid": test_reset_mid();
     "pulse_in_reset": test_pulse_in_reset();

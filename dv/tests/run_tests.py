@@ -395,6 +395,7 @@ def test_list():
     for seed in RANDOM_SEEDS:
         tests.append(draw_random(seed, "quick" if seed in RANDOM_QUICK_SEEDS else "random"))
 
+    tests += frame_copy_tests()
     tests += color_tests()
 
     # targets on full-width frames of each class, each at three memory seeds
@@ -413,6 +414,73 @@ def test_list():
             tests.append(test(f"perf_latency_{frame}{suffix}", "loopback", seed=240 + index + offset, frame=frame,
                               plusargs=PACED, group="perf"))
     return tests
+
+
+def with_keys(entry, **keys):
+    """A test entry with keys of its own kind's preparation added."""
+    entry.update(keys)
+    return entry
+
+
+# write addresses taken in bursts, AWREADY high for 1 to 3 cycles and low for 10 to 40
+AW_BURSTS = ("+aw_high_min=1", "+aw_high_max=3", "+aw_low_min=10", "+aw_low_max=40")
+
+
+def frame_copy_tests():
+    """Frames whose tails are still written when newer frames start: destinations, DEC_FRAMES and LOST_LINES."""
+    tests = []
+    lane = 8
+
+    # two frames of FRAME 4 back to back (a restarted encoder), the second one's destination written once the
+    # first has a line in memory: every line of each frame at its own destination
+    for lanes in (8, 1):
+        source = ("phantom", 128, 8, 8)
+        tests.append(with_keys(
+            test(f"dst_same_frame_twice_l{lanes}", "frame_destinations", lanes=lanes, seed=700 + lanes,
+                 drawn=source, restart=4, plusargs=AW_BURSTS,
+                 segments=[dict(frame=4, source=source, start=0, end=8),
+                           dict(frame=4, source=source, image="inverted", start=0, end=8)]),
+            overlap=[(0, 1)]))
+
+    # frames 10 to 14, one band a frame, each with its own destination. Lane 7 loses line 2 of frame 10 and
+    # drops lines 3 to 15 while it waits for a band start, loses the whole of frame 11, and the link pauses
+    # before its first packet of frame 12, so it still owes lines of frame 10 when frame 12 starts
+    tests.append(with_keys(
+        test("dst_lane_two_frames_behind", "frame_destinations", seed=710, frame="phantom_s64_b12", restart=0,
+             plusargs=("+aw_high_min=1", "+aw_high_max=1", "+aw_low_min=20", "+aw_low_max=40"),
+             segments=[dict(frame=10, start=0, end=16, skip=[(2, 7)]),
+                       dict(frame=11, image="inverted", start=0, end=16, starts=[0] * lane, ends=[16] * 7 + [0]),
+                       dict(frame=12, source="noise_low_s64_b12", start=0, end=16),
+                       dict(frame=13, source="noise_low_s64_b12", image="inverted", start=0, end=16),
+                       dict(frame=14, source="ramp_h_s64_b12", start=0, end=16)]),
+        pause=(2, 7, 1500, 4000), overlap=[(0, 2)]))
+
+    # frames 0, 2, ..., 78 of full width, every lane receiving only line 0 of each, back to back, write responses
+    # 200 cycles after the last beat: each frame but the last ends when every lane has left it
+    tests.append(test("dec_frames_even_numbers", "decode_loss", seed=711, frame="phantom_full_b12", restart=4,
+                      segments=[dict(frame=number, image="frame" if number % 4 else "inverted", start=0, end=1)
+                                for number in range(0, 80, 2)],
+                      plusargs=("+lat_min=200", "+lat_max=200")))
+
+    # six frames of 4,095 lines with consecutive numbers, every lane receiving only line 0 of each: each new
+    # frame cuts the one before short by 4,094 lines a lane, far more than wait to be counted at once otherwise
+    for lanes in (8, 1):
+        tests.append(with_keys(
+            test(f"lost_lines_cut_short_l{lanes}", "decode_loss", lanes=lanes, seed=720 + lanes,
+                 drawn=("phantom", 8 * lanes, 4095, 8), restart=4,
+                 segments=[dict(frame=number, image="frame", start=0, end=1) for number in range(6)]),
+            lost_rule=True))
+    return tests
+
+
+def prepare_lost_rule(entry, work, frames, model):
+    """A decode_loss test whose LOST_LINES the rules of the specification also give, counted from its stream."""
+    plusargs = prepare(dict(entry, lost_rule=False), work, frames, model)
+    values = dict(arg.lstrip("+").split("=", 1) for arg in plusargs if arg.startswith(("+exp_lost=", "+input=")))
+    expected = lost_by_rule(read_packets(pathlib.Path(values["input"])))
+    if int(values["exp_lost"]) != expected:
+        raise RuntimeError(f"the model counts {values['exp_lost']} lost lines, the rules {expected}")
+    return plusargs
 
 
 COLOR_PACED = ("+period=1851", "+check_targets=1")
@@ -1138,7 +1206,8 @@ def frames_ended(frames_out, lanes):
 def prepare_frames(entry, work, frames, model):
     """A decode_frames test: each segment is a frame with a destination of its own.
 
-    A segment gives frame, start and end as for build_segments, and may give source, a frame of the catalogue or
+    A segment gives frame, start and end as for build_segments, skip, the (line, stripe) packets it leaves out,
+    and may give source, a frame of the catalogue or
     a drawn frame as (class, width, height, bits), in place of the test's frame, bits, dst_fmt and dst_stride,
     the destination container and stride (by default the smallest container that holds BITS and a line plus 32
     bytes), and shared, which writes the frame over the destination of the segment before it, with that
@@ -1173,8 +1242,10 @@ def prepare_frames(entry, work, frames, model):
                                        segment["frame"])
         starts = segment.get("starts", [segment["start"]] * lanes)
         ends = segment.get("ends", [segment["end"]] * lanes)
+        skipped = set(segment.get("skip", ()))
         chosen = [packet for number, packet in enumerate(read_packets(packets_path))
-                  if starts[number % lanes] <= number // lanes < ends[number % lanes]]
+                  if starts[number % lanes] <= number // lanes < ends[number % lanes] and
+                  (number // lanes, number % lanes) not in skipped]
         base = DESTINATION_BASE + index * DESTINATION_SPACING
         fmt = segment.get("dst_fmt", container_of(bits))
         stride = segment.get("dst_stride", ((width * CONTAINER_BITS[fmt] + 7) // 8 + 31) // 32 * 32 + 32)
@@ -1220,6 +1291,64 @@ def prepare_frames(entry, work, frames, model):
             f"+frame={frames / (entry['frame'] + '.hex')}", f"+near={entry['near']}", f"+lock={entry['lock']}",
             f"+restart={entry['restart']}"] + [f"+t{index + 1}={value}"
                                                for index, value in enumerate(entry["thresholds"])]
+
+
+def prepare_destinations(entry, work, frames, model):
+    """A frame_destinations test: the frames of prepare_frames, sent without waiting for their writes.
+
+    A line that the model conceals in a frame that its lane later leaves for a newer frame may still be owed when
+    the lane starts that frame, so it is written whole at its own frame's destination or never. entry["pause"]
+    names a segment, a stripe and the least and most cycles that the link goes quiet before that stripe's first
+    packet of the segment, and entry["overlap"] pairs of segments (older, newer): lines of the older must still
+    be on their way when the newer one starts.
+    """
+    plusargs = prepare_frames(entry, work, frames, model)
+    lanes = entry["lanes"]
+    rows = (work / "frame_plan.txt").read_text().splitlines()
+    joined = []
+    for row in rows:
+        states = [[int(field) for field in line.split()] for line in pathlib.Path(row.split()[10]).read_text().splitlines()]
+        joined.append({stripe for _, stripe, state in states if state >= 0})
+    for index, row in enumerate(rows):
+        path = pathlib.Path(row.split()[10])
+        later = set().union(*joined[index + 1:]) if index + 1 < len(rows) else set()
+        states = [[int(field) for field in line.split()] for line in path.read_text().splitlines()]
+        path.write_text("".join(f"{y} {s} {3 if state == 1 and s in later else state}\n" for y, s, state in states))
+    if entry.get("pause"):
+        segment, stripe, low, high = entry["pause"]
+        first, end = (int(field) for field in rows[segment].split()[:2])
+        headers = read_color_headers(work / "stream.hex")
+        at = next((index for index in range(first, end) if headers[index]["stripe"] == stripe), None)
+        if at is None:
+            raise RuntimeError(f"segment {segment} holds no packet of stripe {stripe}")
+        plusargs += [f"+pause_at={at}", f"+pause_min={low}", f"+pause_max={high}"]
+    if entry.get("overlap"):
+        plusargs.append("+premise_pairs=" + ",".join(f"{older},{newer}" for older, newer in entry["overlap"]))
+    return plusargs
+
+
+def lost_by_rule(packets):
+    """LOST_LINES of a clean stream in which each lane takes lines 0, 1, ... of every frame it joins, by the rules of
+    the interface specification's "Frames and lines" and "Concealment": a packet of another FRAME or geometry,
+    or of a lower line, starts a new frame, and the lines the lane has not reached in the frame it leaves are
+    lost."""
+    lost = 0
+    lanes_at = {}
+    for packet in packets:
+        first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
+        frame, line, stripe = (first >> 24) & 0xFFFF, (first >> 40) & 0xFFF, (first >> 52) & 0x7
+        width, height, bits = second & 0x1FFF, (second >> 16) & 0xFFF, (second >> 32) & 0x1F
+        key = (frame, width, height, bits)
+        current = lanes_at.get(stripe)
+        if current is None or current["key"] != key or line < current["next"]:
+            if current is not None:
+                lost += current["height"] - current["next"]
+            current = dict(key=key, next=0, height=height)
+        if line != current["next"]:
+            raise RuntimeError(f"the rule count takes no gap in a frame, stripe {stripe} jumps to line {line}")
+        current["next"] = line + 1
+        lanes_at[stripe] = current
+    return lost
 
 
 def expected_destination(model, work, entry, runs, width, height, bits):
@@ -1857,6 +1986,8 @@ def prepare(entry, work, frames, model):
     """Frame, model configuration, expected packets and reconstruction; returns the extra plusargs."""
     if entry["kind"] == "color0_gray_after":
         return prepare_color0_gray_after(entry, work, frames, model)
+    if entry.get("lost_rule"):
+        return prepare_lost_rule(entry, work, frames, model)
     target = "test-perf" if entry["group"] == "perf" else "test"
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
     if entry["kind"] == "reenable_config":
@@ -1867,6 +1998,8 @@ def prepare(entry, work, frames, model):
         return plusargs
     if entry["kind"] == "decode_frames":
         return plusargs + prepare_frames(entry, work, frames, model)
+    if entry["kind"] == "frame_destinations":
+        return plusargs + prepare_destinations(entry, work, frames, model)
     width, height, bits = frame_geometry(entry)
     frame_hex = frames / f"{entry['frame']}.hex"
     pixels = read_pgm(frames / f"{entry['frame']}.pgm")
