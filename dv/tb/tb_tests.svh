@@ -550,6 +550,8 @@ task automatic test_decode_loss();
     end
   end
   wait_writes_done(20000);
+  // counters read once the decoder has gone idle, for the tests that count more than the writes show
+  if ($test$plusargs("wait_idle")) wait_status_bit(STATUS_DEC_BUSY_BIT, 1'b0, 20000, "DEC_BUSY low");
   final_destination = 1'b1;
   final_exact = 1'b1;
   check_loss_counters(1'b0);

@@ -460,7 +460,7 @@ def frame_copy_tests():
     tests.append(test("dec_frames_even_numbers", "decode_loss", seed=711, frame="phantom_full_b12", restart=4,
                       segments=[dict(frame=number, image="frame" if number % 4 else "inverted", start=0, end=1)
                                 for number in range(0, 80, 2)],
-                      plusargs=("+lat_min=200", "+lat_max=200")))
+                      plusargs=("+lat_min=200", "+lat_max=200", "+wait_idle")))
 
     # six frames of 4,095 lines with consecutive numbers, every lane receiving only line 0 of each: each new
     # frame cuts the one before short by 4,094 lines a lane, far more than wait to be counted at once otherwise
@@ -468,7 +468,8 @@ def frame_copy_tests():
         tests.append(with_keys(
             test(f"lost_lines_cut_short_l{lanes}", "decode_loss", lanes=lanes, seed=720 + lanes,
                  drawn=("phantom", 8 * lanes, 4095, 8), restart=4,
-                 segments=[dict(frame=number, image="frame", start=0, end=1) for number in range(6)]),
+                 segments=[dict(frame=number, image="frame", start=0, end=1) for number in range(6)],
+                 plusargs=("+wait_idle",)),
             lost_rule=True))
     return tests
 
