@@ -68,4 +68,20 @@ module fb_lines_pacer #(
     busy = 1'b0;
   endtask
 
+  // one pulse a cycle in consecutive cycles, frame_start where the list sets it
+  task automatic run_pulses(input bit frame_starts[$]);
+    busy = 1'b1;
+    foreach (frame_starts[i]) begin
+      @(negedge clk_i);
+      lines_ready_o = 1'b1;
+      frame_start_o = frame_starts[i];
+      pulse_cycle.push_back(cycle);
+      pulses++;
+    end
+    @(negedge clk_i);
+    lines_ready_o = 1'b0;
+    frame_start_o = 1'b0;
+    busy = 1'b0;
+  endtask
+
 endmodule

@@ -26,14 +26,28 @@ module fb_rate_monitor #(
   logic [31:0] budget_value;
   logic [31:0] rate_value;
 
-  // settings taken when the encoder is enabled, kept until the next enable. A test whose frames change NEAR
-  // or the lock mask under one enable clears near_rule and compares every packet with the model instead
+  // settings taken when the encoder is enabled from idle, kept until the next enable. A test whose frames change
+  // NEAR or the lock mask under one enable clears near_rule and compares every packet with the model instead
   bit near_rule = 1'b1;
   bit enabled_once = 1'b0;
   bit rate_enable;
   int ceiling;
   int lock_mask;
   int budget;
+
+  // an enable while a frame is still being sent continues that frame with its own settings and keeps V and
+  // NEAR, so its settings wait for the first packet of the next frame
+  bit frame_open;
+  bit pending;
+  bit pending_rate_enable;
+  int pending_ceiling;
+  int pending_lock_mask;
+  int pending_budget;
+  int beat_index;
+  int open_line;
+  int open_stripe;
+  int open_comp;
+  int open_version;
 
   // findings
   int last_near[LANES];
@@ -74,6 +88,13 @@ module fb_rate_monitor #(
     bit locked;
     string where;
     if (beat[H0_SYNC_LSB+:H0_SYNC_W] != PKT_SYNC || stripe >= LANES || !enabled_once) return;
+    open_line = line;
+    open_stripe = stripe;
+    open_comp = beat[H0_COMP_LSB+:H0_COMP_W];
+    open_version = beat[H0_VERSION_LSB+:H0_VERSION_W];
+    if (pending && line == 0 && stripe == 0 && (open_version != PKT_VERSION_COLOR || open_comp == 0)) begin
+      take_pending();
+    end
     packet_bits[stripe].push_back(length);
     locked = ((lock_mask >> stripe) & 1) != 0;
     where  = $sformatf("frame %0d line %0d stripe %0d", frame, line, stripe);
@@ -112,8 +133,28 @@ module fb_rate_monitor #(
     end
   endfunction
 
+  function automatic void take_pending();
+    rate_enable = pending_rate_enable;
+    ceiling = pending_ceiling;
+    lock_mask = pending_lock_mask;
+    budget = pending_budget;
+    pending = 1'b0;
+    if (rate_enable) rate_enables++;
+    if (rate_enable && lock_mask != (1 << LANES) - 1) rate_runs++;
+  endfunction
+
+  // header beat 1 gives HEIGHT, so the frame is closed by its last packet in transmit order
+  function automatic void take_header_1(input logic [127:0] beat);
+    int frame_height = beat[H1_HEIGHT_LSB+:HEIGHT_W];
+    frame_open = !(open_line == frame_height - 1 && open_stripe == LANES - 1 &&
+                   (open_version != PKT_VERSION_COLOR || open_comp == 2));
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      frame_open = 1'b0;
+      pending = 1'b0;
+      beat_index = 0;
       ctrl_value = '0;
       near_value = '0;
       budget_value = '0;
@@ -126,9 +167,16 @@ module fb_rate_monitor #(
       if (psel_i && penable_i && pwrite_i && pready_i) begin
         case (paddr_i & 12'hFFC)
           REG_CTRL: begin
-            // V and NEAR are cleared when the encoder is enabled
-            if (pwdata_i[CTRL_ENC_EN_BIT] && !ctrl_value[CTRL_ENC_EN_BIT]) begin
+            // V and NEAR are cleared when the encoder is enabled from idle
+            if (pwdata_i[CTRL_ENC_EN_BIT] && !ctrl_value[CTRL_ENC_EN_BIT] && frame_open) begin
+              pending = 1'b1;
+              pending_rate_enable = rate_value[RATE_ENABLE_BIT];
+              pending_ceiling = near_value[NEAR_CEILING_LSB+:NEAR_W];
+              pending_lock_mask = near_value[NEAR_LOCK_LSB+:NEAR_LOCK_W] & ((1 << LANES) - 1);
+              pending_budget = budget_value[BUDGET_BITS_LSB+:BUDGET_BITS_W];
+            end else if (pwdata_i[CTRL_ENC_EN_BIT] && !ctrl_value[CTRL_ENC_EN_BIT]) begin
               enabled_once = 1'b1;
+              pending = 1'b0;
               rate_enable = rate_value[RATE_ENABLE_BIT];
               ceiling = near_value[NEAR_CEILING_LSB+:NEAR_W];
               lock_mask = near_value[NEAR_LOCK_LSB+:NEAR_LOCK_W] & ((1 << LANES) - 1);
@@ -148,7 +196,9 @@ module fb_rate_monitor #(
       end
       if (tvalid_i && tready_i) begin
         if (at_header) take_header(tdata_i);
+        if (beat_index == 1 && enabled_once) take_header_1(tdata_i);
         at_header = tlast_i;
+        beat_index = tlast_i ? 0 : beat_index + 1;
       end
     end
   end
