@@ -817,7 +817,10 @@ task automatic test_rate();
       u_pacer.run_frame(height, line_period);
     end
   end else begin
-    send_frames();
+    fork
+      send_frames();
+      reenable_mid_frame();
+    join
   end
   wait_packets(frames * height * LANES * components, 20000);
   wait_writes_done(20000);
@@ -1378,6 +1381,170 @@ task automatic test_reenable_config();
   report_counters();
 endtask
 
+// encoder frames around a re-enable, and a source ahead of the encoder
+
+// times source line y has been requested whole: the fewest, over the line's beats, of its requests divided by
+// the stripes that share the beat, since each stripe reads a shared beat for itself
+function automatic int source_line_reads(input int y);
+  int requested[longint unsigned];
+  longint unsigned line_start = longint'(src_base) + longint'(y) * src_stride;
+  longint unsigned first = line_start / 32;
+  longint unsigned last = (line_start + line_bytes(src_fmt) - 1) / 32;
+  int stripe_bytes = stripe_width * container_bits(src_fmt) / 8;
+  int fewest = -1;
+  foreach (u_mem.read_log[i]) begin
+    longint unsigned start = longint'(u_mem.read_log[i].addr) / 32;
+    for (longint unsigned beat = start; beat <= start + u_mem.read_log[i].len; beat++) begin
+      if (beat >= first && beat <= last) requested[beat] = requested.exists(beat) ? requested[beat] + 1 : 1;
+    end
+  end
+  for (longint unsigned beat = first; beat <= last; beat++) begin
+    int offset = int'((beat - first) * 32);
+    int first_stripe = offset / stripe_bytes;
+    int last_stripe = (offset + 31) / stripe_bytes;
+    int count = requested.exists(beat) ? requested[beat] : 0;
+    if (last_stripe > LANES - 1) last_stripe = LANES - 1;
+    count = count / (last_stripe - first_stripe + 1);
+    if (fewest < 0 || count < fewest) fewest = count;
+  end
+  return fewest;
+endfunction
+
+// every burst requested so far has returned its last beat
+function automatic bit source_reads_idle();
+  return u_mem.read_queue.size() == 0 && !rvalid;
+endfunction
+
+// lines [0, lines) of the source each requested at least times times, and every read answered
+task automatic wait_source_reads(input int lines, input int times, input int unsigned limit, input string what);
+  for (int unsigned cycle = 0; cycle < limit; cycle++) begin
+    bit done = source_reads_idle();
+    for (int y = 0; y < lines && done; y++) done = source_line_reads(y) >= times;
+    if (done) return;
+    @(posedge clk);
+  end
+  fb_tb_pkg::fail("top", $sformatf("%s not fetched within %0d cycles", what, limit));
+endtask
+
+task automatic wait_sent(input int unsigned packets, input int unsigned limit, input string what);
+  for (int unsigned cycle = 0; cycle < limit && u_sink.packets < packets; cycle++) @(posedge clk);
+  if (u_sink.packets < packets) fb_tb_pkg::fail("top", $sformatf("%0d packets, %0d wanted %s", u_sink.packets,
+                                                                 packets, what));
+endtask
+
+// frame 0 all but sent with the transmit port stalled and ENC_EN cleared; once every read of it has completed and
+// with ENC_BUSY still set, the registers of the next frame written and ENC_EN set again. Frame 0 keeps its own
+// settings to its end, and the next frame is number 1 with the new ones
+task automatic test_reenable_reads_done();
+  int held_lines = plusarg_int("held_lines", 2);
+  int unsigned first_packets = height * LANES;
+  int unsigned sent_at_enable;
+  int file_width, file_height, file_bits;
+  int next_thresh[3];
+  logic [31:0] status;
+  string path;
+  if (!$value$plusargs("frame_b=%s", path)) fb_tb_pkg::fail("top", "+frame_b= is needed");
+  next_thresh[0] = required_plusarg("t1_b");
+  next_thresh[1] = required_plusarg("t2_b");
+  next_thresh[2] = required_plusarg("t3_b");
+  program_encoder();
+  set_enables(1'b1, 1'b0);
+  u_pacer.run_frame(height, line_period);
+  wait_sent((height - held_lines) * LANES, 20000, "before the stall");
+  u_sink.stall_percent = 100;
+  set_enables(1'b0, 1'b0);
+  wait_source_reads(height, 1, 20000, "frame 0");
+  reg_read(REG_STATUS, status);
+  sent_at_enable = u_sink.packets;
+  fb_tb_pkg::note("frames", $sformatf("reads of frame 0 done with %0d of its %0d packets sent, STATUS %h",
+                                      sent_at_enable, first_packets, status));
+  if (!status[STATUS_ENC_BUSY_BIT] || sent_at_enable >= first_packets) begin
+    fb_tb_pkg::fail("top", "the case was not reached: frame 0 sent or the encoder not busy once its reads were done");
+  end
+
+  // the next frame's registers, then the enable, then its source and its pulses
+  void'(fb_tb_pkg::load_pixels(path, source_pixels, file_width, file_height, file_bits));
+  if (file_width != width) fb_tb_pkg::fail("top", "the next frame differs in width");
+  height = file_height;
+  bits = file_bits;
+  near_ceiling = required_plusarg("near_b");
+  lock_mask = required_plusarg("lock_b");
+  thresh = next_thresh;
+  reg_write(REG_THRESH_A, (thresh[1] << THRESH_T2_LSB) | (thresh[0] << THRESH_T1_LSB));
+  reg_write(REG_THRESH_B, thresh[2] << THRESH_T3_LSB);
+  reg_write(REG_FRAME_SIZE, (height << FRAME_HEIGHT_LSB) | (width << FRAME_WIDTH_LSB));
+  reg_write(REG_FRAME_FMT, bits << FRAME_BITS_LSB);
+  reg_write(REG_NEAR, (lock_mask << NEAR_LOCK_LSB) | (near_ceiling << NEAR_CEILING_LSB));
+  set_enables(1'b1, 1'b0);
+  if (u_sink.packets != sent_at_enable) fb_tb_pkg::fail("top", "a packet left the stalled transmit port");
+  store_source_frame();
+  u_pacer.run_frame(height, line_period);
+  u_sink.stall_percent = tx_stall_percent;
+  wait_packets(expected_packets, 20000);
+  final_packets = 1'b1;
+  check_clean_counters();
+  check_counter(REG_ENC_FRAMES, 2, "ENC_FRAMES");
+  check_counter(REG_ENC_LINES, expected_packets, "ENC_LINES");
+  report_counters();
+endtask
+
+// three frames whose pulses come in consecutive cycles (+early_after=0), or a frame whose pulses come at once
+// followed, once its first read is out, by the first k pulses of the next frame and a frame start
+// (+early_after=k). The sync error of the second case finishes the next frame, and the frame start after its
+// last line has been fetched starts the third
+task automatic test_source_ahead();
+  int early = plusarg_int("early_after", 0);
+  int unsigned margin = plusarg_int("fetch_margin", 50);
+  bit starts[$];
+  logic [31:0] value;
+  program_encoder();
+  set_enables(1'b1, 1'b0);
+  if (early == 0) begin
+    for (int f = 0; f < 3; f++) for (int y = 0; y < height; y++) starts.push_back(y == 0);
+    u_pacer.run_pulses(starts);
+  end else begin
+    for (int y = 0; y < height; y++) starts.push_back(y == 0);
+    u_pacer.run_pulses(starts);
+    for (int cycle = 0; cycle < 20000 && u_mem.read_log.size() == 0; cycle++) @(posedge clk);
+    if (u_mem.read_log.size() == 0) fb_tb_pkg::fail("top", "frame 0 issued no read");
+    starts.delete();
+    for (int y = 0; y < early; y++) starts.push_back(y == 0);
+    starts.push_back(1'b1);
+    u_pacer.run_pulses(starts);
+    wait_source_reads(height, 2, 40000, "the last line of frame 1");
+    repeat (margin) @(posedge clk);
+    fb_tb_pkg::note("frames", $sformatf("frame 1 fetched, %0d packets sent, frame start of frame 2", u_sink.packets));
+    u_pacer.run_frame(height, line_period);
+  end
+  wait_packets(expected_packets, 20000);
+  final_packets = 1'b1;
+  check_counter(REG_SYNC_ERRORS, early == 0 ? 0 : 1, "SYNC_ERRORS");
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_SYNC_ERR_BIT] != (early != 0)) begin
+    fb_tb_pkg::fail("irq", $sformatf("SYNC_ERR is %0b in IRQ_STATUS %h", value[IRQ_SYNC_ERR_BIT], value));
+  end
+  check_counter(REG_ENC_FRAMES, 3, "ENC_FRAMES");
+  check_counter(REG_ENC_LINES, expected_packets, "ENC_LINES");
+  report_counters();
+endtask
+
+// with +reenable_line=n, ENC_EN cleared once every stripe has sent line n - 1 and set again +reenable_gap=
+// cycles later, while the frame goes on
+task automatic reenable_mid_frame();
+  int line = plusarg_int("reenable_line", -1);
+  int gap = plusarg_int("reenable_gap", 1);
+  if (line < 0) return;
+  wait_sent(line * LANES * components, 40000, "before the re-enable");
+  reg_write(REG_CTRL, 32'd1 << CTRL_DEC_EN_BIT);
+  repeat (gap) @(posedge clk);
+  reg_write(REG_CTRL, (32'd1 << CTRL_DEC_EN_BIT) | (32'd1 << CTRL_ENC_EN_BIT));
+  fb_tb_pkg::note("rate", $sformatf("ENC_EN cleared and set again %0d cycles apart with %0d packets sent", gap,
+                                    u_sink.packets));
+  if (u_sink.packets >= frames * height * LANES * components) begin
+    fb_tb_pkg::fail("top", "the case was not reached: every packet was sent before the re-enable");
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -1394,6 +1561,8 @@ task automatic run_test(input string name);
     "encoder_restart": test_encoder_restart();
     "encoder_reenable": test_encoder_reenable();
     "reenable_config": test_reenable_config();
+    "reenable_reads_done": test_reenable_reads_done();
+    "source_ahead": test_source_ahead();
     "rate": test_rate();
     "monitor": test_monitor();
     "axi_errors": test_axi_errors();

@@ -365,6 +365,8 @@ def test_list():
     # errors on the memory ports
     tests.append(test("axi_errors", "axi_errors", seed=110, frame="phantom_s64_b12"))
 
+    tests += encoder_frame_tests()
+
     # other builds
     for lanes, frame in [(1, "phantom_s32_b12"), (2, "overlay_black_s32_b8"), (4, "noise_low_s64_b10"),
                          (1, "runedge_s32_b8_l1"), (2, "runedge_s32_b16_l2"), (4, "runedge_s64_b8_l4")]:
@@ -605,6 +607,74 @@ def color_tests():
         tests.append(test(f"perf_color_{kind}_latency", "loopback", seed=540 + index, frame=frame, mode=2,
                           plusargs=COLOR_PACED, group="perf"))
     return tests
+
+
+def encoder_frame_tests():
+    """Frame numbers, configuration copies and rate control at a re-enable, and a source ahead of the encoder."""
+    tests = []
+    rng = random.Random(3701)
+    # frame 0 at HEIGHT 10 and BITS 13 all but sent behind a stalled transmit port, its reads done, then the next
+    # frame's thresholds, HEIGHT, BITS and ceiling written and ENC_EN set again while the encoder is still busy
+    for index, width in enumerate((128, 960)):
+        tests.append(test(f"encoder_reenable_reads_done_s{width}", "reenable_reads_done", seed=700 + index,
+                          drawn=("phantom", width, 10, 13), near=0, lock=0,
+                          second=dict(drawn=("phantom", width, 9, 10), near=3, lock=0, thresholds=(1, 2, 3)),
+                          plusargs=(f"+held_lines={rng.randint(1, 4)}",)))
+    # the same with only NEAR.LOCK changed, so the locked stripes' last lines of frame 0 must stay at NEAR 0
+    tests.append(test("encoder_reenable_reads_done_lock", "reenable_reads_done", seed=702,
+                      drawn=("phantom", 128, 10, 13), near=3, lock=0x18,
+                      second=dict(drawn=("phantom", 128, 10, 13), near=3, lock=0x81, thresholds=(0, 0, 0)),
+                      plusargs=(f"+held_lines={rng.randint(1, 4)}",)))
+    # three frames of 8 lines, every pulse in 24 consecutive cycles behind a stalling transmit port
+    tests.append(test("source_ahead_three_frames", "source_ahead", seed=703, drawn=("phantom", 64, 8, 10),
+                      frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
+    # every pulse of frame 0 at once, then k pulses of frame 1 and a frame start: frame 1 is finished, and
+    # frame 2 starts at the first frame start after frame 1 has been fetched
+    for k in sorted({1, 7} | set(rng.sample(range(2, 7), 2))):
+        tests.append(test(f"source_ahead_early_k{k}", "source_ahead", seed=704 + k, drawn=("phantom", 64, 8, 10),
+                          frames=3, plusargs=(f"+early_after={k}",)))
+    # rate control climbing one step a line on noise, ENC_EN cleared and set again 1 to 10 cycles apart once
+    # every stripe has sent line 7: NEAR must go on from where it was
+    for lanes in (8, 8, 1):
+        stripe = 8 * rng.randint(2, 6)
+        ceiling = rng.randint(4, 8)
+        gap = rng.randint(1, 10)
+        bits = rng.choice((12, 16))
+        tests.append(test(f"rate_reenable_l{lanes}_sw{stripe}", "rate", lanes=lanes, seed=712 + len(tests),
+                          drawn=("noise_full", stripe * lanes, 16, bits), near=ceiling, restart=16,
+                          rate=dict(budget=0, upper=0, lower=0, watermark=255),
+                          plusargs=("+src_fmt=3", "+dst_fmt=3", "+period=400", "+reenable_line=8",
+                                    f"+reenable_gap={gap}")))
+    return tests
+
+
+def prepare_reenable_reads_done(entry, work, frames, model):
+    """Frame 0 with the test's settings and the frame of entry["second"] as frame 1 with its own settings and
+    thresholds, coded by the model one after the other; the second frame's files are written in the test's folder."""
+    second = entry["second"]
+    name_a = GENERATOR_MODULE.drawn_name(*entry["drawn"], entry["lanes"])
+    width, height, bits = entry["drawn"][1:]
+    name_b = GENERATOR_MODULE.write_drawn(work, *second["drawn"], entry["lanes"])
+    width_b, height_b, bits_b = second["drawn"][1:]
+    if width_b != width:
+        raise RuntimeError("the two frames of a reenable_reads_done test must have one width")
+    raw_a = work / "frame_a.raw"
+    write_raw_frames(read_pgm(frames / f"{name_a}.pgm"), 1, raw_a)
+    raw_b = work / "frame_b.raw"
+    write_raw_frames(read_pgm(work / f"{name_b}.pgm"), 1, raw_b)
+    settings_a = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+    settings_b = dict(near=second["near"], lock=second["lock"], restart=entry["restart"])
+    packets_a, _ = model_encode(model, work, "a", entry, settings_a, width, height, bits, raw_a, 0)
+    packets_b, _ = model_encode(model, work, "b", dict(entry, thresholds=second["thresholds"]), settings_b, width,
+                                height_b, bits_b, raw_b, 1)
+    expected = work / "expected.hex"
+    expected.write_text(packets_a.read_text() + packets_b.read_text())
+    plusargs = [f"+expect={expected}", f"+frame={frames / (name_a + '.hex')}", f"+frame_b={work / (name_b + '.hex')}",
+                f"+near={entry['near']}", f"+lock={entry['lock']}", f"+restart={entry['restart']}",
+                f"+near_b={second['near']}", f"+lock_b={second['lock']}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    plusargs += [f"+t{index + 1}_b={value}" for index, value in enumerate(second["thresholds"])]
+    return plusargs
 
 
 def draw_random_color(seed, group):
@@ -1860,6 +1930,8 @@ def prepare(entry, work, frames, model):
     plusargs = [f"+target={target}", f"+frames={entry['frames']}"]
     if entry["kind"] == "reenable_config":
         return plusargs + prepare_reenable_config(entry, work, frames, model)
+    if entry["kind"] == "reenable_reads_done":
+        return plusargs + prepare_reenable_reads_done(entry, work, frames, model)
     if entry["mode"] or entry["kind"] in ("mode_mix", "mode_inflight"):
         return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
