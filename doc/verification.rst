@@ -237,12 +237,15 @@ test.
 
 The testbench model ``fb_rate_monitor`` checks the packets on the transmit port in every top-level test. It takes
 NEAR.CEILING, NEAR.LOCK, RATE.ENABLE and BUDGET as software last wrote them when it set CTRL.ENC_EN, so it assumes
-that a test does not change them while the encoder runs. The ``reenable_config`` tests change them between frames
-under one enable, so they turn these rules off and compare every packet with the model's coding of its frame
-instead. A locked stripe must be at NEAR 0, and with RATE.ENABLE clear every other stripe at the ceiling. With
-RATE.ENABLE set, NEAR never exceeds the ceiling and moves by at most one step from one packet of a stripe to the
-next, within and across bands and frames, until the encoder is enabled again. A test with rate control enabled
-that sees no packet fails. The monitor prints the mean payload a stripe-line of every frame against the budget as
+that a test does not change them while the encoder runs. When CTRL.ENC_EN is set while a frame is still being
+sent (its last packet in transmit order, from LINE and the HEIGHT of header beat 1, has not left), the frame
+continues, so the monitor keeps that frame's settings and takes the new ones at the first packet of the next
+frame. The ``reenable_config`` tests change them between frames under one enable, so they turn these rules off
+and compare every packet with the model's coding of its frame instead. A locked stripe must be at NEAR 0, and
+with RATE.ENABLE clear every other stripe at the ceiling. With RATE.ENABLE set, NEAR never exceeds the ceiling
+and moves by at most one step from one packet of a stripe to the next, within and across bands and frames and
+across an enable that continues a frame, until the encoder is enabled from idle. A test with rate control
+enabled that sees no packet fails. The monitor prints the mean payload a stripe-line of every frame against the budget as
 a ``MEASURE`` line.
 
 After a rate test, ``run_tests.py`` checks the same rules on the captured packets, fails a run in which NEAR
@@ -521,6 +524,26 @@ Test or group                      Purpose
                                    frame's first read before the continuing frame's last packet
 ``encoder_reenable_config_odd``    The same with the re-enable in frame 1 and the registers written
                                    before it
+``encoder_reenable_reads_done_*``  Frame 0 (HEIGHT 10, BITS 13, NEAR 0, default thresholds) sent but for
+                                   its last 1 to 4 lines when the transmit port stalls, ENC_EN cleared,
+                                   and once every read of the frame has completed and with ENC_BUSY
+                                   still set, thresholds 1, 2 and 3, HEIGHT 9, BITS 10 and a ceiling of 3
+                                   written and ENC_EN set again before the next frame's pulses. Frame 0
+                                   must equal the model's coding in its own settings and the next frame
+                                   its coding as frame 1 in the new ones. ``_s128`` and ``_s960`` differ
+                                   in width, ``_lock`` changes only NEAR.LOCK, so the last lines of
+                                   frame 0's locked stripes must stay at NEAR 0
+``source_ahead_three_frames``      Three frames of 8 lines with all 24 pulses in consecutive cycles,
+                                   each frame start after the 8 pulses of the frame before: three frames
+                                   numbered 0 to 2, no sync error and SYNC_ERR clear
+``source_ahead_early_k*``          Every pulse of frame 0 at once, then, once its first read has been
+                                   issued, the first k pulses of frame 1 and a frame start: one sync
+                                   error, frame 1 sent whole, and a frame start issued 50 cycles after
+                                   the last read of frame 1 has returned starts frame 2
+``rate_reenable_*``                Rate control on noise with BUDGET 0 and both thresholds 0, so NEAR
+                                   climbs one step a line to a ceiling of 4 to 8. ENC_EN is cleared and
+                                   set again 1 to 10 cycles apart once every stripe has sent line 7, and
+                                   NEAR must go on moving by at most one step. At LANES 8 and LANES 1
 ``reset_mid_encode``, ``_decode``  Reset in mid-traffic on each side and on both, an access in the first
                                    cycle after it, then a clean frame
 ``*_l1``, ``*_l2``, ``*_l4``       Builds with 1, 2 and 4 lanes
