@@ -27,12 +27,12 @@ module fb_csr #(
 
     // applied configuration copies
     output wire [2*`FB_ENC_CFG_W(ADDR_W)-1:0] enc_cfg_o,
-    output wire [2*`FB_DEC_CFG_W(ADDR_W)-1:0] dec_cfg_o,
+    output wire [`FB_DEC_COPIES*`FB_DEC_CFG_W(ADDR_W)-1:0] dec_cfg_o,
     output wire enc_cfg_ok_o,
     input wire enc_frame_start_i,
     input wire enc_frame_parity_i,
     input wire dec_frame_start_i,
-    input wire dec_frame_parity_i,
+    input wire [`FB_DEC_TAG_W-1:0] dec_frame_tag_i,
 
     // status
     input wire enc_busy_i,
@@ -62,6 +62,7 @@ module fb_csr #(
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
   `include "fb_regs.vh"
+  `include "fb_dec.vh"
 
   localparam integer LANE_BITS = $clog2(LANES);
   localparam [7:0] LOCK_MASK = (1 << LANES) - 1;
@@ -412,8 +413,6 @@ module fb_csr #(
   wire [DEC_CFG_W-1:0] dec_next;
   reg  [ENC_CFG_W-1:0] enc_copy0_q;
   reg  [ENC_CFG_W-1:0] enc_copy1_q;
-  reg  [DEC_CFG_W-1:0] dec_copy0_q;
-  reg  [DEC_CFG_W-1:0] dec_copy1_q;
 
   assign enc_next[EC_WIDTH_LSB+:WIDTH_W] = frame_width_d;
   assign enc_next[EC_HEIGHT_LSB+:HEIGHT_W] = frame_height_d;
@@ -446,8 +445,6 @@ module fb_csr #(
     if (!rst_ni) begin
       enc_copy0_q <= {ENC_CFG_W{1'b0}};
       enc_copy1_q <= {ENC_CFG_W{1'b0}};
-      dec_copy0_q <= {DEC_CFG_W{1'b0}};
-      dec_copy1_q <= {DEC_CFG_W{1'b0}};
     end else begin
       if (enc_frame_start_i && !enc_frame_parity_i) begin
         enc_copy0_q <= enc_next;
@@ -455,17 +452,28 @@ module fb_csr #(
       if (enc_frame_start_i && enc_frame_parity_i) begin
         enc_copy1_q <= enc_next;
       end
-      if (dec_frame_start_i && !dec_frame_parity_i) begin
-        dec_copy0_q <= dec_next;
-      end
-      if (dec_frame_start_i && dec_frame_parity_i) begin
-        dec_copy1_q <= dec_next;
-      end
     end
   end
 
+  // decoder copies, one a decoder frame tag
+  genvar copy;
+  generate
+    for (copy = 0; copy < DEC_COPIES; copy = copy + 1) begin : g_dec_copy
+      localparam [DEC_TAG_W-1:0] TAG = copy;
+      reg [DEC_CFG_W-1:0] copy_q;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          copy_q <= {DEC_CFG_W{1'b0}};
+        end else if (dec_frame_start_i && (dec_frame_tag_i == TAG)) begin
+          copy_q <= dec_next;
+        end
+      end
+      assign dec_cfg_o[copy*DEC_CFG_W+:DEC_CFG_W] = copy_q;
+    end
+  endgenerate
+
   assign enc_cfg_o = {enc_copy1_q, enc_copy0_q};
-  assign dec_cfg_o = {dec_copy1_q, dec_copy0_q};
 
   // counters
   function [INC_W-1:0] population;

@@ -24,8 +24,13 @@ module fb_dec_lane #(
     wdma_wb_done_i,
     dec_en_i,
     rx_quiet_i,
+    dec_frame_start_i,
+    dec_frame_tag_i,
     lane_leave_o,
-    lane_leave_frame_o,
+    lane_leave_tag_o,
+    lane_start_o,
+    lane_start_tag_o,
+    lane_tag_hold_o,
     evt_lost_o,
     lane_busy_o
 );
@@ -58,8 +63,13 @@ module fb_dec_lane #(
   input wire wdma_wb_done_i;
   input wire dec_en_i;
   input wire rx_quiet_i;
+  input wire dec_frame_start_i;
+  input wire [DEC_TAG_W-1:0] dec_frame_tag_i;
   output wire lane_leave_o;
-  output wire [FRAME_W-1:0] lane_leave_frame_o;
+  output wire [DEC_TAG_W-1:0] lane_leave_tag_o;
+  output wire lane_start_o;
+  output wire [DEC_TAG_W-1:0] lane_start_tag_o;
+  output wire [DEC_COPIES-1:0] lane_tag_hold_o;
   output wire evt_lost_o;
   output wire lane_busy_o;
 
@@ -86,7 +96,8 @@ module fb_dec_lane #(
   wire [OWE_COUNT_W-1:0] owe_first_pos;
   wire [MODE_W-1:0] owe_mode;
   wire [OWE_COUNT_W-1:0] owe_count;
-  wire [FRAME_W-1:0] owe_frame;
+  wire [DEC_TAG_W-1:0] owe_tag;
+  wire [DEC_COPIES-1:0] seq_tag_hold;
   wire [WIDTH_W-1:0] owe_width;
   wire [HEIGHT_W-1:0] owe_height;
   wire owe_cancel;
@@ -153,14 +164,19 @@ module fb_dec_lane #(
       .owe_first_comp_o(owe_first_comp),
       .owe_first_pos_o(owe_first_pos),
       .owe_count_o(owe_count),
-      .owe_frame_o(owe_frame),
+      .owe_tag_o(owe_tag),
       .owe_width_o(owe_width),
       .owe_height_o(owe_height),
       .owe_mode_o(owe_mode),
       .owe_cancel_o(owe_cancel),
       .owe_room_i(owe_room),
       .leave_o(tail_leave),
-      .leave_frame_o(lane_leave_frame_o),
+      .leave_tag_o(lane_leave_tag_o),
+      .start_o(lane_start_o),
+      .start_tag_o(lane_start_tag_o),
+      .retire_i(dec_frame_start_i),
+      .retire_tag_i(dec_frame_tag_i),
+      .tag_hold_o(seq_tag_hold),
       .evt_lost_o(evt_lost_o),
       .dlane_busy_o(dlane_busy)
   );
@@ -178,11 +194,13 @@ module fb_dec_lane #(
       .owe_first_comp_i(owe_first_comp),
       .owe_first_pos_i(owe_first_pos),
       .owe_count_i(owe_count),
-      .owe_frame_i(owe_frame),
+      .owe_tag_i(owe_tag),
       .owe_width_i(owe_width),
       .owe_height_i(owe_height),
       .owe_mode_i(owe_mode),
       .owe_cancel_i(owe_cancel),
+      .retire_i(dec_frame_start_i),
+      .retire_tag_i(dec_frame_tag_i),
       .owe_room_o(owe_room),
       .cancel_last_o(cancel_last),
       .above_slot_i(above_slots),
@@ -264,6 +282,16 @@ module fb_dec_lane #(
   );
 
   assign lane_busy_o = dlane_busy || owe_busy;
+
+  // decoded lines wait in the line buffer in frame order, so the one offered first has the oldest tag
+  genvar t;
+  generate
+    for (t = 0; t < DEC_COPIES; t = t + 1) begin : g_hold
+      localparam [DEC_TAG_W-1:0] TAG = t;
+      assign lane_tag_hold_o[t] = seq_tag_hold[t] ||
+          (lb_wb_valid_o && !lb_wb_desc_o[DL_CONCEALED_BIT] && (lb_wb_desc_o[DL_TAG_LSB+:DEC_TAG_W] == TAG));
+    end
+  endgenerate
   assign lane_leave_o = tail_leave || cancel_last;
 
 endmodule

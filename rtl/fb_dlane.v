@@ -42,14 +42,19 @@ module fb_dlane #(
     owe_first_comp_o,
     owe_first_pos_o,
     owe_count_o,
-    owe_frame_o,
+    owe_tag_o,
     owe_width_o,
     owe_height_o,
     owe_mode_o,
     owe_cancel_o,
     owe_room_i,
     leave_o,
-    leave_frame_o,
+    leave_tag_o,
+    start_o,
+    start_tag_o,
+    retire_i,
+    retire_tag_i,
+    tag_hold_o,
     evt_lost_o,
     dlane_busy_o
 );
@@ -115,14 +120,19 @@ module fb_dlane #(
   output wire [COMP_W-1:0] owe_first_comp_o;
   output wire [OWE_COUNT_W-1:0] owe_first_pos_o;
   output wire [OWE_COUNT_W-1:0] owe_count_o;
-  output wire [FRAME_W-1:0] owe_frame_o;
+  output wire [DEC_TAG_W-1:0] owe_tag_o;
   output wire [WIDTH_W-1:0] owe_width_o;
   output wire [HEIGHT_W-1:0] owe_height_o;
   output wire [MODE_W-1:0] owe_mode_o;
   output wire owe_cancel_o;
   input wire owe_room_i;
   output wire leave_o;
-  output wire [FRAME_W-1:0] leave_frame_o;
+  output wire [DEC_TAG_W-1:0] leave_tag_o;
+  output wire start_o;
+  output wire [DEC_TAG_W-1:0] start_tag_o;
+  input wire retire_i;
+  input wire [DEC_TAG_W-1:0] retire_tag_i;
+  output wire [DEC_COPIES-1:0] tag_hold_o;
 
   output wire evt_lost_o;
   output wire dlane_busy_o;
@@ -173,14 +183,19 @@ module fb_dlane #(
       .owe_first_comp_o(owe_first_comp_o),
       .owe_first_pos_o(owe_first_pos_o),
       .owe_count_o(owe_count_o),
-      .owe_frame_o(owe_frame_o),
+      .owe_tag_o(owe_tag_o),
       .owe_width_o(owe_width_o),
       .owe_height_o(owe_height_o),
       .owe_mode_o(owe_mode_o),
       .owe_cancel_o(owe_cancel_o),
       .owe_room_i(owe_room_i),
       .leave_o(leave_o),
-      .leave_frame_o(leave_frame_o),
+      .leave_tag_o(leave_tag_o),
+      .start_o(start_o),
+      .start_tag_o(start_tag_o),
+      .retire_i(retire_i),
+      .retire_tag_i(retire_tag_i),
+      .tag_hold_o(tag_hold_o),
       .evt_lost_o(evt_lost_o),
       .seq_busy_o(seq_busy)
   );

@@ -12,11 +12,13 @@ module fb_dlane_owe #(
     owe_first_comp_i,
     owe_first_pos_i,
     owe_count_i,
-    owe_frame_i,
+    owe_tag_i,
     owe_width_i,
     owe_height_i,
     owe_mode_i,
     owe_cancel_i,
+    retire_i,
+    retire_tag_i,
     owe_room_o,
     cancel_last_o,
     above_slot_i,
@@ -35,7 +37,7 @@ module fb_dlane_owe #(
   `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
-  localparam integer DLINE_BASE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
+  localparam integer DLINE_BASE_W = 1 + WIDTH_W + LINE_W + DEC_TAG_W;
   localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W + 1)) ? 1 : 0;
   localparam integer POS_W = OWE_COUNT_W;
   localparam integer SLOTS = 1 << SLOT_W;
@@ -51,11 +53,14 @@ module fb_dlane_owe #(
   input wire [COMP_W-1:0] owe_first_comp_i;
   input wire [POS_W-1:0] owe_first_pos_i;
   input wire [OWE_COUNT_W-1:0] owe_count_i;
-  input wire [FRAME_W-1:0] owe_frame_i;
+  input wire [DEC_TAG_W-1:0] owe_tag_i;
   input wire [WIDTH_W-1:0] owe_width_i;
   input wire [HEIGHT_W-1:0] owe_height_i;
   input wire [MODE_W-1:0] owe_mode_i;
   input wire owe_cancel_i;
+  // a decoder frame start that retakes the tag of the runs drops them
+  input wire retire_i;
+  input wire [DEC_TAG_W-1:0] retire_tag_i;
   output wire owe_room_o;
   output wire cancel_last_o;
 
@@ -84,7 +89,7 @@ module fb_dlane_owe #(
   reg [OWE_COUNT_W-1:0] left_q[0:OWE_RUNS-1];
   reg [COMPONENTS-1:0] zero_q[0:OWE_RUNS-1];
   reg [COPY_W-1:0] slot_q[0:OWE_RUNS-1];
-  reg [FRAME_W-1:0] frame_q;
+  reg [DEC_TAG_W-1:0] tag_q;
   reg [WIDTH_W-1:0] width_q;
   reg [HEIGHT_W-1:0] height_q;
   reg [POS_W-1:0] total_q;
@@ -112,6 +117,9 @@ module fb_dlane_owe #(
 
   wire head_last;
   wire head_line_end;
+  wire drop;
+
+  assign drop = owe_cancel_i || (retire_i && (tag_q == retire_tag_i));
 
   assign head_last = left_q[0] == {{(OWE_COUNT_W - 1) {1'b0}}, 1'b1};
   assign head_line_end = !color_q || (comp_q[0] == 2'd2);
@@ -149,7 +157,7 @@ module fb_dlane_owe #(
       end
 
       // a new frame drops what is still owed
-      if (owe_cancel_i) begin
+      if (drop) begin
         valid_c[t] = {OWE_RUNS{1'b0}};
       end
 
@@ -210,7 +218,7 @@ module fb_dlane_owe #(
       slot_q[r] <= slot_d[r];
     end
     if (owe_i) begin
-      frame_q  <= owe_frame_i;
+      tag_q    <= owe_tag_i;
       width_q  <= owe_width_i;
       height_q <= owe_height_i;
       color_q  <= (COLOR != 0) && (owe_mode_i != MODE_GRAY);
@@ -254,7 +262,7 @@ module fb_dlane_owe #(
         1'b1,
         width_q,
         next_q[0],
-        frame_q
+        tag_q
       };
       if (DLINE_W > DLINE_BASE_W + COMP_W + 1) begin : g_pad
         assign cw_desc_o = {{(DLINE_W - DLINE_BASE_W - COMP_W - 1) {1'b0}}, color_desc};
@@ -263,9 +271,9 @@ module fb_dlane_owe #(
       end
     end else begin : g_desc_gray
       if (DLINE_W > DLINE_BASE_W) begin : g_pad
-        assign cw_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b1, width_q, next_q[0], frame_q};
+        assign cw_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b1, width_q, next_q[0], tag_q};
       end else begin : g_exact
-        assign cw_desc_o = {1'b1, width_q, next_q[0], frame_q};
+        assign cw_desc_o = {1'b1, width_q, next_q[0], tag_q};
       end
     end
   endgenerate

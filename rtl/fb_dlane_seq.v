@@ -26,14 +26,19 @@ module fb_dlane_seq #(
     owe_first_comp_o,
     owe_first_pos_o,
     owe_count_o,
-    owe_frame_o,
+    owe_tag_o,
     owe_width_o,
     owe_height_o,
     owe_mode_o,
     owe_cancel_o,
     owe_room_i,
     leave_o,
-    leave_frame_o,
+    leave_tag_o,
+    start_o,
+    start_tag_o,
+    retire_i,
+    retire_tag_i,
+    tag_hold_o,
     evt_lost_o,
     seq_busy_o
 );
@@ -44,9 +49,11 @@ module fb_dlane_seq #(
   `include "fb_dec.vh"
 
   localparam integer DLINE_W = `FB_DLINE_W;
-  localparam integer DLINE_BASE_W = 1 + WIDTH_W + LINE_W + FRAME_W;
-  localparam integer LOST_W = OWE_COUNT_W;
+  localparam integer DLINE_BASE_W = 1 + WIDTH_W + LINE_W + DEC_TAG_W;
+  localparam integer OWED_W = OWE_COUNT_W;
   localparam integer POS_W = OWE_COUNT_W;
+  // a frame cut short and the lines owed by the packet that cuts it
+  localparam integer LOST_ADD_W = OWE_COUNT_W + 1;
   // the component and mode fields are read once the descriptors carry them
   localparam integer DESC_COLOR = ((COLOR != 0) && (PKT_DESC_W >= PD_MODE_LSB + MODE_W)) ? 1 : 0;
   localparam integer DLINE_COLOR = ((COLOR != 0) && (DLINE_W >= DLINE_BASE_W + COMP_W + 1)) ? 1 : 0;
@@ -86,16 +93,23 @@ module fb_dlane_seq #(
   output wire [COMP_W-1:0] owe_first_comp_o;
   output wire [POS_W-1:0] owe_first_pos_o;
   output wire [OWE_COUNT_W-1:0] owe_count_o;
-  output wire [FRAME_W-1:0] owe_frame_o;
+  output wire [DEC_TAG_W-1:0] owe_tag_o;
   output wire [WIDTH_W-1:0] owe_width_o;
   output wire [HEIGHT_W-1:0] owe_height_o;
   output wire [MODE_W-1:0] owe_mode_o;
   output wire owe_cancel_o;
   input wire owe_room_i;
 
-  // a frame left for a newer one before its last line
+  // a frame left for a newer one before its last line, and a frame started
   output wire leave_o;
-  output wire [FRAME_W-1:0] leave_frame_o;
+  output wire [DEC_TAG_W-1:0] leave_tag_o;
+  output wire start_o;
+  output wire [DEC_TAG_W-1:0] start_tag_o;
+
+  // a decoder frame start that retakes a tag, and the tags this lane still decodes for
+  input wire retire_i;
+  input wire [DEC_TAG_W-1:0] retire_tag_i;
+  output wire [DEC_COPIES-1:0] tag_hold_o;
 
   output wire evt_lost_o;
   output wire seq_busy_o;
@@ -103,7 +117,7 @@ module fb_dlane_seq #(
   reg [2:0] state_q;
 
   // packet descriptor fields
-  wire [FRAME_W-1:0] desc_frame;
+  wire [DEC_TAG_W-1:0] desc_tag;
   wire [LINE_W-1:0] desc_line;
   wire desc_band;
   wire [WIDTH_W-1:0] desc_width;
@@ -114,7 +128,7 @@ module fb_dlane_seq #(
   wire [COMP_W-1:0] desc_comp;
   wire [MODE_W-1:0] desc_mode;
 
-  assign desc_frame = desc_o[PD_FRAME_LSB+:FRAME_W];
+  assign desc_tag = desc_o[PD_TAG_LSB+:DEC_TAG_W];
   assign desc_line = desc_o[PD_LINE_LSB+:LINE_W];
   assign desc_band = desc_o[PD_BAND_BIT];
   assign desc_width = desc_o[PD_WIDTH_LSB+:WIDTH_W];
@@ -139,6 +153,7 @@ module fb_dlane_seq #(
   // in a grayscale frame are the lines
   reg have_frame_q;
   reg [FRAME_W-1:0] frame_q;
+  reg [DEC_TAG_W-1:0] tag_q;
   reg [LINE_W-1:0] expect_q;
   reg [COMP_W-1:0] expect_comp_q;
   reg [POS_W-1:0] expect_pos_q;
@@ -155,22 +170,30 @@ module fb_dlane_seq #(
   reg [LOST_W-1:0] lost_q;
   reg lost_pulse_q;
 
+  // a lane still in the frame whose tag a decoder frame start retakes leaves it, as it would for a
+  // new frame of its own; the rx wait leaves it idle then, but for the packet that the start commits
+  wire retire;
+  wire have_frame;
+
+  assign retire = retire_i && have_frame_q && (tag_q == retire_tag_i);
+  assign have_frame = have_frame_q && !retire;
+
   wire accept;
   wire check;
   wire new_frame;
   wire [LINE_W-1:0] expect_base;
   wire [COMP_W-1:0] expect_base_comp;
   wire [POS_W-1:0] expect_base_pos;
-  wire [LOST_W-1:0] old_rest;
-  wire [LOST_W-1:0] skipped;
+  wire [OWED_W-1:0] old_rest;
+  wire [OWED_W-1:0] skipped;
   wire band_start;
   wire step_ok;
-  wire [LOST_W-1:0] check_owed;
-  wire [LOST_W-1:0] lost_add;
+  wire [OWED_W-1:0] check_owed;
+  wire [LOST_ADD_W-1:0] lost_add;
   wire check_go;
   wire malformed_go;
   wire stop;
-  wire [LOST_W-1:0] stop_owed;
+  wire [OWED_W-1:0] stop_owed;
   wire stop_go;
   wire desc_color;
   wire desc_last_comp;
@@ -185,14 +208,14 @@ module fb_dlane_seq #(
   wire [POS_W-1:0] take_pos;
   wire take_new_frame;
   wire [POS_W-1:0] take_base;
-  wire [LOST_W-1:0] take_skipped;
+  wire [OWED_W-1:0] take_skipped;
   reg new_frame_q;
   reg [LINE_W-1:0] expect_base_q;
   reg [COMP_W-1:0] expect_base_comp_q;
   reg [POS_W-1:0] expect_base_pos_q;
   reg [POS_W-1:0] take_pos_q;
-  reg [LOST_W-1:0] old_rest_q;
-  reg [LOST_W-1:0] skipped_q;
+  reg [OWED_W-1:0] old_rest_q;
+  reg [OWED_W-1:0] skipped_q;
   reg old_rest_any_q;
 
   assign take_frame = rxp_pkt_desc_i[PD_FRAME_LSB+:FRAME_W];
@@ -201,7 +224,7 @@ module fb_dlane_seq #(
   assign take_pos = (take_mode != MODE_GRAY) ?
       (take_line_wide + (take_line_wide << 1) + {{(POS_W - COMP_W) {1'b0}}, take_comp}) :
       take_line_wide;
-  assign take_new_frame = !have_frame_q || (take_frame != frame_q) || (take_pos < expect_pos_q) ||
+  assign take_new_frame = !have_frame || (take_frame != frame_q) || (take_pos < expect_pos_q) ||
       (rxp_pkt_desc_i[PD_WIDTH_LSB+:WIDTH_W] != width_q) ||
       (rxp_pkt_desc_i[PD_HEIGHT_LSB+:HEIGHT_W] != height_q) ||
       (rxp_pkt_desc_i[PD_BITS_LSB+:BITS_W] != bits_q) || (take_mode != mode_q);
@@ -216,9 +239,9 @@ module fb_dlane_seq #(
       expect_base_pos_q <= take_base;
       take_pos_q <= take_pos;
       skipped_q <= take_skipped;
-      old_rest_q <= (have_frame_q && take_new_frame && (total_q > expect_pos_q)) ?
-          (total_q - expect_pos_q) : {LOST_W{1'b0}};
-      old_rest_any_q <= have_frame_q && take_new_frame && (total_q > expect_pos_q);
+      old_rest_q <= (have_frame && take_new_frame && (total_q > expect_pos_q)) ?
+          (total_q - expect_pos_q) : {OWED_W{1'b0}};
+      old_rest_any_q <= have_frame && take_new_frame && (total_q > expect_pos_q);
     end
   end
 
@@ -233,9 +256,9 @@ module fb_dlane_seq #(
 
   // component 0 of a band's first line is the only band start of a color frame
   assign band_start = desc_band && (desc_comp == {COMP_W{1'b0}});
-  assign step_ok = band_start || (in_step_q && !new_frame && (skipped == {LOST_W{1'b0}}));
-  assign check_owed = skipped + {{(LOST_W - 1) {1'b0}}, !step_ok};
-  assign lost_add = old_rest + check_owed;
+  assign step_ok = band_start || (in_step_q && !new_frame && (skipped == {OWED_W{1'b0}}));
+  assign check_owed = skipped + {{(OWED_W - 1) {1'b0}}, !step_ok};
+  assign lost_add = {1'b0, old_rest} + {1'b0, check_owed};
 
   // component-lines of the packet's frame, and the last component of a line
   assign desc_color = desc_mode != MODE_GRAY;
@@ -245,13 +268,13 @@ module fb_dlane_seq #(
   assign desc_last_comp = !desc_color || (desc_comp == 2'd2);
 
   // a run of lines to conceal waits for room only when it cannot lengthen the newest run
-  assign check_go = check && ((check_owed == {LOST_W{1'b0}}) || owe_room_i || new_frame ||
+  assign check_go = check && ((check_owed == {OWED_W{1'b0}}) || owe_room_i || new_frame ||
                               last_lost_q);
 
   // decoder disabled with the link quiet: the rest of the frame is concealed
   assign stop = (state_q == Q_IDLE) && !rxp_pkt_valid_i && !dec_en_i && rx_quiet_i && have_frame_q;
-  assign stop_owed = (total_q > expect_pos_q) ? (total_q - expect_pos_q) : {LOST_W{1'b0}};
-  assign stop_go = stop && ((stop_owed == {LOST_W{1'b0}}) || owe_room_i || last_lost_q);
+  assign stop_owed = (total_q > expect_pos_q) ? (total_q - expect_pos_q) : {OWED_W{1'b0}};
+  assign stop_go = stop && ((stop_owed == {OWED_W{1'b0}}) || owe_room_i || last_lost_q);
 
   // line hand-over; a payload that cannot be decoded ends the line as lost
   assign load_o = check_go;
@@ -272,7 +295,7 @@ module fb_dlane_seq #(
         1'b0,
         width_q,
         line_num_q,
-        frame_q
+        tag_q
       };
       if (DLINE_W > DLINE_BASE_W + COMP_W + 1) begin : g_pad
         assign lb_done_desc_o = {{(DLINE_W - DLINE_BASE_W - COMP_W - 1) {1'b0}}, color_desc};
@@ -281,16 +304,16 @@ module fb_dlane_seq #(
       end
     end else begin : g_dline_gray
       if (DLINE_W > DLINE_BASE_W) begin : g_pad
-        assign lb_done_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b0, width_q, line_num_q, frame_q};
+        assign lb_done_desc_o = {{(DLINE_W - DLINE_BASE_W) {1'b0}}, 1'b0, width_q, line_num_q, tag_q};
       end else begin : g_exact
-        assign lb_done_desc_o = {1'b0, width_q, line_num_q, frame_q};
+        assign lb_done_desc_o = {1'b0, width_q, line_num_q, tag_q};
       end
     end
   endgenerate
 
   // component-lines to conceal
-  assign owe_o = (check_go && (check_owed != {LOST_W{1'b0}})) || malformed_go ||
-      (stop_go && (stop_owed != {LOST_W{1'b0}}));
+  assign owe_o = (check_go && (check_owed != {OWED_W{1'b0}})) || malformed_go ||
+      (stop_go && (stop_owed != {OWED_W{1'b0}}));
   assign owe_extend_o = check ? (!new_frame && last_lost_q) : last_lost_q;
   assign owe_zero_o = (check && new_frame) ? {COMPONENTS{1'b1}} : ~decoded_q;
   assign owe_first_o = check ? expect_base[LINE_W-1:0] :
@@ -300,20 +323,24 @@ module fb_dlane_seq #(
   assign owe_first_pos_o = check ? expect_base_pos : ((state_q == Q_LINE) ? expect_pos_q - 1'b1 :
       expect_pos_q);
   assign owe_count_o = check ? check_owed :
-      ((state_q == Q_LINE) ? {{(LOST_W - 1) {1'b0}}, 1'b1} : stop_owed);
-  assign owe_frame_o = check ? desc_frame : frame_q;
+      ((state_q == Q_LINE) ? {{(OWED_W - 1) {1'b0}}, 1'b1} : stop_owed);
+  assign owe_tag_o = (check && new_frame) ? desc_tag : tag_q;
   assign owe_width_o = check ? desc_width : width_q;
   assign owe_height_o = check ? desc_height : height_q;
   assign owe_mode_o = check ? desc_mode : mode_q;
-  assign owe_cancel_o = check_go && new_frame && have_frame_q;
+  // a new frame drops the runs still owed, also those of a frame ended by a stop
+  assign owe_cancel_o = check_go && new_frame;
   assign leave_o = check_go && old_rest_any_q;
-  assign leave_frame_o = frame_q;
+  assign leave_tag_o = tag_q;
+  assign start_o = check_go && new_frame;
+  assign start_tag_o = desc_tag;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= Q_IDLE;
       have_frame_q <= 1'b0;
       frame_q <= {FRAME_W{1'b0}};
+      tag_q <= {DEC_TAG_W{1'b0}};
       expect_q <= {LINE_W{1'b0}};
       expect_comp_q <= {COMP_W{1'b0}};
       expect_pos_q <= {POS_W{1'b0}};
@@ -331,9 +358,13 @@ module fb_dlane_seq #(
       // lost component-line events, one pulse a cycle
       lost_pulse_q <= lost_q != {LOST_W{1'b0}};
       lost_q <= lost_q - {{(LOST_W - 1) {1'b0}}, (lost_q != {LOST_W{1'b0}})} +
-          (check_go ? lost_add : {LOST_W{1'b0}}) +
+          (check_go ? {{(LOST_W - LOST_ADD_W) {1'b0}}, lost_add} : {LOST_W{1'b0}}) +
           (malformed_go ? {{(LOST_W - 1) {1'b0}}, 1'b1} : {LOST_W{1'b0}}) +
-          (stop_go ? stop_owed : {LOST_W{1'b0}});
+          ((stop_go || retire) ? {{(LOST_W - OWED_W) {1'b0}}, stop_owed} : {LOST_W{1'b0}});
+
+      if (retire) begin
+        have_frame_q <= 1'b0;
+      end
 
       case (state_q)
         Q_IDLE: begin
@@ -348,7 +379,10 @@ module fb_dlane_seq #(
         Q_CHECK: begin
           if (check_go) begin
             have_frame_q <= 1'b1;
-            frame_q <= desc_frame;
+            frame_q <= desc_o[PD_FRAME_LSB+:FRAME_W];
+            if (new_frame) begin
+              tag_q <= desc_tag;
+            end
             expect_q <= desc_line + desc_last_comp;
             expect_comp_q <= desc_last_comp ? {COMP_W{1'b0}} : desc_comp + 1'b1;
             expect_pos_q <= take_pos_q + 1'b1;
@@ -361,7 +395,7 @@ module fb_dlane_seq #(
             if (new_frame) begin
               decoded_q <= {COMPONENTS{1'b0}};
             end
-            if (check_owed != {LOST_W{1'b0}}) begin
+            if (check_owed != {OWED_W{1'b0}}) begin
               last_lost_q <= 1'b1;
             end else if (new_frame) begin
               last_lost_q <= 1'b0;
@@ -403,6 +437,16 @@ module fb_dlane_seq #(
       comp_num_q <= desc_comp;
     end
   end
+
+  // tags of the lane's frame while it takes a packet, and of the packet it holds
+  genvar t;
+  generate
+    for (t = 0; t < DEC_COPIES; t = t + 1) begin : g_hold
+      localparam [DEC_TAG_W-1:0] TAG = t;
+      assign tag_hold_o[t] = ((tag_q == TAG) && ((state_q != Q_IDLE) || rxp_pkt_valid_i)) ||
+          (rxp_pkt_valid_i && (rxp_pkt_desc_i[PD_TAG_LSB+:DEC_TAG_W] == TAG));
+    end
+  endgenerate
 
   assign evt_lost_o = lost_pulse_q;
   assign seq_busy_o = (state_q != Q_IDLE) || (lost_q != {LOST_W{1'b0}}) || lost_pulse_q || stop;

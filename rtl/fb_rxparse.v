@@ -24,9 +24,10 @@ module fb_rxparse #(
     input wire [LANES*6-1:0] dln_rd_addr_i,
     output wire [LANES*128-1:0] rxp_rd_data_o,
 
-    // decoder frame start and status
+    // decoder frame start, its tag, and the tags still held by the lanes
     output wire dec_frame_start_o,
-    output wire dec_frame_parity_o,
+    output wire [`FB_DEC_TAG_W-1:0] dec_frame_tag_o,
+    input wire [`FB_DEC_COPIES-1:0] dln_tag_hold_i,
     output wire evt_crc_err_o,
     output wire evt_hdr_err_o,
     output wire rx_near_valid_o,
@@ -37,6 +38,7 @@ module fb_rxparse #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_pkt.vh"
+  `include "fb_dec.vh"
 
   localparam integer LANE_BITS = $clog2(LANES);
   localparam [3:0] LANES_FIELD = LANES[3:0];
@@ -79,6 +81,11 @@ module fb_rxparse #(
   reg [COMP_W-1:0] comp_q;
   reg [MODE_W-1:0] mode_q;
 
+  // decoder frame tags
+  wire [DEC_TAG_W-1:0] next_tag;
+  wire [DEC_TAG_W-1:0] packet_tag;
+  wire reuse_wait;
+
   // lanes
   wire [7:0] lane_full;
   wire lane_full_selected;
@@ -96,7 +103,8 @@ module fb_rxparse #(
 
   // the stream waits only for a free half of a packet's lane, known after beat 0
   assign lane_full_selected = lane_full[stripe_q];
-  assign rx_tready_o = active_q && !((state_q == ST_HEAD1) && enabled_q && !bad_q && lane_full_selected);
+  assign rx_tready_o = active_q && !((state_q == ST_HEAD1) && enabled_q && !bad_q && lane_full_selected) &&
+                       !reuse_wait;
   assign accept = rx_tvalid_i && rx_tready_o;
 
   // header beat 0 checks
@@ -247,6 +255,7 @@ module fb_rxparse #(
   assign desc[PD_P0_LSB+:H1_P0_W] = p0_q;
   assign desc[PD_COMP_LSB+:COMP_W] = comp_q;
   assign desc[PD_MODE_LSB+:MODE_W] = mode_q;
+  assign desc[PD_TAG_LSB+:DEC_TAG_W] = packet_tag;
 
   // lane stores
   genvar lane;
@@ -290,14 +299,15 @@ module fb_rxparse #(
   reg [LANES*LINE_W-1:0] last_line_q;
   reg [LANES*COMP_W-1:0] last_comp_q;
   reg frame_start_q;
-  reg frame_parity_q;
+  reg [DEC_TAG_W-1:0] tag_q;
+  reg [DEC_COPIES-1:0] tag_hold_q;
   reg crc_error_q;
   reg header_error_q;
   reg near_valid_q;
   reg [NEAR_W-1:0] near_out_q;
 
-  wire lane_line_seen = |(line_seen_q & lane_commit);
   // the stripe index has exactly as many values as there are lanes, and one lane needs none
+  wire lane_line_seen;
   wire [LINE_W-1:0] lane_last_line;
   wire [COMP_W-1:0] lane_last_comp;
   wire [LANES*LINE_W-1:0] last_line_next;
@@ -314,9 +324,11 @@ module fb_rxparse #(
 
   generate
     if (LANES > 1) begin : g_last_line
+      assign lane_line_seen = line_seen_q[stripe_q[LANE_BITS-1:0]];
       assign lane_last_line = last_line_q[stripe_q[LANE_BITS-1:0]*LINE_W+:LINE_W];
       assign lane_last_comp = last_comp_q[stripe_q[LANE_BITS-1:0]*COMP_W+:COMP_W];
     end else begin : g_last_line_one
+      assign lane_line_seen = line_seen_q[0];
       assign lane_last_line = last_line_q;
       assign lane_last_comp = last_comp_q;
     end
@@ -325,6 +337,14 @@ module fb_rxparse #(
                       (mode_q != last_mode_q);
   wire new_frame = !frame_seen_q || (frame_q != last_frame_q) || new_geometry ||
                    (lane_line_seen && ({line_q, comp_q} <= {lane_last_line, lane_last_comp}));
+
+  // every decoder frame start takes the next of DEC_COPIES tags; a frame start that retakes the tag of
+  // the frame four starts back waits until no packet or decoded line of that frame is left, because
+  // it overwrites that frame's destination copy
+  assign next_tag = tag_q + 1'b1;
+  assign packet_tag = new_frame ? next_tag : tag_q;
+
+  assign reuse_wait = in_body && !payload_beat && enabled_q && !bad_q && new_frame && tag_hold_q[next_tag];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,7 +359,8 @@ module fb_rxparse #(
       last_line_q <= {(LANES * LINE_W) {1'b0}};
       last_comp_q <= {(LANES * COMP_W) {1'b0}};
       frame_start_q <= 1'b0;
-      frame_parity_q <= 1'b0;
+      tag_q <= {DEC_TAG_W{1'b0}};
+      tag_hold_q <= {DEC_COPIES{1'b0}};
       crc_error_q <= 1'b0;
       header_error_q <= 1'b0;
       near_valid_q <= 1'b0;
@@ -347,7 +368,8 @@ module fb_rxparse #(
     end else begin
       dec_en_q <= dec_en_i;
       frame_start_q <= commit && new_frame;
-      frame_parity_q <= commit ? frame_q[0] : frame_parity_q;
+      tag_q <= commit ? packet_tag : tag_q;
+      tag_hold_q <= dln_tag_hold_i;
       crc_error_q <= crc_error;
       header_error_q <= header_error;
       near_valid_q <= commit;
@@ -369,7 +391,7 @@ module fb_rxparse #(
   end
 
   assign dec_frame_start_o = frame_start_q;
-  assign dec_frame_parity_o = frame_parity_q;
+  assign dec_frame_tag_o = tag_q;
   assign evt_crc_err_o = crc_error_q;
   assign evt_hdr_err_o = header_error_q;
   assign rx_near_valid_o = near_valid_q;

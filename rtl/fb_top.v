@@ -92,7 +92,7 @@ module fb_top #(
   wire enc_start;
   wire dec_start;
   wire [2*ENC_CFG_W-1:0] enc_cfg;
-  wire [2*DEC_CFG_W-1:0] dec_cfg;
+  wire [DEC_COPIES*DEC_CFG_W-1:0] dec_cfg;
   wire enc_cfg_ok;
   wire enc_busy;
   wire dec_busy;
@@ -148,7 +148,9 @@ module fb_top #(
   wire [LANES*PKT_BEAT_ADDR_W-1:0] dln_rd_addr;
   wire [LANES*BEAT_W-1:0] rxp_rd_data;
   wire dec_frame_start;
-  wire dec_frame_parity;
+  wire [DEC_TAG_W-1:0] dec_frame_tag;
+  wire [LANES*DEC_COPIES-1:0] lane_tag_hold;
+  reg [DEC_COPIES-1:0] dec_tag_hold;
   wire evt_crc_err;
   wire evt_hdr_err;
   wire rx_near_valid;
@@ -170,7 +172,9 @@ module fb_top #(
   wire [LANES-1:0] wdma_wb_take;
   wire rx_quiet;
   wire [LANES-1:0] lane_leave;
-  wire [LANES*FRAME_W-1:0] lane_leave_frame;
+  wire [LANES*DEC_TAG_W-1:0] lane_leave_tag;
+  wire [LANES-1:0] lane_start;
+  wire [LANES*DEC_TAG_W-1:0] lane_start_tag;
   wire evt_dec_line;
   wire evt_dec_frame;
   wire evt_wr_err;
@@ -209,7 +213,7 @@ module fb_top #(
       .enc_frame_start_i(rdma_frame_start),
       .enc_frame_parity_i(rdma_frame_parity),
       .dec_frame_start_i(dec_frame_start),
-      .dec_frame_parity_i(dec_frame_parity),
+      .dec_frame_tag_i(dec_frame_tag),
       .enc_busy_i(enc_busy),
       .dec_busy_i(dec_busy),
       .evt_cfg_err_i(evt_cfg_err),
@@ -389,7 +393,8 @@ module fb_top #(
       .dln_rd_addr_i(dln_rd_addr),
       .rxp_rd_data_o(rxp_rd_data),
       .dec_frame_start_o(dec_frame_start),
-      .dec_frame_parity_o(dec_frame_parity),
+      .dec_frame_tag_o(dec_frame_tag),
+      .dln_tag_hold_i(dec_tag_hold),
       .evt_crc_err_o(evt_crc_err),
       .evt_hdr_err_o(evt_hdr_err),
       .rx_near_valid_o(rx_near_valid),
@@ -424,8 +429,13 @@ module fb_top #(
           .wdma_wb_done_i(wdma_wb_done[lane]),
           .dec_en_i(dec_en),
           .rx_quiet_i(rx_quiet),
+          .dec_frame_start_i(dec_frame_start),
+          .dec_frame_tag_i(dec_frame_tag),
           .lane_leave_o(lane_leave[lane]),
-          .lane_leave_frame_o(lane_leave_frame[lane*FRAME_W+:FRAME_W]),
+          .lane_leave_tag_o(lane_leave_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
+          .lane_start_o(lane_start[lane]),
+          .lane_start_tag_o(lane_start_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
+          .lane_tag_hold_o(lane_tag_hold[lane*DEC_COPIES+:DEC_COPIES]),
           .evt_lost_o(evt_lost[lane]),
           .lane_busy_o(dec_lane_busy[lane])
       );
@@ -441,6 +451,8 @@ module fb_top #(
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .dec_cfg_i(dec_cfg),
+      .dec_frame_start_i(dec_frame_start),
+      .dec_frame_tag_i(dec_frame_tag),
       .lb_wb_valid_i(lb_wb_valid),
       .lb_wb_desc_i(lb_wb_desc),
       .lb_wb_height_i(lb_wb_height),
@@ -452,7 +464,9 @@ module fb_top #(
       .lb_rd_data_i(lb_rd_data),
       .wdma_wb_done_o(wdma_wb_done),
       .lane_leave_i(lane_leave),
-      .lane_leave_frame_i(lane_leave_frame),
+      .lane_leave_tag_i(lane_leave_tag),
+      .lane_start_i(lane_start),
+      .lane_start_tag_i(lane_start_tag),
       .axi_awid_o(axi_awid_o),
       .axi_awaddr_o(axi_awaddr_o),
       .axi_awlen_o(axi_awlen_o),
@@ -477,6 +491,16 @@ module fb_top #(
       .evt_conceal_o(evt_conceal),
       .wdma_busy_o(wdma_busy)
   );
+
+  // tags that a decoder lane still decodes or writes back for
+  integer hold_lane;
+
+  always @* begin
+    dec_tag_hold = {DEC_COPIES{1'b0}};
+    for (hold_lane = 0; hold_lane < LANES; hold_lane = hold_lane + 1) begin
+      dec_tag_hold = dec_tag_hold | lane_tag_hold[hold_lane*DEC_COPIES+:DEC_COPIES];
+    end
+  end
 
   assign rx_quiet = !rxp_busy;
   assign dec_busy = rxp_busy | (|dec_lane_busy) | wdma_busy;

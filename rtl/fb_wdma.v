@@ -7,6 +7,8 @@ module fb_wdma #(
     clk_i,
     rst_ni,
     dec_cfg_i,
+    dec_frame_start_i,
+    dec_frame_tag_i,
     lb_wb_valid_i,
     lb_wb_desc_i,
     lb_wb_height_i,
@@ -18,7 +20,9 @@ module fb_wdma #(
     lb_rd_data_i,
     wdma_wb_done_o,
     lane_leave_i,
-    lane_leave_frame_i,
+    lane_leave_tag_i,
+    lane_start_i,
+    lane_start_tag_i,
     axi_awid_o,
     axi_awaddr_o,
     axi_awlen_o,
@@ -64,13 +68,16 @@ module fb_wdma #(
   localparam integer QUEUE_DEPTH = 8;
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam integer WQ_W = BURST_BEAT_W + LANE_IDX_W + 1;
-  localparam integer BQ_W = LANE_IDX_W + FRAME_W + 3;
+  localparam integer BQ_W = LANE_IDX_W + DEC_TAG_W + 4;
+  localparam integer ENDS_W = 3;
   localparam [3:0] AXI_CACHE_NORMAL = 4'b0011;
 
 
   input wire clk_i;
   input wire rst_ni;
-  input wire [2*DEC_CFG_W-1:0] dec_cfg_i;
+  input wire [DEC_COPIES*DEC_CFG_W-1:0] dec_cfg_i;
+  input wire dec_frame_start_i;
+  input wire [DEC_TAG_W-1:0] dec_frame_tag_i;
 
   // line buffers of the decoder lanes
   input wire [LANES-1:0] lb_wb_valid_i;
@@ -84,7 +91,9 @@ module fb_wdma #(
   input wire [LANES*WB_WORD_W-1:0] lb_rd_data_i;
   output reg [LANES-1:0] wdma_wb_done_o;
   input wire [LANES-1:0] lane_leave_i;
-  input wire [LANES*FRAME_W-1:0] lane_leave_frame_i;
+  input wire [LANES*DEC_TAG_W-1:0] lane_leave_tag_i;
+  input wire [LANES-1:0] lane_start_i;
+  input wire [LANES*DEC_TAG_W-1:0] lane_start_tag_i;
 
   // axi4 write master
   output wire [AXI_ID_W-1:0] axi_awid_o;
@@ -121,7 +130,8 @@ module fb_wdma #(
   wire [SLOT_ROW_W-1:0] job_beats;
   wire [WORDS_W-1:0] job_words;
   wire [CONTAINER_W-1:0] job_container;
-  wire [FRAME_W-1:0] job_frame;
+  wire [DEC_TAG_W-1:0] job_tag;
+  wire job_epoch;
   wire job_concealed;
   wire job_frame_end;
   wire setup_busy;
@@ -133,14 +143,14 @@ module fb_wdma #(
   reg [SLOT_ROW_W-1:0] aw_left_q;
   reg [BEAT_ADDR_W-1:0] aw_beat_q;
   reg [LANE_IDX_W-1:0] aw_lane_q;
-  reg [FRAME_W-1:0] aw_frame_q;
+  reg [DEC_TAG_W-1:0] aw_tag_q;
+  reg aw_epoch_q;
   reg aw_concealed_q;
   reg aw_frame_end_q;
   reg [OUTSTANDING_W-1:0] outstanding_q;
   reg [BURST_BEAT_W-1:0] w_count_q;
   reg bready_q;
-  reg [LANES-1:0] frame_mask_q[0:1];
-  reg [FRAME_W-1:0] frame_track_q[0:1];
+  reg [DEC_COPIES-1:0] epoch_q;
 
   wire [PAGE_LEFT_W-1:0] page_left;
   reg [BURST_W-1:0] burst_beats;
@@ -163,16 +173,12 @@ module fb_wdma #(
   wire bq_valid;
   wire [BQ_W-1:0] bq_head;
   wire [LANE_IDX_W-1:0] bq_lane;
-  wire [FRAME_W-1:0] bq_frame;
+  wire [DEC_TAG_W-1:0] bq_tag;
+  wire bq_epoch;
   wire bq_line_end;
   wire bq_concealed;
   wire bq_frame_end;
   wire b_beat;
-  wire [LANES-1:0] lane_bit;
-  wire [LANES-1:0] lane_take_bit;
-  wire end_parity;
-  wire [LANES-1:0] mask_base;
-  wire [LANES-1:0] mask_next;
 
   assign axi_awid_o = {AXI_ID_W{1'b0}};
   assign axi_awsize_o = AXI_SIZE_32B;
@@ -190,6 +196,8 @@ module fb_wdma #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .dec_cfg_i(dec_cfg_i),
+      .dec_frame_start_i(dec_frame_start_i),
+      .tag_epoch_i(epoch_q),
       .lb_wb_valid_i(lb_wb_valid_i),
       .lb_wb_desc_i(lb_wb_desc_i),
       .lb_wb_height_i(lb_wb_height_i),
@@ -203,7 +211,8 @@ module fb_wdma #(
       .job_beats_o(job_beats),
       .job_words_o(job_words),
       .job_container_o(job_container),
-      .job_frame_o(job_frame),
+      .job_tag_o(job_tag),
+      .job_epoch_o(job_epoch),
       .job_concealed_o(job_concealed),
       .job_frame_end_o(job_frame_end),
       .setup_busy_o(setup_busy)
@@ -286,7 +295,8 @@ module fb_wdma #(
   always @(posedge clk_i) begin
     if (job_take) begin
       aw_lane_q <= job_lane;
-      aw_frame_q <= job_frame;
+      aw_tag_q <= job_tag;
+      aw_epoch_q <= job_epoch;
       aw_concealed_q <= job_concealed;
       aw_frame_end_q <= job_frame_end;
     end
@@ -316,7 +326,7 @@ module fb_wdma #(
       .rst_ni(rst_ni),
       .in_valid_i(aw_issue),
       .in_ready_o(bq_ready),
-      .in_data_i({aw_last, aw_concealed_q, aw_frame_end_q, aw_frame_q, aw_lane_q}),
+      .in_data_i({aw_last, aw_concealed_q, aw_frame_end_q, aw_epoch_q, aw_tag_q, aw_lane_q}),
       .out_valid_o(bq_valid),
       .out_ready_i(b_beat),
       .out_data_o(bq_head),
@@ -355,68 +365,78 @@ module fb_wdma #(
   assign axi_bready_o = bready_q;
   assign b_beat = axi_bvalid_i && bready_q;
   assign bq_lane = bq_head[LANE_IDX_W-1:0];
-  assign bq_frame = bq_head[LANE_IDX_W+:FRAME_W];
-  assign bq_frame_end = bq_head[LANE_IDX_W+FRAME_W];
-  assign bq_concealed = bq_head[LANE_IDX_W+FRAME_W+1];
+  assign bq_tag = bq_head[LANE_IDX_W+:DEC_TAG_W];
+  assign bq_epoch = bq_head[LANE_IDX_W+DEC_TAG_W];
+  assign bq_frame_end = bq_head[LANE_IDX_W+DEC_TAG_W+1];
+  assign bq_concealed = bq_head[LANE_IDX_W+DEC_TAG_W+2];
   assign bq_line_end = bq_head[BQ_W-1];
-  // a lane has finished a frame when its last line's write has returned or when it has left the
-  // frame for a newer one without writing that line; leaves wait for a cycle without a line end
-  reg [LANES-1:0] leave_q;
-  reg [LANES*FRAME_W-1:0] leave_frame_q;
-  reg leave_valid;
-  reg [LANE_IDX_W-1:0] leave_lane;
-  reg [FRAME_W-1:0] leave_frame;
+
+  // frame ends: one lane mask a decoder frame tag. A lane has finished a frame when its last line's
+  // write has returned, when it has left the frame without writing that line, or when it has started a
+  // newer frame without having joined this one. A frame start clears its tag's mask, and ends the
+  // frame that held the tag before if that has not ended; the epoch of a tag flips with it, so a last
+  // line of the old frame that returns later is not taken for the new one.
+  reg [DEC_TAG_W-1:0] newest_q;
+  reg [DEC_COPIES-1:0] live_q;
+  reg [LANES-1:0] done_q[0:DEC_COPIES-1];
+  reg [LANES-1:0] joined_q[0:DEC_COPIES-1];
+  reg [ENDS_W-1:0] ends_q;
+  reg [LANES-1:0] done_d[0:DEC_COPIES-1];
+  reg [LANES-1:0] joined_d[0:DEC_COPIES-1];
+  reg [DEC_COPIES-1:0] live_d;
+  reg [ENDS_W-1:0] ends_now;
+  reg [ENDS_W-1:0] ends_total;
+  reg [DEC_TAG_W-1:0] start_tag;
+  reg [DEC_TAG_W-1:0] age_start;
+  reg [DEC_TAG_W-1:0] age_mask;
+  reg [LANES-1:0] join_bits;
   wire b_frame_end;
-  wire leave_take;
-  wire end_valid;
-  wire [LANE_IDX_W-1:0] end_lane;
-  wire [FRAME_W-1:0] end_frame;
   integer k;
+  integer t;
+
+  assign b_frame_end = b_beat && bq_valid && bq_line_end && bq_frame_end && (bq_epoch == epoch_q[bq_tag]);
 
   always @* begin
-    leave_valid = 1'b0;
-    leave_lane  = {LANE_IDX_W{1'b0}};
-    leave_frame = {FRAME_W{1'b0}};
-    for (k = LANES - 1; k >= 0; k = k - 1) begin
-      if (leave_q[k]) begin
-        leave_valid = 1'b1;
-        leave_lane  = k[LANE_IDX_W-1:0];
-        leave_frame = leave_frame_q[k*FRAME_W+:FRAME_W];
+    ends_now = {ENDS_W{1'b0}};
+    for (t = 0; t < DEC_COPIES; t = t + 1) begin
+      done_d[t] = done_q[t];
+      joined_d[t] = joined_q[t];
+      join_bits = {LANES{1'b0}};
+      age_mask = newest_q - t[DEC_TAG_W-1:0];
+      for (k = 0; k < LANES; k = k + 1) begin
+        start_tag = lane_start_tag_i[k*DEC_TAG_W+:DEC_TAG_W];
+        age_start = newest_q - start_tag;
+        if (b_frame_end && (bq_lane == k[LANE_IDX_W-1:0]) && (bq_tag == t[DEC_TAG_W-1:0])) begin
+          done_d[t][k] = 1'b1;
+        end
+        if (lane_leave_i[k] && (lane_leave_tag_i[k*DEC_TAG_W+:DEC_TAG_W] == t[DEC_TAG_W-1:0])) begin
+          done_d[t][k] = 1'b1;
+        end
+        if (lane_start_i[k] && (age_mask > age_start) && !joined_q[t][k]) begin
+          done_d[t][k] = 1'b1;
+        end
+        if (lane_start_i[k] && (start_tag == t[DEC_TAG_W-1:0])) begin
+          join_bits[k] = 1'b1;
+          joined_d[t][k] = 1'b1;
+          done_d[t][k] = 1'b0;
+        end
+      end
+
+      live_d[t] = live_q[t];
+      if (dec_frame_start_i && (dec_frame_tag_i == t[DEC_TAG_W-1:0])) begin
+        if (live_q[t]) begin
+          ends_now = ends_now + 1'b1;
+        end
+        live_d[t] = 1'b1;
+        done_d[t] = {LANES{1'b0}};
+        joined_d[t] = join_bits;
+      end else if (live_q[t] && (&done_d[t])) begin
+        ends_now = ends_now + 1'b1;
+        live_d[t] = 1'b0;
       end
     end
+    ends_total = ends_q + ends_now;
   end
-
-  assign b_frame_end = b_beat && bq_valid && bq_line_end && bq_frame_end;
-  assign leave_take = leave_valid && !b_frame_end;
-  assign end_valid = b_frame_end || leave_take;
-  assign end_lane = b_frame_end ? bq_lane : leave_lane;
-  assign end_frame = b_frame_end ? bq_frame : leave_frame;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leave_q <= {LANES{1'b0}};
-    end else begin
-      leave_q <= (leave_q & ~(leave_take ? lane_take_bit : {LANES{1'b0}})) | lane_leave_i;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (lane_leave_i[k]) begin
-        leave_frame_q[k*FRAME_W+:FRAME_W] <= lane_leave_frame_i[k*FRAME_W+:FRAME_W];
-      end
-    end
-  end
-
-  assign lane_take_bit = {{(LANES - 1) {1'b0}}, 1'b1} << leave_lane;
-  assign lane_bit = {{(LANES - 1) {1'b0}}, 1'b1} << end_lane;
-
-  // lanes can be a frame apart, so frames of each parity are gathered apart
-  assign end_parity = end_frame[0];
-  assign mask_base = ((frame_mask_q[end_parity] != {LANES{1'b0}}) &&
-                      (end_frame != frame_track_q[end_parity])) ? {LANES{1'b0}} :
-                     frame_mask_q[end_parity];
-  assign mask_next = mask_base | lane_bit;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,14 +445,17 @@ module fb_wdma #(
       evt_dec_frame_o <= 1'b0;
       evt_wr_err_o <= 1'b0;
       evt_conceal_o <= 1'b0;
-      frame_mask_q[0] <= {LANES{1'b0}};
-      frame_mask_q[1] <= {LANES{1'b0}};
-      frame_track_q[0] <= {FRAME_W{1'b0}};
-      frame_track_q[1] <= {FRAME_W{1'b0}};
+      newest_q <= {DEC_TAG_W{1'b0}};
+      live_q <= {DEC_COPIES{1'b0}};
+      epoch_q <= {DEC_COPIES{1'b0}};
+      ends_q <= {ENDS_W{1'b0}};
+      for (t = 0; t < DEC_COPIES; t = t + 1) begin
+        done_q[t]   <= {LANES{1'b0}};
+        joined_q[t] <= {LANES{1'b0}};
+      end
     end else begin
       bready_q <= 1'b1;
       evt_dec_line_o <= 1'b0;
-      evt_dec_frame_o <= 1'b0;
       evt_wr_err_o <= 1'b0;
       evt_conceal_o <= 1'b0;
       if (b_beat) begin
@@ -442,19 +465,23 @@ module fb_wdma #(
           evt_conceal_o  <= bq_concealed;
         end
       end
-      if (end_valid) begin
-        frame_track_q[end_parity] <= end_frame;
-        if (&mask_next) begin
-          evt_dec_frame_o <= 1'b1;
-          frame_mask_q[end_parity] <= {LANES{1'b0}};
-        end else begin
-          frame_mask_q[end_parity] <= mask_next;
-        end
+      if (dec_frame_start_i) begin
+        newest_q <= dec_frame_tag_i;
+        epoch_q[dec_frame_tag_i] <= !epoch_q[dec_frame_tag_i];
       end
+      live_q <= live_d;
+      for (t = 0; t < DEC_COPIES; t = t + 1) begin
+        done_q[t]   <= done_d[t];
+        joined_q[t] <= joined_d[t];
+      end
+
+      // frames ended in one cycle are reported one a cycle
+      evt_dec_frame_o <= ends_total != {ENDS_W{1'b0}};
+      ends_q <= ends_total - (ends_total != {ENDS_W{1'b0}});
     end
   end
 
-  assign wdma_busy_o = (|lb_wb_valid_i) || (|leave_q) || setup_busy || job_valid || !pack_idle ||
+  assign wdma_busy_o = (|lb_wb_valid_i) || (ends_q != {ENDS_W{1'b0}}) || setup_busy || job_valid || !pack_idle ||
                        beat_valid || axi_awvalid_o || (outstanding_q != {OUTSTANDING_W{1'b0}}) ||
                        (aw_left_q != {SLOT_ROW_W{1'b0}});
 

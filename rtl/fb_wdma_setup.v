@@ -7,6 +7,8 @@ module fb_wdma_setup #(
     clk_i,
     rst_ni,
     dec_cfg_i,
+    dec_frame_start_i,
+    tag_epoch_i,
     lb_wb_valid_i,
     lb_wb_desc_i,
     lb_wb_height_i,
@@ -20,7 +22,8 @@ module fb_wdma_setup #(
     job_beats_o,
     job_words_o,
     job_container_o,
-    job_frame_o,
+    job_tag_o,
+    job_epoch_o,
     job_concealed_o,
     job_frame_end_o,
     setup_busy_o
@@ -54,7 +57,9 @@ module fb_wdma_setup #(
 
   input wire clk_i;
   input wire rst_ni;
-  input wire [2*DEC_CFG_W-1:0] dec_cfg_i;
+  input wire [DEC_COPIES*DEC_CFG_W-1:0] dec_cfg_i;
+  input wire dec_frame_start_i;
+  input wire [DEC_COPIES-1:0] tag_epoch_i;
   input wire [LANES-1:0] lb_wb_valid_i;
   input wire [LANES*DLINE_W-1:0] lb_wb_desc_i;
   input wire [LANES*HEIGHT_W-1:0] lb_wb_height_i;
@@ -68,7 +73,8 @@ module fb_wdma_setup #(
   output reg [SLOT_ROW_W-1:0] job_beats_o;
   output reg [WORDS_W-1:0] job_words_o;
   output reg [CONTAINER_W-1:0] job_container_o;
-  output reg [FRAME_W-1:0] job_frame_o;
+  output reg [DEC_TAG_W-1:0] job_tag_o;
+  output reg job_epoch_o;
   output reg job_concealed_o;
   output reg job_frame_end_o;
   output wire setup_busy_o;
@@ -82,6 +88,8 @@ module fb_wdma_setup #(
   reg [LANE_IDX_W-1:0] lane_q;
   reg [DESC_CONCEALED_BIT:0] desc_q;
   reg frame_end_q;
+  reg epoch_q;
+  wire [DEC_TAG_W-1:0] copy;
   reg [CONTAINER_W-1:0] container_q;
   reg [STRIDE_W-1:0] stride_q;
   reg [ADDR_W-1:0] base_q;
@@ -118,11 +126,14 @@ module fb_wdma_setup #(
   wire [ADDR_W-1:0] stripe_start;
   reg [ADDR_W-BEAT_OFFSET_W-1:0] plane_base;
 
+  // the destination copy of the line's decoder frame
+  assign copy = desc_q[DL_TAG_LSB+:DEC_TAG_W];
+
   always @* begin
     case (comp_q)
-      2'd1: plane_base = dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_BASE1_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
-      2'd2: plane_base = dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_BASE2_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
-      default: plane_base = dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_BASE_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
+      2'd1: plane_base = dec_cfg_i[copy*DEC_CFG_W+DC_BASE1_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
+      2'd2: plane_base = dec_cfg_i[copy*DEC_CFG_W+DC_BASE2_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
+      default: plane_base = dec_cfg_i[copy*DEC_CFG_W+DC_BASE_LSB+BEAT_OFFSET_W+:ADDR_W-BEAT_OFFSET_W];
     endcase
   end
 
@@ -181,7 +192,9 @@ module fb_wdma_setup #(
       assign pick_color = 1'b0;
     end
   endgenerate
-  assign take_line   = pick_valid && (step_q == STEP_IDLE) && !job_valid_o;
+  // no line is taken in the cycle of a decoder frame start, whose copy is written at its end and would be
+  // read by that line's fields step; the frame start drops the concealed lines of a retaken tag meanwhile
+  assign take_line   = pick_valid && (step_q == STEP_IDLE) && !job_valid_o && !dec_frame_start_i;
   assign lane_take_o = take_line ? ({{(LANES - 1) {1'b0}}, 1'b1} << pick) : {LANES{1'b0}};
 
   // a lane stays in service from the pick until its last data beat has been sent
@@ -260,9 +273,10 @@ module fb_wdma_setup #(
       frame_end_q <= ((pick_line + 1'b1) == pick_height) && (!pick_color || (pick_comp == 2'd2));
     end
     if (step_q == STEP_FIELDS) begin
-      container_q <= dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_CONTAINER_LSB+:CONTAINER_W];
+      container_q <= dec_cfg_i[copy*DEC_CFG_W+DC_CONTAINER_LSB+:CONTAINER_W];
+      epoch_q <= tag_epoch_i[copy];
       stride_q <= {
-        dec_cfg_i[desc_q[0]*DEC_CFG_W+DC_STRIDE_LSB+BEAT_OFFSET_W+:STRIDE_W-BEAT_OFFSET_W],
+        dec_cfg_i[copy*DEC_CFG_W+DC_STRIDE_LSB+BEAT_OFFSET_W+:STRIDE_W-BEAT_OFFSET_W],
         {BEAT_OFFSET_W{1'b0}}
       };
       base_q <= {plane_base, {BEAT_OFFSET_W{1'b0}}};
@@ -285,7 +299,8 @@ module fb_wdma_setup #(
       job_beats_o <= stripe_beats[SLOT_ROW_W-1:0];
       job_words_o <= words_q;
       job_container_o <= container_q;
-      job_frame_o <= desc_q[FRAME_W-1:0];
+      job_tag_o <= copy;
+      job_epoch_o <= epoch_q;
       job_concealed_o <= desc_q[DESC_CONCEALED_BIT];
       job_frame_end_o <= frame_end_q;
     end

@@ -34,7 +34,9 @@ module fb_dlane_chk #(
     input logic owe_room_i,
     input logic owe_extend_o,
     input logic evt_lost_o,
-    input logic dlane_busy_o
+    input logic dlane_busy_o,
+    input logic seq_retire,
+    input logic seq_idle
 );
 
   logic line_open;
@@ -117,8 +119,13 @@ module fb_dlane_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_open |-> dlane_busy_o)
   else $error("dlane: not busy with a line open");
 
+  // a frame start retakes the tag of a lane's frame only while the lane takes no packet
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_retire |-> seq_idle)
+  else $error("dlane: frame left for a retaken tag while a packet is in hand");
+
   // cover the interesting outcomes
   cover property (@(posedge clk_i) disable iff (!rst_ni) evt_lost_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) seq_retire);
   cover property (@(posedge clk_i) disable iff (!rst_ni) lb_line_done_o);
   cover property (@(posedge clk_i) disable iff (!rst_ni) lb_line_abort_o);
   cover property (@(posedge clk_i) disable iff (!rst_ni) lb_wr_en_o && (lb_wr_mask_o == 8'hff));
@@ -132,4 +139,8 @@ bind fb_dlane fb_dlane_chk #(
     .PKT_LEN_W (PKT_LEN_W),
     .DLINE_W   (DLINE_W),
     .CONCEALED (DL_CONCEALED_BIT)
-) u_chk (.*);
+) u_chk (
+    .seq_retire(u_seq.retire),
+    .seq_idle(u_seq.state_q == 3'd0),
+    .*
+);

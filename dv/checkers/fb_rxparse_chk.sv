@@ -1,6 +1,6 @@
 module fb_rxparse_chk #(
     parameter int LANES  = 8,
-    parameter int DESC_W = 146,
+    parameter int DESC_W = 148,
     parameter int COLOR  = 1
 ) (
     input logic clk_i,
@@ -16,6 +16,10 @@ module fb_rxparse_chk #(
     input logic [LANES-1:0] lane_commit,
     input logic [DESC_W-1:0] desc,
     input logic [LANES-1:0] lane_full,
+    input logic reuse_wait,
+    input logic dec_frame_start_o,
+    input logic [1:0] dec_frame_tag_o,
+    input logic [3:0] dln_tag_hold_i,
     input logic evt_crc_err_o,
     input logic evt_hdr_err_o
 );
@@ -108,7 +112,8 @@ module fb_rxparse_chk #(
     end
   end
 
-  // the stream waits only after beat 0, for a lane without a free half
+  // the stream waits after beat 0 for a lane without a free half, or at the last beat of a decoder frame
+  // start whose tag is still in use
   logic [2:0] stripe;
 
   always @(posedge clk_i) begin
@@ -118,7 +123,30 @@ module fb_rxparse_chk #(
   a_ready_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
-  ) && !rx_tready_o |-> beat == 1 && stripe < LANES && lane_full[stripe]);
+  ) && !rx_tready_o |-> (beat == 1 && stripe < LANES && lane_full[stripe]) ||
+      (beat == payload_beats + 2 && reuse_wait));
+
+  // a frame start takes the tag after the last one, and never one that a lane held two cycles before
+  logic [1:0] last_tag = 2'd0;
+  always @(posedge clk_i) if (!rst_ni) last_tag <= 2'd0; else if (dec_frame_start_o) last_tag <= dec_frame_tag_o;
+
+  a_tag_in_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_frame_start_o |-> dec_frame_tag_o == 2'(last_tag + 1));
+
+  logic [3:0] hold_1;
+  logic [3:0] hold_2;
+  always @(posedge clk_i) begin
+    hold_1 <= dln_tag_hold_i;
+    hold_2 <= hold_1;
+  end
+
+  a_tag_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni, 2) && dec_frame_start_o |-> !hold_2[dec_frame_tag_o]);
+
+  c_reuse_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reuse_wait && rx_tvalid_i);
 
   // lane side
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -159,8 +187,8 @@ module fb_rxparse_chk #(
 
   a_ready_falls_for_full_lane :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      live && !rx_tready_o |-> (beat == 1) && (int'(stripe_seen) < LANES) &&
-      lane_full[stripe_seen]);
+      live && !rx_tready_o |-> ((beat == 1) && (int'(stripe_seen) < LANES) &&
+      lane_full[stripe_seen]) || reuse_wait);
 
 endmodule
 
@@ -182,6 +210,10 @@ bind fb_rxparse fb_rxparse_chk #(
     .lane_commit(lane_commit),
     .desc(desc),
     .lane_full(lane_full[LANES-1:0]),
+    .reuse_wait(reuse_wait),
+    .dec_frame_start_o(dec_frame_start_o),
+    .dec_frame_tag_o(dec_frame_tag_o),
+    .dln_tag_hold_i(dln_tag_hold_i),
     .evt_crc_err_o(evt_crc_err_o),
     .evt_hdr_err_o(evt_hdr_err_o)
 );

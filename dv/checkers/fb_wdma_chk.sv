@@ -25,7 +25,8 @@ module fb_wdma_chk #(
     input logic evt_dec_line_o,
     input logic evt_dec_frame_o,
     input logic evt_wr_err_o,
-    input logic evt_conceal_o
+    input logic evt_conceal_o,
+    input logic dec_frame_start_i
 );
 
   localparam int BURSTS_MAX = 8;
@@ -162,6 +163,27 @@ module fb_wdma_chk #(
   c_frame_event :
   cover property (@(posedge clk_i) disable iff (!rst_ni) evt_dec_frame_o);
 
+  // each decoder frame ends once, so frame events never outnumber frame starts
+  longint unsigned frame_starts;
+  longint unsigned frame_ends;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_starts <= 0;
+      frame_ends   <= 0;
+    end else begin
+      frame_starts <= frame_starts + dec_frame_start_i;
+      frame_ends   <= frame_ends + evt_dec_frame_o;
+    end
+  end
+
+  a_frame_ends_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_ends <= frame_starts);
+
+  // no line is taken in the cycle of a frame start, whose copy its fields step would read
+  a_no_take_at_frame_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_frame_start_i |-> wdma_wb_take_o == '0);
+
 endmodule
 
 bind fb_wdma fb_wdma_chk #(
@@ -191,5 +213,6 @@ bind fb_wdma fb_wdma_chk #(
     .evt_dec_line_o(evt_dec_line_o),
     .evt_dec_frame_o(evt_dec_frame_o),
     .evt_wr_err_o(evt_wr_err_o),
-    .evt_conceal_o(evt_conceal_o)
+    .evt_conceal_o(evt_conceal_o),
+    .dec_frame_start_i(dec_frame_start_i)
 );

@@ -58,5 +58,6 @@ localparam integer PD_T3_LSB = PD_T2_LSB + THRESH_W;
 localparam integer PD_P0_LSB = PD_T3_LSB + THRESH_W;
 localparam integer PD_COMP_LSB = PD_P0_LSB + H1_P0_W;
 localparam integer PD_MODE_LSB = PD_COMP_LSB + COMP_W;
+localparam integer PD_TAG_LSB = PD_MODE_LSB + MODE_W;
 localparam integer PKT_DESC_W = `FB_PKT_DESC_W;
 // verilator lint_on UNUSEDPARAM

@@ -8,6 +8,7 @@ module tb_fb_csr #(
   `include "fb_defs.vh"
   `include "fb_widths.vh"
   `include "fb_cfg.vh"
+  `include "fb_dec.vh"
 
   logic clk;
   logic rst_n;
@@ -26,12 +27,12 @@ module tb_fb_csr #(
   logic enc_start;
   logic dec_start;
   logic [2*ENC_CFG_W-1:0] enc_cfg;
-  logic [2*DEC_CFG_W-1:0] dec_cfg;
+  logic [DEC_COPIES*DEC_CFG_W-1:0] dec_cfg;
   logic enc_cfg_ok;
   logic enc_frame_start;
   logic enc_frame_parity;
   logic dec_frame_start;
-  logic dec_frame_parity;
+  logic [DEC_TAG_W-1:0] dec_frame_tag;
   logic enc_busy;
   logic dec_busy;
 
@@ -85,7 +86,7 @@ module tb_fb_csr #(
       .enc_frame_start_i(enc_frame_start),
       .enc_frame_parity_i(enc_frame_parity),
       .dec_frame_start_i(dec_frame_start),
-      .dec_frame_parity_i(dec_frame_parity),
+      .dec_frame_tag_i(dec_frame_tag),
       .enc_busy_i(enc_busy),
       .dec_busy_i(dec_busy),
       .evt_cfg_err_i(events[E_CFG_ERR]),
@@ -399,14 +400,23 @@ module tb_fb_csr #(
       enc_frame_start  <= 1'b1;
       enc_frame_parity <= parity;
     end else begin
-      dec_frame_start  <= 1'b1;
-      dec_frame_parity <= parity;
+      dec_frame_start <= 1'b1;
+      dec_frame_tag   <= parity;
     end
     @(negedge clk);
     enc_frame_start  <= 1'b0;
     dec_frame_start  <= 1'b0;
     enc_frame_parity <= $urandom;
-    dec_frame_parity <= $urandom;
+    dec_frame_tag    <= $urandom;
+  endtask
+
+  task automatic dec_frame_start_tag(input logic [DEC_TAG_W-1:0] tag);
+    @(negedge clk);
+    dec_frame_start <= 1'b1;
+    dec_frame_tag   <= tag;
+    @(negedge clk);
+    dec_frame_start <= 1'b0;
+    dec_frame_tag   <= $urandom;
   endtask
 
   // tests
@@ -625,9 +635,11 @@ module tb_fb_csr #(
     join
     check(enc_cfg[0+:ENC_CFG_W] === enc_expected(r1), "write in the frame start cycle is applied");
 
-    // decoder copies
-    for (int round = 0; round < 4; round++) begin
-      logic [DEC_CFG_W-1:0] other;
+    // decoder copies, one a tag, each taken in turn and at random
+    for (int round = 0; round < 12; round++) begin
+      logic [DEC_COPIES*DEC_CFG_W-1:0] copies_before;
+      int unsigned tag;
+      tag = (round < DEC_COPIES) ? round : $urandom_range(DEC_COPIES - 1, 0);
       dst_base = {$urandom, $urandom};
       dst_stride = $urandom;
       dst_fmt = $urandom;
@@ -652,14 +664,16 @@ module tb_fb_csr #(
       dec_expect[DC_CONTAINER_LSB+:2] = dst_fmt;
       dec_expect[DC_STRIDE_LSB+:32] = dst_stride & ~32'h1F;
       dec_expect[DC_BASE_LSB+:ADDR_W] = dst_base[ADDR_W-1:0] & ~32'h1F;
-      other = dec_cfg[(round[0]?0 : 1)*DEC_CFG_W+:DEC_CFG_W];
-      check(dec_cfg[(round[0]?1 : 0)*DEC_CFG_W+:DEC_CFG_W] !== dec_expect || round > 1,
+      copies_before = dec_cfg;
+      check(dec_cfg[tag*DEC_CFG_W+:DEC_CFG_W] !== dec_expect || round >= DEC_COPIES,
             "decoder copy not yet applied");
-      frame_start(1'b0, round[0]);
-      check(dec_cfg[(round[0]?1 : 0)*DEC_CFG_W+:DEC_CFG_W] === dec_expect, $sformatf(
-            "decoder copy %0d round %0d", round[0], round));
-      check(dec_cfg[(round[0]?0 : 1)*DEC_CFG_W+:DEC_CFG_W] === other,
-            "other decoder copy unchanged");
+      dec_frame_start_tag(tag);
+      check(dec_cfg[tag*DEC_CFG_W+:DEC_CFG_W] === dec_expect, $sformatf(
+            "decoder copy %0d round %0d", tag, round));
+      for (int c = 0; c < DEC_COPIES; c++)
+        if (c != tag)
+          check(dec_cfg[c*DEC_CFG_W+:DEC_CFG_W] === copies_before[c*DEC_CFG_W+:DEC_CFG_W], $sformatf(
+                "decoder copy %0d unchanged by a frame start of tag %0d", c, tag));
     end
   endtask
 
@@ -965,7 +979,7 @@ module tb_fb_csr #(
     enc_frame_start = 1'b0;
     enc_frame_parity = 1'b0;
     dec_frame_start = 1'b0;
-    dec_frame_parity = 1'b0;
+    dec_frame_tag = '0;
     enc_busy = 1'b0;
     dec_busy = 1'b0;
     repeat (3) @(negedge clk);

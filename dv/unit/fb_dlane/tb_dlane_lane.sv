@@ -87,13 +87,18 @@ module tb_dlane_lane #(
       .owe_zero_o(),
       .owe_first_o(),
       .owe_count_o(),
-      .owe_frame_o(),
+      .owe_tag_o(),
       .owe_width_o(),
       .owe_height_o(),
       .owe_cancel_o(),
       .owe_room_i(1'b1),
       .leave_o(),
-      .leave_frame_o(),
+      .leave_tag_o(),
+      .start_o(),
+      .start_tag_o(),
+      .retire_i(1'b0),
+      .retire_tag_i(2'd0),
+      .tag_hold_o(),
       .evt_lost_o(evt_lost),
       .dlane_busy_o(dlane_busy)
   );
@@ -119,6 +124,8 @@ module tb_dlane_lane #(
     d[PD_T2_LSB+:THRESH_W] = beat1[H1_T2_LSB+:THRESH_W];
     d[PD_T3_LSB+:THRESH_W] = beat1[H1_T3_LSB+:THRESH_W];
     d[PD_P0_LSB+:H1_P0_W] = beat1[H1_P0_LSB+:H1_P0_W];
+    // a decoder frame tag of the stand-in's own choosing, one a frame number
+    d[PD_TAG_LSB+:2] = 2'(beat0[H0_FRAME_LSB+:FRAME_W] + 1);
 `ifdef TB_COLOR
     if (beat0[H0_VERSION_LSB+:H0_VERSION_W] == PKT_VERSION_COLOR) begin
       d[PD_COMP_LSB+:COMP_W] = beat0[H0_COMP_LSB+:H0_COMP_W];
@@ -288,16 +295,16 @@ module tb_dlane_lane #(
       end
 
       if (lb_line_done) begin
-        int frame;
+        int tag;
         int line;
         int width;
         int sw;
-        frame = lb_done_desc[15:0];
-        line = lb_done_desc[27:16];
-        width = lb_done_desc[40:28];
+        tag = lb_done_desc[1:0];
+        line = lb_done_desc[13:2];
+        width = lb_done_desc[26:14];
         sw = width / LANES;
         line_open <= 1'b0;
-        if (!held || line != desc[PD_LINE_LSB+:LINE_W] || frame != desc[PD_FRAME_LSB+:FRAME_W] ||
+        if (!held || line != desc[PD_LINE_LSB+:LINE_W] || tag != desc[PD_TAG_LSB+:2] ||
             width != desc[PD_WIDTH_LSB+:WIDTH_W]) begin
           fail($sformatf("lane %0d", LANE), $sformatf(
                "line %0d done with a descriptor unlike its packet", line));
@@ -326,7 +333,7 @@ module tb_dlane_lane #(
           if (current_line[x] !== PX_W'(expected)) begin
             fail($sformatf("lane %0d", LANE), $sformatf(
                  "frame %0d line %0d component %0d x %0d: got %0d, model %0d",
-                 frame,
+                 desc[PD_FRAME_LSB+:FRAME_W],
                  line,
                  line_comp,
                  x,

@@ -26,7 +26,8 @@ module tb_fb_rxparse #(
   logic [LANES*128-1:0] rd_data;
 
   logic frame_start;
-  logic frame_parity;
+  logic [1:0] frame_tag;
+  logic [3:0] tag_hold;
   logic crc_err;
   logic hdr_err;
   logic near_valid;
@@ -52,7 +53,8 @@ module tb_fb_rxparse #(
       .dln_rd_addr_i(rd_addr),
       .rxp_rd_data_o(rd_data),
       .dec_frame_start_o(frame_start),
-      .dec_frame_parity_o(frame_parity),
+      .dec_frame_tag_o(frame_tag),
+      .dln_tag_hold_i(tag_hold),
       .evt_crc_err_o(crc_err),
       .evt_hdr_err_o(hdr_err),
       .rx_near_valid_o(near_valid),
@@ -398,8 +400,10 @@ module tb_fb_rxparse #(
   int seen_crc_errors = 0;
   int seen_header_errors = 0;
   int commits = 0;
-  bit expected_starts[$];
+  int expected_starts[$];
   int seen_starts = 0;
+  // decoder frame tags: the first frame start after reset takes tag 1, every later one the next
+  int tag = 0;
   int near_pulses = 0;
   logic [3:0] expected_near[$];
 
@@ -434,8 +438,10 @@ module tb_fb_rxparse #(
         (line == last_line[p.stripe] && comp <= last_comp[p.stripe])));
     if (new_frame) begin
       for (int l = 0; l < LANES; l++) line_seen[l] = 0;
-      expected_starts.push_back(frame[0]);
+      tag = (tag + 1) % 4;
+      expected_starts.push_back(tag);
     end
+    p.desc[PD_TAG_LSB+:2] = 2'(tag);
     frame_seen = 1;
     last_frame = frame;
     last_geometry = geometry;
@@ -545,6 +551,14 @@ module tb_fb_rxparse #(
     end
   end
 
+  // the lanes' tag holds: each tag is held now and then for a while, and a frame start that retakes a
+  // held tag must wait at its last beat until two cycles after the hold has ended
+  bit hold_tags = 0;
+  int hold_left[4];
+  logic [3:0] hold_history[2];
+  int reuse_stall_cycles = 0;
+  int beat_index = 0;
+
   // monitors
   always @(posedge clk) begin
     if (rst_n) begin
@@ -552,7 +566,8 @@ module tb_fb_rxparse #(
       if (hdr_err) seen_header_errors++;
       if (frame_start) begin
         if (seen_starts >= expected_starts.size()) fail("frame start not expected");
-        else if (frame_parity !== expected_starts[seen_starts]) fail("frame start parity");
+        else if (frame_tag !== 2'(expected_starts[seen_starts])) fail("frame start tag");
+        else if (hold_history[1][frame_tag]) fail("frame start took a tag held two cycles before");
         seen_starts++;
       end
       if (near_valid) begin
@@ -565,6 +580,29 @@ module tb_fb_rxparse #(
 
   int stall_cycles = 0;
   always @(posedge clk) if (rst_n && tvalid && !tready) stall_cycles++;
+
+  initial begin
+    tag_hold = '0;
+    foreach (hold_left[t]) hold_left[t] = 0;
+    forever begin
+      @(negedge clk);
+      for (int t = 0; t < 4; t++) begin
+        if (hold_left[t] > 0) hold_left[t]--;
+        else if (hold_tags && $urandom_range(49, 0) == 0) hold_left[t] = $urandom_range(300, 1);
+        tag_hold[t] = hold_left[t] > 0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_history[1] <= hold_history[0];
+    hold_history[0] <= tag_hold;
+    if (rst_n && tvalid) begin
+      if (!tready && beat_index >= 2) reuse_stall_cycles++;
+      if (tready) beat_index <= tlast ? 0 : beat_index + 1;
+    end
+    if (!rst_n) beat_index <= 0;
+  end
 
   task automatic run_packets(input int count, input int gap_percent);
     for (int n = 0; n < count; n++) begin
@@ -620,6 +658,7 @@ module tb_fb_rxparse #(
     resets++;
     for (int l = 0; l < LANES; l++) expected_lane[l].delete();
     frame_seen = 0;
+    tag = 0;
     @(negedge clk);
     if (tready !== 1'b0 || pkt_valid !== '0 || busy !== 1'b0) fail("receive side idle in reset");
     @(negedge clk);
@@ -672,6 +711,11 @@ module tb_fb_rxparse #(
     toggle_enable(1'b1);
     run_packets(PACKETS / 3, 10);
     drain();
+    // tags held by the lanes make frame starts wait
+    hold_tags = 1;
+    run_packets(PACKETS / 3, 0);
+    hold_tags = 0;
+    drain();
 
     if (seen_crc_errors != expected_crc_errors)
       fail($sformatf("%0d CRC errors, expected %0d", seen_crc_errors, expected_crc_errors));
@@ -685,13 +729,15 @@ module tb_fb_rxparse #(
       if (expected_lane[l].size() != 0)
         fail($sformatf("lane %0d: %0d packets never committed", l, expected_lane[l].size()));
     end
-    if (commits < PACKETS / 4 || expected_crc_errors < 20 || expected_header_errors < 30 || stall_cycles == 0)
+    if (commits < PACKETS / 4 || expected_crc_errors < 20 || expected_header_errors < 30 || stall_cycles == 0 ||
+        reuse_stall_cycles == 0)
       fail($sformatf(
-           "too little coverage: %0d commits, %0d CRC, %0d header errors, %0d stall cycles",
+           "too little coverage: %0d commits, %0d CRC, %0d header errors, %0d stall cycles, %0d reuse stall cycles",
            commits,
            expected_crc_errors,
            expected_header_errors,
-           stall_cycles
+           stall_cycles,
+           reuse_stall_cycles
            ));
     if ((COLOR != 0 && color_commits < 50) || (COLOR == 0 && (color_commits != 0 || color_refused < 50)))
       fail($sformatf(
@@ -699,7 +745,7 @@ module tb_fb_rxparse #(
            ));
     if (errors == 0)
       $display(
-          "PASS tb_fb_rxparse COLOR=%0d: %0d commits (%0d color), %0d CRC errors, %0d header errors (%0d color refused), %0d frame starts, %0d stall cycles",
+          "PASS tb_fb_rxparse COLOR=%0d: %0d commits (%0d color), %0d CRC errors, %0d header errors (%0d color refused), %0d frame starts, %0d stall cycles, %0d of them at a frame start",
           COLOR,
           commits,
           color_commits,
@@ -707,7 +753,8 @@ module tb_fb_rxparse #(
           expected_header_errors,
           color_refused,
           seen_starts,
-          stall_cycles
+          stall_cycles,
+          reuse_stall_cycles
       );
     else $display("FAIL tb_fb_rxparse: %0d errors", errors);
     $finish;

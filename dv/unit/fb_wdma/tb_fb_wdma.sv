@@ -23,7 +23,11 @@ module tb_fb_wdma;
   end
   always #5 clk = !clk;
 
-  logic [2*DEC_CFG_W-1:0] dec_cfg;
+  logic [DEC_COPIES*DEC_CFG_W-1:0] dec_cfg;
+  logic dec_frame_start;
+  logic [DEC_TAG_W-1:0] dec_frame_tag;
+  logic [LANES-1:0] lane_start;
+  logic [LANES*DEC_TAG_W-1:0] lane_start_tag;
   logic [LANES-1:0] wb_valid;
   logic [LANES*DLINE_W-1:0] wb_desc;
   logic [LANES*HEIGHT_W-1:0] wb_height;
@@ -157,6 +161,8 @@ module tb_fb_wdma;
       .clk_i(clk),
       .rst_ni(rst_n),
       .dec_cfg_i(dec_cfg),
+      .dec_frame_start_i(dec_frame_start),
+      .dec_frame_tag_i(dec_frame_tag),
       .lb_wb_valid_i(wb_valid),
       .lb_wb_desc_i(wb_desc),
       .lb_wb_height_i(wb_height),
@@ -168,7 +174,9 @@ module tb_fb_wdma;
       .lb_rd_data_i(rd_data),
       .wdma_wb_done_o(wb_done),
       .lane_leave_i('0),
-      .lane_leave_frame_i('0),
+      .lane_leave_tag_i('0),
+      .lane_start_i(lane_start),
+      .lane_start_tag_i(lane_start_tag),
       .axi_awid_o(awid),
       .axi_awaddr_o(awaddr),
       .axi_awlen_o(awlen),
@@ -200,8 +208,11 @@ module tb_fb_wdma;
   int unsigned bits;
   int unsigned container;
   int unsigned stride;
-  longint unsigned base_addr[2];
-  longint unsigned plane_addr[2][1:2];
+  // frame f of a case takes tag (f + 1) mod 4, and its own destination, which is written into the copy of
+  // its tag at its frame start
+  localparam int FRAMES_MAX = 8;
+  longint unsigned base_addr[FRAMES_MAX];
+  longint unsigned plane_addr[FRAMES_MAX][1:2];
   int unsigned mode = 0;
   int unsigned latency_min = 20;
   int unsigned latency_max = 100;
@@ -228,8 +239,12 @@ module tb_fb_wdma;
     return (mode != 0) ? 3 : 1;
   endfunction
 
+  function automatic int unsigned frame_tag(input int unsigned frame);
+    return (frame + 1) % DEC_COPIES;
+  endfunction
+
   function automatic longint unsigned plane_base(input int unsigned frame, input int unsigned comp);
-    return (comp == 0) ? base_addr[frame%2] : plane_addr[frame%2][comp];
+    return (comp == 0) ? base_addr[frame] : plane_addr[frame][comp];
   endfunction
 
   // line descriptor as the decoder lane builds it
@@ -237,7 +252,7 @@ module tb_fb_wdma;
                                                   input int unsigned f, input int unsigned comp);
     logic [DLINE_W-1:0] d;
     d = '0;
-    d[FRAME_W-1:0] = f[FRAME_W-1:0];
+    d[DL_TAG_LSB+:DEC_TAG_W] = frame_tag(f);
     d[DL_LINE_LSB+:LINE_W] = y[LINE_W-1:0];
     d[DL_WIDTH_LSB+:WIDTH_W] = width[WIDTH_W-1:0];
     d[DL_CONCEALED_BIT] = concealed;
@@ -260,7 +275,7 @@ module tb_fb_wdma;
 
   // expected byte of a destination line, packed independently of the design; each component-line
   // carries its own line and component, those it was concealed from (4 x line + component), or -1 for zeros
-  int source_line[2][3][64][LANES];
+  int source_line[FRAMES_MAX][3][64][LANES];
   int unsigned conceal_percent = 0;
 
   function automatic logic [7:0] stored_byte(input int unsigned frame, input int unsigned line,
@@ -277,22 +292,44 @@ module tb_fb_wdma;
       int source;
       p = index * 8 + b;
       x = p / cb;
-      source = source_line[frame%2][comp][line][x/sw];
+      source = source_line[frame][comp][line][x/sw];
       if (source >= 0) value[b] = (pixel(frame, source / 4, x, source % 4) >> (p % cb)) & 1;
     end
     return value;
   endfunction
 
-  function automatic logic [DEC_CFG_W-1:0] make_cfg(input int unsigned parity);
+  function automatic logic [DEC_CFG_W-1:0] make_cfg(input int unsigned frame);
     logic [DEC_CFG_W-1:0] c;
     c = '0;
     c[DC_CONTAINER_LSB+:CONTAINER_W] = container;
     c[DC_STRIDE_LSB+:STRIDE_W] = stride;
-    c[DC_BASE_LSB+:ADDR_W] = base_addr[parity];
-    c[DC_BASE1_LSB+:ADDR_W] = plane_addr[parity][1];
-    c[DC_BASE2_LSB+:ADDR_W] = plane_addr[parity][2];
+    c[DC_BASE_LSB+:ADDR_W] = base_addr[frame];
+    c[DC_BASE1_LSB+:ADDR_W] = plane_addr[frame][1];
+    c[DC_BASE2_LSB+:ADDR_W] = plane_addr[frame][2];
     return c;
   endfunction
+
+  // decoder frame starts: frame f starts when its first lane reaches it, and not before frame f - 4,
+  // which held the same tag, has ended; each lane then reports that it starts the frame
+  int unsigned frames_started = 0;
+  int unsigned frame_events = 0;
+  bit [LANES-1:0] start_request = '0;
+
+  initial begin
+    dec_frame_start = 1'b0;
+    dec_frame_tag = '0;
+    forever begin
+      @(negedge clk);
+      dec_frame_start = 1'b0;
+      if (rst_n && start_request != '0 && (frames_started < DEC_COPIES ||
+                                             frame_events > frames_started - DEC_COPIES)) begin
+        dec_frame_start = 1'b1;
+        dec_frame_tag = frame_tag(frames_started);
+        dec_cfg[frame_tag(frames_started)*DEC_CFG_W+:DEC_CFG_W] = make_cfg(frames_started);
+        frames_started++;
+      end
+    end
+  end
 
   // axi write memory
   logic [7:0] mem[longint unsigned];
@@ -419,7 +456,6 @@ module tb_fb_wdma;
 
   // events
   int unsigned line_events = 0;
-  int unsigned frame_events = 0;
   int unsigned conceal_events = 0;
   int unsigned error_events = 0;
 
@@ -471,6 +507,7 @@ module tb_fb_wdma;
       immediate = 1'b0;
       cw_valid[l] = 1'b0;
       pin_mask[l*DEC_SLOTS+:DEC_SLOTS] = '0;
+      lane_start[l] = 1'b0;
       line_start[l] = 1'b0;
       word_ready[l] = 1'b0;
       wr_en[l] = 1'b0;
@@ -483,6 +520,13 @@ module tb_fb_wdma;
         last_line = -1;
         last_frame = -1;
         for (int f = 0; f < frames && rst_n; f++) begin
+          start_request[l] = 1'b1;
+          while (frames_started <= f && rst_n) @(negedge clk);
+          start_request[l] = 1'b0;
+          lane_start[l] = 1'b1;
+          lane_start_tag[l*DEC_TAG_W+:DEC_TAG_W] = frame_tag(f);
+          @(negedge clk);
+          lane_start[l] = 1'b0;
           for (int yk = 0; yk < height * components() && rst_n; yk++) begin
             int unsigned sw;
             int unsigned w;
@@ -492,7 +536,7 @@ module tb_fb_wdma;
             y = yk / components();
             k = yk % components();
             sw = width / LANES;
-            source_line[f%2][k][y][l] = 4 * y + k;
+            source_line[f][k][y][l] = 4 * y + k;
             // a concealed line: a copy of the last line written in this frame, or zeros
             if ($urandom_range(99, 0) < conceal_percent) begin
               @(negedge clk);
@@ -503,9 +547,9 @@ module tb_fb_wdma;
               cw_slot[l*DEC_SLOT_W+:DEC_SLOT_W] = above_slot[l*DEC_SLOT_W+:DEC_SLOT_W];
               if (last_frame == f) begin
                 pin_mask[l*DEC_SLOTS+:DEC_SLOTS] = 1 << above_slot[l*DEC_SLOT_W+:DEC_SLOT_W];
-                source_line[f%2][k][y][l] = source_line[f%2][last_comp][last_line][l];
+                source_line[f][k][y][l] = source_line[f][last_comp][last_line][l];
               end else begin
-                source_line[f%2][k][y][l] = -1;
+                source_line[f][k][y][l] = -1;
               end
               do @(posedge clk); while (!cw_take[l] && rst_n);
               @(negedge clk);
@@ -612,14 +656,11 @@ module tb_fb_wdma;
     frames = nframes;
     line_bytes = width * container_bits(c) / 8;
     stride = ((line_bytes + 31) / 32) * 32 + stride_extra * 32;
-    base_addr[0] = 64'h4000_0000 + 32 * $urandom_range(200, 0);
-    base_addr[1] = 64'h5000_0fe0 - 32 * $urandom_range(3, 0);
-    for (int parity = 0; parity < 2; parity++) begin
-      plane_addr[parity][1] = 64'h6000_0000 + 64'h0100_0000 * parity + 32 * $urandom_range(300, 0);
-      plane_addr[parity][2] = 64'h7000_0fe0 + 64'h0100_0000 * parity - 32 * $urandom_range(3, 0);
+    for (int f = 0; f < FRAMES_MAX; f++) begin
+      base_addr[f] = 64'h4000_0000 + 64'h0100_0000 * f + 32 * $urandom_range(200, 0);
+      plane_addr[f][1] = 64'h6000_0000 + 64'h0100_0000 * f + 32 * $urandom_range(300, 0);
+      plane_addr[f][2] = 64'h7000_0fe0 + 64'h0100_0000 * f - 32 * $urandom_range(3, 0);
     end
-    dec_cfg[0+:DEC_CFG_W] = make_cfg(0);
-    dec_cfg[DEC_CFG_W+:DEC_CFG_W] = make_cfg(1);
     mem.delete();
     written.delete();
     for (int l = 0; l < LANES; l++) lines_done[l] = 0;
@@ -629,6 +670,7 @@ module tb_fb_wdma;
     conceal_events = 0;
     error_events = 0;
     error_bursts = 0;
+    frames_started = 0;
     lane_finished = '0;
     lanes_on = 1'b1;
     t = 0;
@@ -713,10 +755,8 @@ module tb_fb_wdma;
     height = 6;
     frames = 2;
     stride = width * 2;
-    base_addr[0] = 64'h4000_0000;
-    base_addr[1] = 64'h4800_0000;
-    dec_cfg[0+:DEC_CFG_W] = make_cfg(0);
-    dec_cfg[DEC_CFG_W+:DEC_CFG_W] = make_cfg(1);
+    for (int f = 0; f < FRAMES_MAX; f++) base_addr[f] = 64'h4000_0000 + 64'h0800_0000 * f;
+    frames_started = 0;
     lane_finished = '0;
     lanes_on = 1'b1;
     t = 0;
@@ -750,6 +790,8 @@ module tb_fb_wdma;
     run_case("container 16 at 12 bits", 3, 12, 23, 1, 2);
     run_case("container 10 narrow", 1, 9, 3, 1, 2);
     run_case("container 12 one word", 2, 12, 1, 0, 2);
+    // more frames than tags: a tag is taken again once the frame four starts back has ended
+    run_case("container 8 seven frames", 0, 8, 4, 0, 7);
     error_percent = 10;
     ready_percent = 40;
     run_case("container 12 with write errors", 2, 11, 37, 0, 2);
@@ -781,6 +823,7 @@ module tb_fb_wdma;
       run_case("color container 10 narrow", 1, 10, 3, 1, 2);
       conceal_percent = 30;
       run_case("color container 12 with concealed component-lines", 2, 12, 20, 0, 2);
+      run_case("color container 8 six frames with concealed component-lines", 0, 8, 2, 1, 6);
       conceal_percent = 0;
       mode = 0;
       run_case("grayscale after color", 0, 8, 30, 0, 1);
