@@ -333,10 +333,20 @@ module fb_rxparse #(
       assign lane_last_comp = last_comp_q;
     end
   endgenerate
-  wire new_geometry = (width_q != last_width_q) || (height_q != last_height_q) || (bits_q != last_bits_q) ||
-                      (mode_q != last_mode_q);
-  wire new_frame = !frame_seen_q || (frame_q != last_frame_q) || new_geometry ||
-                   (lane_line_seen && ({line_q, comp_q} <= {lane_last_line, lane_last_comp}));
+
+  // the tests are made as header beat 1 is taken, so that the wait below starts from a register
+  reg new_frame_q;
+  wire new_geometry = (beat1_width != last_width_q) || (beat1_height != last_height_q) ||
+                      (beat1_bits != last_bits_q) || (mode_q != last_mode_q);
+  wire new_frame_head = (frame_q != last_frame_q) || new_geometry ||
+                        (lane_line_seen && ({line_q, comp_q} <= {lane_last_line, lane_last_comp}));
+  wire new_frame = !frame_seen_q || new_frame_q;
+
+  always @(posedge clk_i) begin
+    if (accept && (state_q == ST_HEAD1)) begin
+      new_frame_q <= new_frame_head;
+    end
+  end
 
   // every decoder frame start takes the next of DEC_COPIES tags; a frame start that retakes the tag of
   // the frame four starts back waits until no packet or decoded line of that frame is left, because
