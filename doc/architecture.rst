@@ -42,7 +42,9 @@ Configuration
 fb_csr holds the APB registers. At an encoder frame start fb_rdma pulses ``rdma_frame_start_o`` with the
 frame parity, and fb_csr copies the encoder fields into applied copy 0 or 1. The copies are flat buses laid
 out by ``fb_cfg.vh``, and every line carries its frame number, so each unit selects the copy of the line it
-is working on. The decoder copies work the same way, started by fb_rxparse. Effective gradient thresholds are
+is working on. The decoder has four copies. fb_rxparse gives every decoder frame start the next of four tags
+and fb_csr copies the decoder fields into the copy of that tag. Each packet carries its tag to its lane, a
+lane keeps the tag of the packet that started its frame, and every line that the lane writes back carries it. Effective gradient thresholds are
 computed into the copy when it is applied. The encoder copy also holds FRAME_FMT.MODE and the bases of source
 planes 1 and 2, and the decoder copy the bases of destination planes 1 and 2. The decoder takes the mode of
 each frame from its packets.
@@ -235,8 +237,19 @@ concealed line, which has no deadline, it goes first only while the lane's word 
 the lane never runs dry and the concealed line is rarely held up. A zero line reads nothing.
 
 A lane that starts a new frame before it has written the old frame's last line reports that it left the
-frame, and fb_wdma counts it as finished with the frame, as if that line's write had returned. fb_wdma keeps
-one lane mask a frame parity, because lanes can be up to a frame apart.
+frame, and fb_wdma counts it as finished with the frame, as if that line's write had returned. Every lane also
+reports the tag of each frame it starts. fb_wdma keeps one lane mask a tag and notes which lanes have joined
+each frame. A lane that starts a frame is finished with every older frame that it never joined, so lanes can
+be any number of frames apart. A frame start clears the mask of its tag and ends the frame that held the tag
+before, if that frame has not ended. A late write response of that older frame is told apart by an epoch bit
+that flips with each frame start of the tag and travels with the line through the write master.
+
+A frame start that retakes a tag rewrites that tag's copy, so it must not come while a line of the older frame
+can still read it. fb_rxparse holds the frame start's packet at its last beat while any lane reports the tag
+as held: by the packet at the head of its receive buffer, by the lane's frame while it takes a packet, or by
+the decoded line that its line buffer offers first, which is the oldest. Lines that the write master has taken
+read their copy in the next cycle, and fb_wdma_setup takes no line in the cycle of the frame start. Owed runs
+are not waited for. The frame start drops the runs of its tag, and a lane still in the older frame leaves it.
 
 fb_wdma collects finished stripe-lines from the lanes, packs them into the destination container and writes
 them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.
@@ -402,8 +415,7 @@ Write master
 ~~~~~~~~~~~~
 
 The decoded line descriptor carries the component and a color flag. fb_wdma_setup takes the base of the
-component's plane (DST_BASE_*, DST_BASE1_* or DST_BASE2_*) from the destination copy of the line's frame
-parity. Only component 2 of a frame's last line finishes the lane's frame, so DEC_FRAME follows the last write
+component's plane (DST_BASE_*, DST_BASE1_* or DST_BASE2_*) from the destination copy of the line's tag. Only component 2 of a frame's last line finishes the lane's frame, so DEC_FRAME follows the last write
 of the frame.
 
 Builds without color

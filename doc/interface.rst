@@ -281,8 +281,11 @@ packet, up to ``rx_tlast_i``, is taken and dropped.
 
 While the decoder is disabled, ``rx_tready_o`` is high and every packet is taken and dropped without being
 counted. While it is enabled, ``rx_tready_o`` falls after header beat 0 of a packet whose stripe has both of its
-receive buffers in use, and stays low until one of them is free. It never falls for any other reason, and
-in particular never while a lane conceals lines.
+receive buffers in use, and stays low until one of them is free. It also falls at the last beat of a packet
+that is a decoder frame start (see `Concealment`_) while a packet or a decoded line of the decoder frame four
+frame starts back is still in a receive buffer, in a lane or waiting for the write master, and stays low until
+the last of them has been decoded and taken by the write master. It never falls for any other reason, and in
+particular never while a lane conceals lines.
 
 A lane frees a receive buffer when it has finished the packet in it. A wait therefore lasts while the lane
 decodes, or, when the packet it holds would start a third run of owed lines (see `Concealment`_), until the
@@ -290,7 +293,8 @@ oldest run has been written behind the decoded lines and the other lanes' concea
 takes first. The memory sets the pace of those writes, so the bound leaves out every cycle in which the memory
 holds the write port back: ``axi_awvalid_o`` or ``axi_wvalid_o`` high and not taken, or 8 write bursts waiting
 for their responses. Counted in the other cycles, a wait of the receive port lasts at most 2,048 cycles plus 48
-cycles for every write burst that the block issues during the wait.
+cycles for every write burst that the block issues during the wait. A wait at a decoder frame start has the
+same bound, because the lanes hold at most two packets each and decode them as for any other wait.
 
 The 2,048 cycles cover two stripe-lines of 480 pixels decoded at two cycles a pixel, the line in progress and
 the one the lane holds, and 128 cycles for their starts. The 48 cycles a burst cover 16 beats read at two cycles
@@ -341,7 +345,13 @@ frame that is cut short by a packet of a new frame. A concealed line that the wr
 is completed.
 
 The first packet of a new frame in the whole decoder, by arrival order, is the decoder frame start for the
-purpose of `Configuration shadowing`_. Its frame parity is FRAME bit 0.
+purpose of `Configuration shadowing`_. Every line of a lane's frame belongs to the decoder frame of the packet
+that started that frame in the lane.
+
+The decoder keeps the destination configuration of its last four decoder frames. A decoder frame start ends
+the decoder frame four frame starts back if that frame has not ended yet. Every lane still in that frame leaves
+it as it would leave it for a new frame of its own: its owed lines that the write master has not begun are
+not written, the lines it has not received count in LOST_LINES, and its next packet starts a new frame.
 
 Write-back order
 ~~~~~~~~~~~~~~~~
@@ -370,7 +380,7 @@ Destination memory
 
 Decoded stripe-line y of stripe s is written at DST_BASE + y x DST_STRIDE, at the x positions of the stripe, in
 the container given by DST_FMT, with the layouts of `Source memory`_. The destination configuration of the
-frame parity of the packet is used. For the 16-bit container the unused high bits are written as zero. Since
+line's decoder frame is used (see `Concealment`_). For the 16-bit container the unused high bits are written as zero. Since
 SW is a multiple of 8, every stripe starts and ends on a byte boundary in every container, and the write
 master writes only the stripe's own bytes, with byte strobes where two stripes share a beat. A finished line
 increments DEC_LINES when its last write response has returned. A write response other than OKAY increments
@@ -419,8 +429,9 @@ Configuration shadowing
 The configuration registers are written by software at any time. The encoder copies FRAME_SIZE, FRAME_FMT,
 SRC_*, NEAR, BUDGET, RATE, RATE_THRESH and THRESH_* into one of two applied copies at each encoder frame start,
 selected by the frame number's bit 0, and every line of that frame is coded with that copy. The decoder copies
-DST_* likewise at each decoder frame start. The tail of one frame and the head of the next therefore each see
-their own configuration. A register write in the same cycle as the frame start that applies it is applied
+DST_* at each decoder frame start into the next of four applied copies in turn, and every line is written with
+the copy of its decoder frame. The tail of one frame and the head of the next therefore each see their own
+configuration, also when lanes are several frames apart. A register write in the same cycle as the frame start that applies it is applied
 with its new value.
 
 Interrupt
@@ -429,8 +440,9 @@ Interrupt
 ``irq_o`` is high while any bit of IRQ_STATUS is set whose IRQ_ENABLE bit is set. IRQ_STATUS bits are set by
 events and cleared by writing ones. ENC_FRAME is set when the last packet of an encoder frame has been sent.
 A decoder frame ends when every lane has finished it, that is, has written its last line (decoded or concealed)
-or has left the frame for a newer one. DEC_FRAME is set and DEC_FRAMES counts one at that moment, once per
-frame.
+or has left the frame for a newer one, whether or not it received any packet of it. A decoder frame that has
+not ended by the decoder frame start four frame starts later ends then (see `Concealment`_). DEC_FRAME is set
+and DEC_FRAMES counts one at that moment, once per frame.
 
 Three-component color
 ---------------------
@@ -542,7 +554,7 @@ and counted in the same way. The lane writes owed component-lines in the backgro
 describes for lines, so one loss damages at most the rest of one band.
 
 Decoded component-line k of line y is written at DST_BASEk + y x DST_STRIDE, at the x positions of the stripe,
-with the destination configuration of the packet's frame parity. DEC_FRAME is set when every lane has finished
+with the destination configuration of its decoder frame. DEC_FRAME is set when every lane has finished
 the frame, that is, has written component 2 of its last line or has left the frame for a newer one.
 
 Rate control in color frames
@@ -633,6 +645,19 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - That line is completed. The rest of the old frame's owed lines are not written and count in LOST_LINES
        only
      - ``owed_at_new_frame``
+   * - Two frames with the same FRAME back to back, DST_BASE written between them, lines of the first still
+       to write when the second starts
+     - Each frame's lines are written with the destination of its own decoder frame
+     - ``dst_same_frame_twice_l8``, ``dst_same_frame_twice_l1``
+   * - A lane owes lines of a frame while the other lanes start a frame two frame starts later
+     - No owed line is written at the newer frame's destination. The lane drops them when it starts a newer
+       frame
+     - ``dst_lane_two_frames_behind``
+   * - Lanes receive no packet of some frames, and more than four decoder frames are in flight
+     - A lane that starts a newer frame has finished every older one, and each frame ends once. A decoder
+       frame start that takes the copy of a frame still in the decoder waits at its last beat (see `Receive
+       checks`_) and ends that frame
+     - ``dec_frames_even_numbers``
    * - A component-line turns raw on its last code, and the lane's next component-line is ready to start
      - The next component-line is coded only after the reset that the raw component-line causes, and its CTXRST
        is set

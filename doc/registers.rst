@@ -149,11 +149,11 @@ THRESH_B [15:0]              T3          Gradient threshold T3, 0 selects the de
 Software must program T1 <= T2 <= T3 <= 2^B - 1 when it sets them. The default for a zero threshold
 register is taken for the BITS value of the same frame, as the bitstream specification defines it.
 
-The configuration registers are shadows. The block uses two applied copies of them, one for each frame
+The configuration registers are shadows. The encoder uses two applied copies of them, one for each frame
 parity, as described in `Configuration shadowing`_. At an encoder frame start the encoder fields
 (FRAME_SIZE, FRAME_FMT, SRC_*, NEAR, BUDGET, RATE, RATE_THRESH, THRESH_*) are copied into the copy of that
 frame's parity, with zero thresholds already replaced by their defaults. At a decoder frame start the DST_*
-fields are copied likewise. MODE is part of FRAME_FMT, and the plane bases SRC_BASE1_* and SRC_BASE2_* are
+fields are copied into the next of four decoder copies, in turn. MODE is part of FRAME_FMT, and the plane bases SRC_BASE1_* and SRC_BASE2_* are
 among the SRC_* fields, as DST_BASE1_* and DST_BASE2_* are among the DST_* fields, so they are copied with them. A register write in the cycle of a frame start is copied with its new value. The
 validity of the encoder configuration is checked on the same values.
 
