@@ -65,12 +65,20 @@ module fb_wdma_pack #(
 
   integer i;
 
+  reg [LANE_IDX_W-1:0] fetch_lane_q;
+  reg [PAIRS_W-1:0] fetch_pairs_q;
+  reg [PAIRS_W-1:0] requested_q;
+  reg next_valid_q;
+  reg [LANE_IDX_W-1:0] next_lane_q;
+  reg [PAIRS_W-1:0] next_pairs_q;
+  reg next_odd_q;
+  reg [CONTAINER_W-1:0] next_container_q;
+  reg [BEAT_OFFSET_W-1:0] next_offset_q;
   reg running_q;
   reg flush_q;
   reg [LANE_IDX_W-1:0] lane_q;
   reg [PAIRS_W-1:0] pairs_q;
   reg odd_q;
-  reg [PAIRS_W-1:0] requested_q;
   reg [PAIRS_W-1:0] assembled_q;
   reg [CONTAINER_W-1:0] container_q;
   reg [FLIGHT_W-1:0] flight_q;
@@ -81,6 +89,7 @@ module fb_wdma_pack #(
   wire [BEAT_COUNT_W-1:0] beat_count;
   wire beat_room;
   wire [CREDIT_W-1:0] credit_used;
+  wire fetching;
   wire request;
   wire lane_gnt;
   wire grant;
@@ -88,6 +97,8 @@ module fb_wdma_pack #(
   wire [WB_WORD_W-1:0] word;
   wire last_word;
   wire half_word;
+  wire line_end;
+  wire load;
   // only the pair count of the rounded word count is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WORDS_W-1:0] start_rounded;
@@ -106,18 +117,20 @@ module fb_wdma_pack #(
   reg [AXI_DATA_W-1:0] push_data;
   reg [AXI_STRB_W-1:0] push_strb;
 
-  // word reads, with room reserved in the beat buffer for every word in flight
-  assign credit_used = {1'b0, beat_count} + {{(CREDIT_W - FLIGHT_W) {1'b0}}, flight_q};
-  assign request = running_q && !flush_q && beat_room && (requested_q != pairs_q) &&
-                   (credit_used <= CREDIT_LIMIT);
-  assign wdma_rd_req_o = request ? ({{(LANES - 1) {1'b0}}, 1'b1} << lane_q) : {LANES{1'b0}};
+  // words are read up to one line ahead of packing. the beat buffer keeps room for every word in
+  // flight and for the flush beat of a line read ahead
+  assign credit_used = {1'b0, beat_count} + {{(CREDIT_W - FLIGHT_W) {1'b0}}, flight_q} +
+                       {{(CREDIT_W - 1) {1'b0}}, next_valid_q};
+  assign fetching = requested_q != fetch_pairs_q;
+  assign request = fetching && beat_room && (credit_used <= CREDIT_LIMIT);
+  assign wdma_rd_req_o = request ? ({{(LANES - 1) {1'b0}}, 1'b1} << fetch_lane_q) : {LANES{1'b0}};
   assign wdma_rd_word_o = requested_q[WB_WORD_ADDR_W-1:0];
   assign grant = request && lane_gnt;
 
   // the lane index has exactly as many values as there are lanes, and one lane needs none
   generate
     if (LANES > 1) begin : g_lane_select
-      assign lane_gnt = lb_rd_gnt_i[lane_q];
+      assign lane_gnt = lb_rd_gnt_i[fetch_lane_q];
       assign word_valid = running_q && lb_rd_valid_i[lane_q];
       assign word = lb_rd_data_i[lane_q*WB_WORD_W+:WB_WORD_W];
     end else begin : g_one_lane
@@ -126,7 +139,7 @@ module fb_wdma_pack #(
       assign word = lb_rd_data_i;
       // verilator lint_off UNUSEDSIGNAL
       wire lane_unused;
-      assign lane_unused = lane_q[0];
+      assign lane_unused = ^{lane_q[0], fetch_lane_q[0], next_lane_q[0]};
       // verilator lint_on UNUSEDSIGNAL
     end
   endgenerate
@@ -136,10 +149,12 @@ module fb_wdma_pack #(
 
   // an odd word count leaves one word in the last pair
   assign half_word = last_word && odd_q;
-  assign pack_idle_o = !running_q;
-  // the next start may come with the last word when no flush follows
-  assign pack_free_o = !running_q ||
-                       (!flush_q && word_valid && last_word && !(beat_full && span_rest));
+  assign pack_idle_o = !running_q && !fetching && !next_valid_q;
+  assign pack_free_o = !fetching && !next_valid_q;
+
+  // a line's packing ends with its last word, or with the flush after it
+  assign line_end = flush_q || (word_valid && last_word && !(beat_full && span_rest));
+  assign load = next_valid_q && (!running_q || line_end);
 
   // container packing, little endian
   always @* begin
@@ -191,15 +206,13 @@ module fb_wdma_pack #(
     end
   end
 
+  // word reads
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
-      flush_q <= 1'b0;
+      fetch_pairs_q <= {PAIRS_W{1'b0}};
       requested_q <= {PAIRS_W{1'b0}};
-      assembled_q <= {PAIRS_W{1'b0}};
+      next_valid_q <= 1'b0;
       flight_q <= {FLIGHT_W{1'b0}};
-      pos_q <= {BEAT_OFFSET_W{1'b0}};
-      acc_strb_q <= {AXI_STRB_W{1'b0}};
     end else begin
       if (grant && !word_valid) begin
         flight_q <= flight_q + 1'b1;
@@ -207,46 +220,70 @@ module fb_wdma_pack #(
         flight_q <= flight_q - 1'b1;
       end
       if (start_i) begin
-        running_q <= 1'b1;
+        fetch_pairs_q <= start_pairs;
         requested_q <= {PAIRS_W{1'b0}};
-        assembled_q <= {PAIRS_W{1'b0}};
-        pos_q <= start_offset_i;
-        acc_strb_q <= {AXI_STRB_W{1'b0}};
-      end else if (flush_q) begin
-        flush_q <= 1'b0;
-        running_q <= 1'b0;
-        acc_strb_q <= {AXI_STRB_W{1'b0}};
-      end else begin
-        if (grant) begin
-          requested_q <= requested_q + 1'b1;
-        end
-        if (word_valid) begin
-          assembled_q <= assembled_q + 1'b1;
-          pos_q <= span_end[BEAT_OFFSET_W-1:0];
-          if (beat_full) begin
-            acc_strb_q <= span_strb[SPAN_BYTES-1:AXI_STRB_W];
-          end else begin
-            acc_strb_q <= span_strb[AXI_STRB_W-1:0];
-          end
-          if (last_word) begin
-            if (beat_full && span_rest) begin
-              flush_q <= 1'b1;
-            end else begin
-              running_q  <= 1'b0;
-              acc_strb_q <= {AXI_STRB_W{1'b0}};
-            end
-          end
-        end
+      end else if (grant) begin
+        requested_q <= requested_q + 1'b1;
+      end
+      if (start_i) begin
+        next_valid_q <= 1'b1;
+      end else if (load) begin
+        next_valid_q <= 1'b0;
       end
     end
   end
 
   always @(posedge clk_i) begin
     if (start_i) begin
-      lane_q <= start_lane_i;
-      pairs_q <= start_pairs;
-      odd_q <= start_words_i[0];
-      container_q <= start_container_i;
+      fetch_lane_q <= start_lane_i;
+      next_lane_q <= start_lane_i;
+      next_pairs_q <= start_pairs;
+      next_odd_q <= start_words_i[0];
+      next_container_q <= start_container_i;
+      next_offset_q <= start_offset_i;
+    end
+  end
+
+  // packing
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      flush_q <= 1'b0;
+      assembled_q <= {PAIRS_W{1'b0}};
+      pos_q <= {BEAT_OFFSET_W{1'b0}};
+      acc_strb_q <= {AXI_STRB_W{1'b0}};
+    end else begin
+      if (load) begin
+        running_q <= 1'b1;
+        flush_q <= 1'b0;
+        assembled_q <= {PAIRS_W{1'b0}};
+        pos_q <= next_offset_q;
+        acc_strb_q <= {AXI_STRB_W{1'b0}};
+      end else if (line_end) begin
+        flush_q <= 1'b0;
+        running_q <= 1'b0;
+        acc_strb_q <= {AXI_STRB_W{1'b0}};
+      end else if (word_valid) begin
+        assembled_q <= assembled_q + 1'b1;
+        pos_q <= span_end[BEAT_OFFSET_W-1:0];
+        if (beat_full) begin
+          acc_strb_q <= span_strb[SPAN_BYTES-1:AXI_STRB_W];
+        end else begin
+          acc_strb_q <= span_strb[AXI_STRB_W-1:0];
+        end
+        if (last_word) begin
+          flush_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (load) begin
+      lane_q <= next_lane_q;
+      pairs_q <= next_pairs_q;
+      odd_q <= next_odd_q;
+      container_q <= next_container_q;
       acc_q <= {AXI_DATA_W{1'b0}};
     end else if (word_valid) begin
       if (beat_full) begin
