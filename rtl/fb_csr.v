@@ -29,6 +29,7 @@ module fb_csr #(
     output wire [2*`FB_ENC_CFG_W(ADDR_W)-1:0] enc_cfg_o,
     output wire [2*`FB_DEC_CFG_W(ADDR_W)-1:0] dec_cfg_o,
     output wire enc_cfg_ok_o,
+    output wire [11:0] enc_height_o,
     input wire enc_frame_start_i,
     input wire enc_frame_parity_i,
     input wire dec_frame_start_i,
@@ -158,7 +159,8 @@ module fb_csr #(
     end else begin
       enc_en_q <= enc_en_d;
       dec_en_q <= dec_en_d;
-      enc_start_q <= enc_en_d && !enc_en_q;
+      // an enable from idle only, so a re-enable in mid-frame keeps the frame numbers and rate state
+      enc_start_q <= enc_en_d && !enc_en_q && !enc_busy_i;
       dec_start_q <= dec_en_d && !dec_en_q;
       if (evt_cfg_err_i) begin
         cfg_err_q <= 1'b1;
@@ -406,6 +408,7 @@ module fb_csr #(
                  (BUILD_COLOR && ((frame_mode_d == MODE_COMP3) || (frame_mode_d == MODE_XFORM)));
 
   assign enc_cfg_ok_o = width_ok && height_ok && bits_ok && container_ok && mode_ok;
+  assign enc_height_o = frame_height_q;
 
   // applied copies
   wire [ENC_CFG_W-1:0] enc_next;

@@ -12,6 +12,7 @@ module fb_rdma #(
     enc_start_i,
     enc_cfg_ok_i,
     enc_cfg_i,
+    enc_height_i,
     rdma_frame_start_o,
     rdma_frame_parity_o,
     enc_busy_o,
@@ -68,6 +69,7 @@ module fb_rdma #(
   input wire enc_start_i;
   input wire enc_cfg_ok_i;
   input wire [2*ENC_CFG_W-1:0] enc_cfg_i;
+  input wire [HEIGHT_W-1:0] enc_height_i;
   output wire rdma_frame_start_o;
   output wire rdma_frame_parity_o;
   output wire enc_busy_o;
@@ -162,6 +164,7 @@ module fb_rdma #(
       .enc_start_i(enc_start_i),
       .enc_cfg_ok_i(enc_cfg_ok_i),
       .enc_cfg_i(enc_cfg_i),
+      .enc_height_i(enc_height_i),
       .rdma_frame_start_o(rdma_frame_start_o),
       .rdma_frame_parity_o(rdma_frame_parity_o),
       .evt_sync_err_o(evt_sync_err_o),

@@ -12,6 +12,7 @@ module fb_rdma_seq #(
     enc_start_i,
     enc_cfg_ok_i,
     enc_cfg_i,
+    enc_height_i,
     rdma_frame_start_o,
     rdma_frame_parity_o,
     evt_sync_err_o,
@@ -41,6 +42,7 @@ module fb_rdma_seq #(
   input wire enc_start_i;
   input wire enc_cfg_ok_i;
   input wire [2*ENC_CFG_W-1:0] enc_cfg_i;
+  input wire [HEIGHT_W-1:0] enc_height_i;
   output reg rdma_frame_start_o;
   output reg rdma_frame_parity_o;
   output reg evt_sync_err_o;
@@ -65,6 +67,11 @@ module fb_rdma_seq #(
   localparam integer SETUP_W = 3;
   localparam [SETUP_W-1:0] SETUP_CAPTURE = 3'd1;
   localparam [SETUP_W-1:0] SETUP_LAST = 3'd4;
+  // frames credited ahead of the one being fetched
+  localparam integer AHEAD_W = 2;
+  localparam [AHEAD_W-1:0] AHEAD_NONE = {AHEAD_W{1'b0}};
+  localparam [AHEAD_W-1:0] AHEAD_ONE = {{(AHEAD_W - 1) {1'b0}}, 1'b1};
+  localparam [AHEAD_W-1:0] AHEAD_MAX = {AHEAD_W{1'b1}};
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -85,20 +92,19 @@ module fb_rdma_seq #(
   reg [COMP_W-1:0] comp_q;
   reg [COUNT_W-1:0] received_q;
   reg [COUNT_W-1:0] issued_q;
-  reg next_seen_q;
-  reg [COUNT_W-1:0] next_count_q;
+  reg [AHEAD_W-1:0] ahead_q;
+  reg [COUNT_W-1:0] arrive_q;
   reg start_check_q;
   reg force_q;
   reg drop_q;
   reg stop_q;
-  reg restart_q;
   reg [TIMEOUT_W-1:0] quiet_q;
   reg line_pulse_q;
   reg frame_pulse_q;
 
   reg [COUNT_W-1:0] received_n;
-  reg next_seen_n;
-  reg [COUNT_W-1:0] next_count_n;
+  reg [AHEAD_W-1:0] ahead_n;
+  reg [COUNT_W-1:0] arrive_n;
   reg start_check_n;
   reg force_n;
   reg drop_n;
@@ -107,6 +113,8 @@ module fb_rdma_seq #(
   wire frame_active;
   wire height_known;
   wire received_all;
+  wire arrived_all;
+  wire on_time;
   wire more_lines;
   wire line_credit;
   wire start_ok;
@@ -118,9 +126,13 @@ module fb_rdma_seq #(
   assign frame_active = (state_q == ST_SETUP) || (state_q == ST_RUN);
   assign height_known = (state_q == ST_RUN) || ((state_q == ST_SETUP) && (setup_count_q > SETUP_CAPTURE));
   assign received_all = height_known && (received_q >= {1'b0, height_q});
+  // a frame not yet begun is judged against the HEIGHT register
+  assign arrived_all = arrive_q >= {1'b0, enc_height_i};
+  assign on_time = (ahead_q == AHEAD_NONE) ? (received_all || !height_known) :
+                   (arrived_all && (ahead_q != AHEAD_MAX));
   assign more_lines = issued_q < {1'b0, height_q};
   // issued_q < received_n, without waiting for received_n: a counted pulse adds one line
-  assign line_credit = force_q || next_seen_q || (issued_q < received_q) ||
+  assign line_credit = force_q || (ahead_q != AHEAD_NONE) || (issued_q < received_q) ||
                        (line_pulse_q && !frame_pulse_q && !drop_q && (issued_q == received_q));
   assign line_go_o = (state_q == ST_RUN) && more_lines && line_credit && line_ready_i;
   assign line_frame_o = frame_q;
@@ -129,8 +141,7 @@ module fb_rdma_seq #(
   // a color line is three component-lines, and only the frame's last one is marked last
   assign comp_last = !color_q || (comp_q == COMP_LAST);
   assign line_last_o = ((issued_q + 1'b1) == {1'b0, height_q}) && comp_last;
-  // numbering starts at 0 only from idle; after a re-enable in mid-frame it goes on, so the next frame
-  // takes the other configuration copy than the frame that continues
+  // numbering starts at 0 only at an enable from idle
   assign frame_next = first_q ? {FRAME_W{1'b0}} : frame_q + 1'b1;
   assign start_ok = enc_cfg_ok_i;
   assign setup_o = (state_q == ST_SETUP) && (setup_count_q == SETUP_CAPTURE);
@@ -150,52 +161,53 @@ module fb_rdma_seq #(
     end
   end
 
-  // line credits of the frame in progress and of the one after it
+  // line credits: the frame in progress, whole frames ahead of it, and the pulses of the last of them
   always @* begin
     received_n = received_q;
-    next_seen_n = next_seen_q;
-    next_count_n = next_count_q;
+    ahead_n = ahead_q;
+    arrive_n = arrive_q;
     start_check_n = 1'b0;
     force_n = force_q;
     drop_n = drop_q;
     sync_error = 1'b0;
     if (frame_active && !drop_q && line_pulse_q) begin
       if (!frame_pulse_q) begin
-        if (next_seen_q) begin
-          if (next_count_q != COUNT_MAX) begin
-            next_count_n = next_count_q + 1'b1;
+        if (ahead_q != AHEAD_NONE) begin
+          if (arrive_q != COUNT_MAX) begin
+            arrive_n = arrive_q + 1'b1;
           end
         end else if (received_q != COUNT_MAX) begin
           received_n = received_q + 1'b1;
         end
-      end else if (!next_seen_q && (received_all || !height_known)) begin
-        start_check_n = !height_known;
+      end else if (on_time) begin
+        start_check_n = (ahead_q == AHEAD_NONE) && !height_known;
         if (enc_en_i) begin
-          next_seen_n  = 1'b1;
-          next_count_n = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          ahead_n  = ahead_q + 1'b1;
+          arrive_n = {{(COUNT_W - 1) {1'b0}}, 1'b1};
         end
       end else begin
+        // early, or one frame too many: the arriving frame is finished as it stands
         sync_error = 1'b1;
-        force_n = 1'b1;
         drop_n = 1'b1;
-        next_seen_n = 1'b0;
-        next_count_n = {COUNT_W{1'b0}};
+        if (ahead_q == AHEAD_NONE) begin
+          force_n = 1'b1;
+        end
       end
     end
 
-    // a frame start in the first setup cycles is credited at once and judged when HEIGHT is captured
-    if (start_check_q && !drop_q && height_known && !received_all) begin
-      sync_error = 1'b1;
+    // a frame start in the first setup cycles is credited at once and judged when HEIGHT is captured;
+    // a later frame start already found early in the meantime was discarded by this one
+    if (start_check_q && height_known && !received_all) begin
+      sync_error = !drop_q;
       force_n = 1'b1;
       drop_n = 1'b1;
-      next_seen_n = 1'b0;
-      next_count_n = {COUNT_W{1'b0}};
+      ahead_n = AHEAD_NONE;
     end else if (start_check_q && !height_known) begin
       start_check_n = 1'b1;
     end
 
     if (frame_active && !enc_en_i) begin
-      next_seen_n = 1'b0;
+      ahead_n = AHEAD_NONE;
       if (quiet_q == TIMEOUT_LAST) begin
         force_n = 1'b1;
       end
@@ -214,13 +226,12 @@ module fb_rdma_seq #(
       comp_q <= {COMP_W{1'b0}};
       received_q <= {COUNT_W{1'b0}};
       issued_q <= {COUNT_W{1'b0}};
-      next_seen_q <= 1'b0;
-      next_count_q <= {COUNT_W{1'b0}};
+      ahead_q <= AHEAD_NONE;
+      arrive_q <= {COUNT_W{1'b0}};
       start_check_q <= 1'b0;
       force_q <= 1'b0;
       drop_q <= 1'b0;
       stop_q <= 1'b0;
-      restart_q <= 1'b0;
       quiet_q <= {TIMEOUT_W{1'b0}};
       rdma_frame_start_o <= 1'b0;
       rdma_frame_parity_o <= 1'b0;
@@ -231,8 +242,8 @@ module fb_rdma_seq #(
       evt_sync_err_o <= sync_error;
       evt_cfg_err_o <= 1'b0;
       received_q <= received_n;
-      next_seen_q <= next_seen_n;
-      next_count_q <= next_count_n;
+      ahead_q <= ahead_n;
+      arrive_q <= arrive_n;
       start_check_q <= start_check_n;
       force_q <= force_n;
       drop_q <= drop_n;
@@ -244,8 +255,8 @@ module fb_rdma_seq #(
         quiet_q <= quiet_q + 1'b1;
       end
 
-      if (enc_start_i && (state_q != ST_IDLE) && (state_q != ST_WAIT)) begin
-        restart_q <= 1'b1;
+      if (enc_start_i) begin
+        first_q <= 1'b1;
       end
 
       // one credit serves the three component-lines of a color line
@@ -259,10 +270,10 @@ module fb_rdma_seq #(
       end
 
       case (state_q)
+        // the enable clears at the cycle after a configuration error
         ST_IDLE: begin
-          if (enc_start_i && enc_en_i) begin
+          if (enc_en_i && !evt_cfg_err_o) begin
             state_q <= ST_WAIT;
-            first_q <= 1'b1;
           end
         end
 
@@ -280,7 +291,7 @@ module fb_rdma_seq #(
               first_q <= 1'b0;
               received_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
               issued_q <= {COUNT_W{1'b0}};
-              next_seen_q <= 1'b0;
+              ahead_q <= AHEAD_NONE;
               force_q <= 1'b0;
               drop_q <= 1'b0;
             end else begin
@@ -304,10 +315,9 @@ module fb_rdma_seq #(
 
         ST_RUN: begin
           if (!more_lines && issue_idle_i) begin
-            // after a re-enable in mid-frame the next frame follows as usual
-            if (drop_n || !enc_en_i) begin
+            if (!enc_en_i || (drop_n && (ahead_n == AHEAD_NONE))) begin
               state_q <= ST_DRAIN;
-            end else if (next_seen_n) begin
+            end else if (ahead_n != AHEAD_NONE) begin
               if (start_ok) begin
                 state_q <= ST_SETUP;
                 setup_count_q <= {SETUP_W{1'b0}};
@@ -315,20 +325,19 @@ module fb_rdma_seq #(
                 rdma_frame_parity_o <= frame_next[0];
                 parity_q <= frame_next[0];
                 frame_q <= frame_next;
-                received_q <= next_count_n;
+                received_q <= arrive_n;
                 issued_q <= {COUNT_W{1'b0}};
-                next_seen_q <= 1'b0;
-                next_count_q <= {COUNT_W{1'b0}};
-                force_q <= 1'b0;
-                restart_q <= 1'b0;
+                ahead_q <= ahead_n - 1'b1;
+                // a frame with another credited after it, or cut short by a sync error, is whole
+                force_q <= (ahead_n != AHEAD_ONE) || drop_n;
               end else begin
                 state_q <= ST_DRAIN;
                 stop_q <= 1'b1;
+                ahead_q <= AHEAD_NONE;
                 evt_cfg_err_o <= 1'b1;
               end
             end else begin
-              state_q   <= ST_WAIT;
-              restart_q <= 1'b0;
+              state_q <= ST_WAIT;
             end
           end
         end
@@ -337,9 +346,8 @@ module fb_rdma_seq #(
           if (fetch_idle_i) begin
             drop_q <= 1'b0;
             stop_q <= 1'b0;
-            restart_q <= 1'b0;
-            next_seen_q <= 1'b0;
-            if (enc_en_i && !stop_q && (drop_q || restart_q)) begin
+            ahead_q <= AHEAD_NONE;
+            if (enc_en_i && !stop_q) begin
               state_q <= ST_WAIT;
             end else begin
               state_q <= ST_IDLE;

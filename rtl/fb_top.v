@@ -94,6 +94,7 @@ module fb_top #(
   wire [2*ENC_CFG_W-1:0] enc_cfg;
   wire [2*DEC_CFG_W-1:0] dec_cfg;
   wire enc_cfg_ok;
+  wire [HEIGHT_W-1:0] enc_height;
   wire enc_busy;
   wire dec_busy;
 
@@ -206,6 +207,7 @@ module fb_top #(
       .enc_cfg_o(enc_cfg),
       .dec_cfg_o(dec_cfg),
       .enc_cfg_ok_o(enc_cfg_ok),
+      .enc_height_o(enc_height),
       .enc_frame_start_i(rdma_frame_start),
       .enc_frame_parity_i(rdma_frame_parity),
       .dec_frame_start_i(dec_frame_start),
@@ -244,6 +246,7 @@ module fb_top #(
       .enc_start_i(enc_start),
       .enc_cfg_ok_i(enc_cfg_ok),
       .enc_cfg_i(enc_cfg),
+      .enc_height_i(enc_height),
       .rdma_frame_start_o(rdma_frame_start),
       .rdma_frame_parity_o(rdma_frame_parity),
       .enc_busy_o(rdma_busy),

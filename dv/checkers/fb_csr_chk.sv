@@ -16,6 +16,7 @@ module fb_csr_chk #(
     input logic dec_en_o,
     input logic enc_start_o,
     input logic dec_start_o,
+    input logic enc_busy_i,
     input logic [ENC_W-1:0] enc_cfg_o,
     input logic [DEC_W-1:0] dec_cfg_o,
     input logic enc_frame_start_i,
@@ -61,10 +62,16 @@ module fb_csr_chk #(
   ));
 
   // enables and start pulses
+  // the encoder starts only from idle
   a_enc_start_on_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enc_start_o == (enc_en_o && !$past(
       enc_en_o
+  ) && !$past(
+      enc_busy_i
   )));
+
+  c_enc_enable_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) enc_en_o && !$past(enc_en_o) && $past(enc_busy_i));
 
   a_dec_start_on_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_start_o == (dec_en_o && !$past(
@@ -122,6 +129,7 @@ bind fb_csr fb_csr_chk #(
     .dec_en_o(dec_en_o),
     .enc_start_o(enc_start_o),
     .dec_start_o(dec_start_o),
+    .enc_busy_i(enc_busy_i),
     .enc_cfg_o(enc_cfg_o),
     .dec_cfg_o(dec_cfg_o),
     .enc_frame_start_i(enc_frame_start_i),

@@ -28,6 +28,7 @@ module tb_fb_csr #(
   logic [2*ENC_CFG_W-1:0] enc_cfg;
   logic [2*DEC_CFG_W-1:0] dec_cfg;
   logic enc_cfg_ok;
+  logic [11:0] enc_height;
   logic enc_frame_start;
   logic enc_frame_parity;
   logic dec_frame_start;
@@ -82,6 +83,7 @@ module tb_fb_csr #(
       .enc_cfg_o(enc_cfg),
       .dec_cfg_o(dec_cfg),
       .enc_cfg_ok_o(enc_cfg_ok),
+      .enc_height_o(enc_height),
       .enc_frame_start_i(enc_frame_start),
       .enc_frame_parity_i(enc_frame_parity),
       .dec_frame_start_i(dec_frame_start),
@@ -542,6 +544,26 @@ module tb_fb_csr #(
       end
     join
     check(starts == 1, $sformatf("one encoder start pulse, saw %0d", starts));
+
+    // an enable while the encoder is busy lets the frame continue, so it is no start
+    for (int busy = 1; busy >= 0; busy--) begin
+      write_reg(12'h008, 32'h2);
+      @(negedge clk);
+      enc_busy <= busy[0];
+      fork
+        write_reg(12'h008, 32'h3);
+        begin
+          starts = 0;
+          repeat (6) begin
+            @(posedge clk);
+            if (enc_start) starts++;
+          end
+        end
+      join
+      enc_busy <= 1'b0;
+      check(starts == 1 - busy, $sformatf("%0d encoder start pulses on an enable with busy %0d", starts, busy));
+      check(enc_en, "the enable is set whether or not the encoder was busy");
+    end
     check(enc_en && dec_en, "enables follow CTRL");
     expect_reg(12'h00C, 32'h0, "status with both enabled and idle");
 
@@ -681,6 +703,7 @@ module tb_fb_csr #(
       container = $urandom_range(3, 0);
       mode = ($urandom_range(1, 0) == 1) ? 0 : $urandom_range(3, 0);
       write_reg(12'h020, {4'h0, 12'(h), 3'h0, 13'(w)});
+      check(enc_height === 12'(h), $sformatf("HEIGHT %0d to the read master: %0d", h, enc_height));
       write_reg(12'h024, {22'h0, 2'(mode), 3'h0, 5'(b)});
       write_reg(12'h03C, 32'(container));
       expected = (w % (8 * LANES) == 0) && (w / LANES >= 8) && (w / LANES <= 480) && (w < 8192) &&

@@ -26,6 +26,7 @@ module tb_fb_rdma;
   logic enc_start;
   logic enc_cfg_ok;
   logic [2*ENC_CFG_W-1:0] enc_cfg;
+  logic [HEIGHT_W-1:0] enc_height;
   logic rdma_frame_start;
   logic rdma_frame_parity;
   logic enc_busy;
@@ -94,6 +95,7 @@ module tb_fb_rdma;
       .enc_start_i(enc_start),
       .enc_cfg_ok_i(enc_cfg_ok),
       .enc_cfg_i(enc_cfg),
+      .enc_height_i(enc_height),
       .rdma_frame_start_o(rdma_frame_start),
       .rdma_frame_parity_o(rdma_frame_parity),
       .enc_busy_o(enc_busy),
@@ -268,6 +270,15 @@ module tb_fb_rdma;
     return value & ((1 << bits) - 1);
   endfunction
 
+  // FRAME_SIZE.HEIGHT as software holds it, and the HEIGHT that each frame took at its frame start
+  int unsigned frame_heights[$];
+
+  assign enc_height = height[HEIGHT_W-1:0];
+
+  function automatic int unsigned height_of(input int unsigned frame);
+    return (frame < frame_heights.size()) ? frame_heights[frame] : height;
+  endfunction
+
   // configuration copies, applied the cycle after a frame start
   logic [ENC_CFG_W-1:0] cfg_pending;
 
@@ -298,6 +309,11 @@ module tb_fb_rdma;
   always @(posedge clk) begin
     if (rst_n && rdma_frame_start) begin
       enc_cfg[rdma_frame_parity*ENC_CFG_W+:ENC_CFG_W] <= make_cfg(rdma_frame_parity, mode_of(frame_starts));
+      if (rdma_frame_parity != frame_starts % 2) begin
+        $error("frame %0d started with parity %0d", frame_starts, rdma_frame_parity);
+        errors++;
+      end
+      frame_heights.push_back(height);
       frame_starts++;
     end
     if (rst_n && evt_sync_err) sync_errors++;
@@ -451,7 +467,7 @@ module tb_fb_rdma;
           f = lane_frame[l];
           y = lane_line[l];
           k = lane_comp[l];
-          last = (y == height - 1) && (k == components_of(f) - 1);
+          last = (y == height_of(f) - 1) && (k == components_of(f) - 1);
           if (line_frame[l*FRAME_W+:FRAME_W] != f[FRAME_W-1:0] ||
               line_num[l*LINE_W+:LINE_W] != y[LINE_W-1:0] || line_last[l] != last) begin
             $error("lane %0d: line tag frame %0d line %0d last %0d, expected %0d %0d %0d", l,
@@ -543,7 +559,7 @@ module tb_fb_rdma;
           above_line[l]  = y;
           if (k + 1 < components_of(f)) begin
             lane_comp[l] = k + 1;
-          end else if (y == height - 1) begin
+          end else if (y == height_of(f) - 1) begin
             lane_comp[l]  = 0;
             lane_line[l]  = 0;
             lane_frame[l] = f + 1;
@@ -583,11 +599,35 @@ module tb_fb_rdma;
     frame_start = 1'b0;
   endtask
 
+  // pulses in consecutive cycles: the given number of lines of each frame, each frame from its frame start
+  task automatic pace_burst(input int unsigned counts[$]);
+    @(negedge clk);
+    foreach (counts[f]) begin
+      for (int y = 0; y < counts[f]; y++) begin
+        lines_ready = 1'b1;
+        frame_start = (y == 0);
+        @(negedge clk);
+      end
+    end
+    lines_ready = 1'b0;
+    frame_start = 1'b0;
+  endtask
+
+  // a lone frame start, the line 0 pulse of a frame whose other pulses do not follow
+  task automatic pace_frame_start();
+    @(negedge clk);
+    lines_ready = 1'b1;
+    frame_start = 1'b1;
+    @(negedge clk);
+    lines_ready = 1'b0;
+    frame_start = 1'b0;
+  endtask
+
   // the negedge before the frame credited ahead begins
   task automatic wait_next_frame_setup();
     do @(negedge clk);
     while (!(dut.u_seq.state_q == 3'd3 && !dut.u_seq.more_lines && dut.u_seq.issue_idle_i &&
-             dut.u_seq.next_seen_q && !dut.u_seq.drop_q && enc_en));
+             dut.u_seq.ahead_q != 0 && !dut.u_seq.drop_q && enc_en));
   endtask
 
   task automatic wait_lines(input int unsigned total, input int unsigned limit);
@@ -622,6 +662,7 @@ module tb_fb_rdma;
       lane_comp[l]  = 0;
     end
     frame_starts = 0;
+    frame_heights.delete();
     sync_errors = 0;
     cfg_errors = 0;
     rd_errors = 0;
@@ -716,9 +757,9 @@ module tb_fb_rdma;
     enc_start <= 1'b0;
     consumers_on = 1'b1;
     total = 0;
-    // a source more than one frame ahead of the fetch is a sync error, so an odd frame waits until the
-    // frame before it has begun and then sends all its lines at once, ahead of the fetch; the even frame
-    // after it starts in a setup cycle of that odd frame, the first time in its first cycle
+    // an odd frame waits until the frame before it has begun and then sends all its lines at once, ahead
+    // of the fetch; the even frame after it starts in a setup cycle of that odd frame, the first time in
+    // its first cycle
     foreach (frame_modes[f]) begin
       if (f % 2 == 1) begin
         while (frame_starts < f) @(posedge clk);
@@ -784,6 +825,135 @@ module tb_fb_rdma;
     else $display("FAIL early frame start, mode %0d", mode);
   endtask
 
+  task automatic start_encoder(input bit from_idle);
+    enc_cfg_ok <= 1'b1;
+    enc_en <= 1'b1;
+    enc_start <= from_idle;
+    @(posedge clk);
+    enc_start <= 1'b0;
+    consumers_on = 1'b1;
+  endtask
+
+  task automatic finish_case(input string name, input int unsigned errors_before, input int unsigned nframes,
+                             input int unsigned total, input int unsigned syncs);
+    check(frame_starts == nframes, $sformatf("%s: %0d frame starts, expected %0d", name, frame_starts, nframes));
+    check(sync_errors == syncs, $sformatf("%s: %0d sync errors, expected %0d", name, sync_errors, syncs));
+    for (int l = 0; l < LANES; l++)
+      check(lines_seen[l] == total, $sformatf(
+            "%s: lane %0d component-lines %0d of %0d", name, l, lines_seen[l], total));
+    if (errors == errors_before) $display("PASS %s", name);
+    else $display("FAIL %s", name);
+  endtask
+
+  // a source three frames ahead: every frame start after the HEIGHT pulses of its frame, all in
+  // consecutive cycles, so every frame is credited and none is a sync error
+  task automatic run_ahead_case();
+    int unsigned errors_before;
+    errors_before = errors;
+    run_case_setup(3, 16, 12, 0);
+    start_encoder(1'b1);
+    pace_burst('{height, height, height});
+    check(frame_starts == 1, $sformatf("ahead: %0d frames begun while the source was ahead", frame_starts));
+    wait_lines(3 * height * components(), 200000);
+    repeat (200) @(posedge clk);
+    stop_and_idle();
+    finish_case($sformatf("source ahead by two frames, mode %0d", mode), errors_before, 3,
+                3 * height * components(), 0);
+  endtask
+
+  // a frame start after k pulses of a frame not yet begun: that frame is finished with its other lines
+  // taken as ready, pulses are discarded until its last line has been fetched, and the encoder starts again
+  // at the next frame start
+  task automatic run_behind_case(input int unsigned k);
+    int unsigned errors_before;
+    int unsigned counts[$];
+    errors_before = errors;
+    run_case_setup(0, 8, 20, 0);
+    start_encoder(1'b1);
+    pace_burst('{height});
+    while (!(arvalid && arready)) @(posedge clk);
+    counts = '{k, 1};
+    // a whole frame after the early frame start, still ahead of the fetch, is discarded too
+    counts.push_back(height);
+    pace_burst(counts);
+    check(frame_starts == 1, $sformatf("behind k %0d: %0d frames begun while the source was ahead", k,
+                                       frame_starts));
+    wait_lines(2 * height * components(), 200000);
+    repeat (500) @(posedge clk);
+    check(frame_starts == 2, $sformatf("behind k %0d: %0d frame starts before the restart", k, frame_starts));
+    pace_frame(height, 3);
+    wait_lines(3 * height * components(), 200000);
+    stop_and_idle();
+    finish_case($sformatf("early frame start for a frame not yet begun, k %0d", k), errors_before, 3,
+                3 * height * components(), 1);
+  endtask
+
+  // a frame start that would credit a fourth frame ahead is a sync error; the three credited frames are
+  // finished, and the encoder starts again at the next frame start
+  task automatic run_overflow_case();
+    int unsigned errors_before;
+    errors_before = errors;
+    run_case_setup(0, 8, 20, 0);
+    start_encoder(1'b1);
+    pace_burst('{height, height, height, height, height, height});
+    check(frame_starts == 1, $sformatf("overflow: %0d frames begun while the source was ahead", frame_starts));
+    wait_lines(4 * height * components(), 200000);
+    repeat (500) @(posedge clk);
+    check(frame_starts == 4, $sformatf("overflow: %0d frame starts before the restart", frame_starts));
+    pace_frame(height, 3);
+    wait_lines(5 * height * components(), 200000);
+    stop_and_idle();
+    finish_case("three frames credited ahead, then one more", errors_before, 5, 5 * height * components(), 1);
+  endtask
+
+  // a frame not yet begun is judged against the HEIGHT register: 8 pulses are early for a HEIGHT of 12,
+  // though the frame being fetched has 8 lines; the early frame then takes HEIGHT 12 with 4 lines taken as
+  // ready
+  task automatic run_height_case();
+    int unsigned errors_before;
+    errors_before = errors;
+    run_case_setup(0, 8, 20, 0);
+    start_encoder(1'b1);
+    pace_burst('{height});
+    check(frame_starts == 1, "height: the first frame has begun");
+    height = 12;
+    pace_burst('{8, 1});
+    check(frame_starts == 1, $sformatf("height: %0d frames begun while the source was ahead", frame_starts));
+    wait_lines((8 + 12) * components(), 200000);
+    repeat (500) @(posedge clk);
+    check(frame_starts == 2, $sformatf("height: %0d frame starts before the restart", frame_starts));
+    pace_frame(height, 3);
+    wait_lines((8 + 12 + 12) * components(), 200000);
+    stop_and_idle();
+    finish_case("frame ahead judged against the HEIGHT register", errors_before, 3, (8 + 12 + 12) * components(),
+                1);
+    height = 8;
+  endtask
+
+  // an enable without a start (the block was still busy) keeps the frame numbers, so the next frame takes
+  // the other copy; an enable from idle numbers the next frame 0
+  task automatic run_reenable_case();
+    int unsigned errors_before;
+    errors_before = errors;
+    run_case_setup(3, 12, 8, 0);
+    start_encoder(1'b1);
+    pace_frame(height, 10);
+    wait_lines(height * components(), 100000);
+    stop_and_idle();
+    start_encoder(1'b0);
+    pace_frame(height, 10);
+    wait_lines(2 * height * components(), 100000);
+    stop_and_idle();
+    check(frame_starts == 2 && frame_heights.size() == 2, "reenable: the frame after an enable without a start");
+    reset_counts();
+    start_encoder(1'b1);
+    pace_frame(height, 10);
+    wait_lines(height * components(), 100000);
+    stop_and_idle();
+    finish_case($sformatf("numbering kept without a start, mode %0d", mode), errors_before, 1,
+                height * components(), 0);
+  endtask
+
   // lost first pulse and configuration error
   task automatic run_start_cases();
     int unsigned errors_before;
@@ -806,6 +976,10 @@ module tb_fb_rdma;
     repeat (50) @(posedge clk);
     check(cfg_errors == 1, $sformatf("start: %0d configuration errors", cfg_errors));
     check(frame_starts == 0, "start: no frame after a configuration error");
+    // the register block clears the enable at a configuration error
+    enc_en <= 1'b0;
+    @(posedge clk);
+    enc_en <= 1'b1;
     enc_cfg_ok <= 1'b1;
     enc_start  <= 1'b1;
     @(posedge clk);
@@ -953,6 +1127,11 @@ module tb_fb_rdma;
     $display("line pulse to first read address: at most %0d cycles", pulse_latency_max);
     check(pulse_latency_max <= 3, "read address within 3 cycles of a line pulse");
     run_sync_case();
+    run_ahead_case();
+    for (int k = 1; k < 8; k += 3) run_behind_case(k);
+    run_overflow_case();
+    run_height_case();
+    run_reenable_case();
     run_start_cases();
     run_timeout_case();
     run_reset_case();
@@ -970,6 +1149,8 @@ module tb_fb_rdma;
       run_case("mode 1 container 8 with read errors", 0, 8, 45, 0, 2, 100);
       error_percent = 0;
       run_sync_case();
+      run_ahead_case();
+      run_reenable_case();
       run_mixed_case();
       // back to grayscale in the next enable, then color again, on the same lanes
       mode = 0;
