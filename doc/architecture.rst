@@ -59,7 +59,16 @@ container bytes as up to 31 beats of 256 bits with a landed bit per beat, so a b
 a central unpacker and ``axi_rready_o`` never falls. Bursts of up to 16 beats go round-robin across the lanes.
 
 ``lines_ready_i`` and ``frame_start_i`` are registered before the line sequence (fb_rdma_seq) sees them, so a
-pulse is acted on one cycle after it arrives. Every lane's first beat address for the next line is computed
+pulse is acted on one cycle after it arrives. fb_rdma_seq keeps its credits in three counters: the pulses of
+the frame being fetched, the whole frames credited ahead of it (two bits, so at most three), and the pulses of
+the last of these, the frame whose pulses are arriving. A frame start is judged against the captured HEIGHT
+while the arriving frame is the one being fetched, and against FRAME_SIZE.HEIGHT, which fb_csr passes on
+beside the copies, while it is not begun. A frame start in the two setup cycles before HEIGHT is captured is
+credited at once and judged at the capture. When the frame being fetched has issued its last line, the next
+credited frame begins. It starts from the arriving pulse count when it is the arriving frame, and with every
+line taken as ready otherwise or after a sync error. The sequence runs while ENC_EN is set and numbers frames
+from 0 after ``enc_start``, which fb_csr pulses only for an enable while STATUS.ENC_BUSY is low, and which is
+also what clears V and NEAR in fb_rate. Every lane's first beat address for the next line is computed
 while the current one is read, and each lane forms its own burst length from its own address and beats left.
 A line start then only loads these registers, and the round-robin pick only selects among them. Bursts enter
 a two-entry address queue in front of ``axi_ar*``, so the issue decision waits for room in the queue and never

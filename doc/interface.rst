@@ -95,7 +95,7 @@ Every source line that lands in memory, in raster order, is announced by a one-c
 Pulses may come in any number of consecutive cycles. The encoder keeps a credit for every pulse it has not
 yet served and fetches line n only after the pulse of line n.
 
-After the encoder is enabled (CTRL.ENC_EN written from 0 to 1), pulses are discarded until one with
+While the encoder is enabled and no frame is being fetched, pulses are discarded until one with
 ``frame_start_i``, so the encoder always starts on a frame boundary. At that frame start the encoder checks
 the configuration registers. An invalid configuration stops the encoder before the frame: CTRL.ENC_EN is
 cleared, STATUS.ENC_CFG_ERR and IRQ_STATUS.CFG_ERR are set, and no read is issued. The configuration is
@@ -108,23 +108,31 @@ valid when all of these hold:
   12-bit for BITS up to 12, 16-bit for any BITS),
 * MODE is 0, or MODE is 1 or 2 in a build with COLOR set.
 
-A ``frame_start_i`` pulse that arrives before the current frame's HEIGHT pulses is a sync error. It increments
-SYNC_ERRORS and sets IRQ_STATUS.SYNC_ERR. The current frame is finished with its missing lines taken as ready,
-so no line of it is skipped. From the sync error on, every pulse that arrives before the last line of the
-current frame has been fetched is discarded, the early frame start included, and the encoder starts again at
-the first ``frame_start_i`` pulse after that. A source that restarts while the encoder is still behind therefore
-never makes the encoder fetch lines of a frame that has already been overwritten. Without a sync error, the
-pulses of the next frame that arrive while the current frame is still being fetched are credited like any
-other.
+The current frame is the frame whose pulses are arriving. When the source is ahead of the encoder, this is a
+later frame than the one being fetched, and the frames between wait with all their lines credited. Up to three
+frames can be credited ahead of the frame being fetched, and each is fetched in turn. A frame that a
+``frame_start_i`` pulse has followed without a sync error has every line credited, whatever the HEIGHT that
+it takes at its own frame start.
 
-The encoder frame number starts at 0 at each enable and increments with every frame that the encoder starts.
-It is carried in every packet header, modulo 65,536.
+A ``frame_start_i`` pulse that arrives before the current frame's HEIGHT pulses is a sync error. The HEIGHT of
+a current frame that the encoder has begun is that of its applied copy, and that of a frame not yet begun is
+FRAME_SIZE.HEIGHT as it stands after the cycle of the pulse. A ``frame_start_i`` pulse that would credit a
+fourth frame ahead of the frame being fetched is a sync error as well. A sync error increments SYNC_ERRORS and
+sets IRQ_STATUS.SYNC_ERR. The current frame is finished with its missing lines taken as ready, so no line of
+it is skipped, and the frames before it are fetched as usual. From the sync error on, every pulse that arrives
+before the last line of the current frame has been fetched is discarded, the early frame start included, and
+the encoder starts again at the first ``frame_start_i`` pulse after that.
+
+The encoder frame number is 0 for the first frame after an enable from idle (see `Identification and
+control`_) and increments with every frame that the encoder starts. It is carried in every packet header,
+modulo 65,536.
 
 Stopping
 ~~~~~~~~
 
-Clearing CTRL.ENC_EN stops the encoder at the next frame boundary. The current frame is finished and sent,
-and STATUS.ENC_BUSY falls when its last packet has left the transmit port and its last read has completed.
+Clearing CTRL.ENC_EN stops the encoder at the next frame boundary. The frame being fetched is finished and
+sent, frames credited ahead of it are not fetched, and STATUS.ENC_BUSY falls when the last packet has left the
+transmit port and the last read has completed. The encoder is then idle.
 If no ``lines_ready_i`` pulse arrives for 65,536 cycles while the encoder is disabled in mid-frame, the
 remaining lines of the frame are taken as ready, so the encoder always reaches idle. Those lines are fetched
 from memory as they are.
@@ -399,7 +407,7 @@ Every stripe-line is coded with a NEAR of 0 to 15, carried in its header. A stri
 NEAR.LOCK is always coded at NEAR 0. With RATE.ENABLE clear, every other stripe is coded at NEAR.CEILING.
 
 With RATE.ENABLE set, each unlocked stripe keeps a virtual buffer V of bits and a current NEAR, both cleared
-when the encoder is enabled and kept from frame to frame. When a stripe-line has been coded, V grows by its
+when the encoder is enabled from idle and kept from frame to frame. When a stripe-line has been coded, V grows by its
 payload length (SW x BITS for a raw line) and shrinks by BUDGET.BITS_PER_STRIPE_LINE, and it never goes below
 zero. When the lane starts its next line, its NEAR is chosen from V and from the number of beats waiting in
 the lane's packet store, as they stand at that moment:
@@ -418,7 +426,8 @@ Configuration shadowing
 
 The configuration registers are written by software at any time. The encoder copies FRAME_SIZE, FRAME_FMT,
 SRC_*, NEAR, BUDGET, RATE, RATE_THRESH and THRESH_* into one of two applied copies at each encoder frame start,
-selected by the frame number's bit 0, and every line of that frame is coded with that copy. The decoder copies
+selected by the frame number's bit 0, and every line of that frame is coded with that copy. The frame number
+starts again at 0 only when the encoder is idle, so a frame still being coded keeps its copy. The decoder copies
 DST_* likewise at each decoder frame start. The tail of one frame and the head of the next therefore each see
 their own configuration. A register write in the same cycle as the frame start that applies it is applied
 with its new value.
@@ -602,17 +611,26 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - Lost
      - ``pulse_lost_in_reset``
    * - ``frame_start_i`` pulse before the current frame's HEIGHT pulses
-     - A sync error (see `Source sideband`_). The current frame is finished with its missing lines taken as
-       ready, and this pulse and every later one are discarded until the current frame's last line has been
-       fetched
+     - A sync error (see `Source sideband`_). The current frame, the one whose pulses are arriving, is
+       finished with its missing lines taken as ready, and this pulse and every later one are discarded until
+       the current frame's last line has been fetched
      - ``early_frame_start``, ``missing_pulse``, unit test ``rdma``
    * - ``frame_start_i`` pulse after the current frame's HEIGHT pulses, before its last line is fetched
-     - Credited like any pulse, so the next frame starts when the current one has been fetched
-     - ``loopback_overlay_ramp_s64_b8`` (two frames, every line ready at once)
-   * - CTRL.ENC_EN cleared and set again in mid-frame
-     - The current frame continues, and the next frame takes the next frame number, so the two frames hold
-       different configuration copies. Only an enable from idle starts again at frame number 0
-     - ``encoder_reenable``
+     - Credited like any pulse, so the next frame starts when the current one has been fetched. Up to three
+       frames wait in this way, each fetched in turn
+     - ``loopback_overlay_ramp_s64_b8`` (two frames, every line ready at once), unit test ``rdma``
+   * - ``frame_start_i`` pulse with three frames credited ahead of the frame being fetched
+     - A sync error. The three frames are fetched, and pulses are discarded until the last of them has been
+       fetched
+     - unit test ``rdma``
+   * - FRAME_SIZE written in the cycle of a ``frame_start_i`` pulse that ends a frame not yet begun
+     - The pulse is judged against the new HEIGHT
+     - unit test ``rdma``
+   * - CTRL.ENC_EN cleared and set again while STATUS.ENC_BUSY is set
+     - The frame in progress continues, and the next frame takes the next frame number, so the two frames
+       hold different configuration copies, and V and NEAR are kept. Only an enable from idle starts again at
+       frame number 0
+     - ``encoder_reenable``, unit tests ``csr`` and ``rdma``
    * - Several lanes finish lines in the same cycle
      - The order of their writes to memory is free, and each line is complete when its last write response
        returns

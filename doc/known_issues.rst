@@ -15,11 +15,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        the encoder and in the decoder lane, and the encoder's loop with the transform, but not the decoder
        lane's loop, which only simulation checks. The decoder lane's proof assumes its sequencer's and run
        unit's rules, which simulation asserts.
-   * - Enable from idle while the last frame is coded
-     - Only an enable from idle starts the frame numbers at 0 again. If ENC_EN is cleared at a frame's end and
-       set again once the read DMA has gone idle but before the lanes have sent that frame's last lines, and
-       both frames are even, the new frame takes the copy that the old one still uses. No test changes the
-       registers in that window.
    * - Mutant table
      - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
        row was drawn in its place.

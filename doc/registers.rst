@@ -43,7 +43,7 @@ Offset       Name               Access  Reset value      Contents
 0x0A0        CONCEALED_LINES    CNT     0x00000000       Stripe-lines concealed by the decoder
 0x0A4        RD_ERRORS          CNT     0x00000000       Read bursts with an error response
 0x0A8        WR_ERRORS          CNT     0x00000000       Write bursts with an error response
-0x0AC        SYNC_ERRORS        CNT     0x00000000       Early frame starts on the source sideband
+0x0AC        SYNC_ERRORS        CNT     0x00000000       Sync errors on the source sideband
 0x0B0        NEAR_MAX_SEEN      CNT     0x00000000       Largest NEAR of a received packet
 0x0C0        SRC_BASE1_LO       RW      0x00000000       Source plane 1 base, bits [31:0]
 0x0C4        SRC_BASE1_HI       RW      0x00000000       Source plane 1 base, bits [ADDR_W-1:32]
@@ -72,7 +72,7 @@ BUILD [23:16]         ADDR_W        RO       The ADDR_W parameter
 BUILD [31:24]         VERSION       RO       Format version of grayscale packets, 1
 CTRL [0]              ENC_EN        RW       Encoder enable
 CTRL [1]              DEC_EN        RW       Decoder enable
-STATUS [0]            ENC_BUSY      RO       The encoder has a frame in progress or transfers outstanding
+STATUS [0]            ENC_BUSY      RO       A frame in progress, packets to send or reads outstanding
 STATUS [1]            DEC_BUSY      RO       The decoder has lines in progress or transfers outstanding
 STATUS [2]            ENC_IDLE      RO       ENC_EN and ENC_BUSY are both clear
 STATUS [3]            DEC_IDLE      RO       DEC_EN and DEC_BUSY are both clear
@@ -82,10 +82,11 @@ STATUS [4]            ENC_CFG_ERR   RO       The encoder stopped on an invalid c
 The default build (LANES 8, COLOR 1, MAX_BITS 16, ADDR_W 32) reads 0x01201018 from BUILD. VERSION stays 1
 in every build, and a build with COLOR set sends color packets with version 2.
 
-Writing CTRL.ENC_EN from 0 to 1 starts the encoder. It waits for the next frame start on the source sideband
-and begins that frame at frame number 0. Clearing ENC_EN stops the encoder at the next frame boundary.
-Setting it again before the encoder has gone idle lets the current frame continue, and the next frame takes
-the next frame number.
+Writing CTRL.ENC_EN from 0 to 1 enables the encoder. When STATUS.ENC_BUSY is clear in the cycle of the write,
+this is an enable from idle: the encoder waits for the next frame start on the source sideband, numbers that
+frame 0 and clears the rate control state (see `Rate control and NEAR`_). Clearing ENC_EN stops the encoder at
+the next frame boundary. Setting it again while STATUS.ENC_BUSY is still set lets the frame in progress
+continue, the next frame takes the next frame number, and the rate control state is kept.
 Setting CTRL.DEC_EN starts the decoder with the next packet. Clearing it makes the receive port drop further
 packets, and each lane finishes its frame by concealing the lines it has not received, as *Frogbit-LS interface
 specification*, section "Stopping", describes for the decoder. When the encoder finds an invalid configuration at a frame
@@ -107,7 +108,7 @@ Bit    Name        Set by
 3      LOST        A stripe-line was lost on the link, found malformed, or concealed
 4      AXI_ERR     A read or write burst returned an error response
 5      CFG_ERR     The encoder stopped on an invalid configuration
-6      SYNC_ERR    A frame start arrived on the source sideband before the current frame's last line
+6      SYNC_ERR    A frame start on the source sideband was a sync error (see `Source sideband`_)
 7      HDR_ERR     A received packet was discarded for its header or its length
 =====  ==========  ===================================================================================
 

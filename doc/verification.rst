@@ -223,7 +223,7 @@ predicts it. It is checked at three levels.
 
 The bound checker ``fb_rate_chk`` keeps a shadow of the controller written from the rules of *Frogbit-LS
 interface specification*, section "Rate control and NEAR". For every lane it holds V and the current NEAR,
-cleared when the encoder is enabled. A finished line adds its reported length and subtracts the budget of its
+cleared when the encoder is enabled from idle. A finished line adds its reported length and subtracts the budget of its
 frame's configuration copy, with a floor at zero, and the controller's own V must equal the shadow in every
 cycle (above the range of the controller's register, it must only stay above every threshold). At the first
 cycle of a NEAR request the checker applies the rule to the shadow's V and the beats waiting in that cycle:
