@@ -14,7 +14,9 @@ module fb_rdma_chk #(
     input logic axi_rlast_i,
     input logic axi_rvalid_i,
     input logic axi_rready_o,
+    input logic enc_start_i,
     input logic rdma_frame_start_o,
+    input logic rdma_frame_parity_o,
     input logic evt_sync_err_o,
     input logic evt_cfg_err_o,
     input logic evt_rd_err_o,
@@ -136,6 +138,29 @@ module fb_rdma_chk #(
   a_frame_start_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rdma_frame_start_o |=> !rdma_frame_start_o);
 
+  // frame parity alternates from one enable from idle to the next, so frames in flight never share a copy
+  logic parity_seen;
+  logic parity_last;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_seen <= 1'b0;
+    end else if (enc_start_i) begin
+      parity_seen <= 1'b0;
+    end else if (rdma_frame_start_o) begin
+      parity_seen <= 1'b1;
+      parity_last <= rdma_frame_parity_o;
+    end
+  end
+
+  a_first_frame_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdma_frame_start_o && !parity_seen |-> !rdma_frame_parity_o);
+
+  a_parity_alternates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdma_frame_start_o && parity_seen |-> rdma_frame_parity_o != parity_last);
+
   c_in_flight_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) in_flight == BURSTS_MAX);
 
@@ -160,7 +185,9 @@ bind fb_rdma fb_rdma_chk #(
     .axi_rlast_i(axi_rlast_i),
     .axi_rvalid_i(axi_rvalid_i),
     .axi_rready_o(axi_rready_o),
+    .enc_start_i(enc_start_i),
     .rdma_frame_start_o(rdma_frame_start_o),
+    .rdma_frame_parity_o(rdma_frame_parity_o),
     .evt_sync_err_o(evt_sync_err_o),
     .evt_cfg_err_o(evt_cfg_err_o),
     .evt_rd_err_o(evt_rd_err_o),
