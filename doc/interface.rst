@@ -110,9 +110,10 @@ valid when all of these hold:
 
 The current frame is the frame whose pulses are arriving. When the source is ahead of the encoder, this is a
 later frame than the one being fetched, and the frames between wait with all their lines credited. Up to three
-frames can be credited ahead of the frame being fetched, and each is fetched in turn. A frame that a
-``frame_start_i`` pulse has followed without a sync error has every line credited, whatever the HEIGHT that
-it takes at its own frame start.
+frames can be credited ahead of the frame being fetched. The encoder begins each of them once the frame before
+it has been fetched, and that is the frame's encoder frame start, where its configuration is checked and
+copied. A frame that a ``frame_start_i`` pulse has followed without a sync error has every line credited,
+whatever the HEIGHT that it takes at its own frame start.
 
 A ``frame_start_i`` pulse that arrives before the current frame's HEIGHT pulses is a sync error. The HEIGHT of
 a current frame that the encoder has begun is that of its applied copy, and that of a frame not yet begun is
@@ -622,9 +623,6 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
    * - ``frame_start_i`` pulse with three frames credited ahead of the frame being fetched
      - A sync error. The three frames are fetched, and pulses are discarded until the last of them has been
        fetched
-     - unit test ``rdma``
-   * - FRAME_SIZE written in the cycle of a ``frame_start_i`` pulse that ends a frame not yet begun
-     - The pulse is judged against the new HEIGHT
      - unit test ``rdma``
    * - CTRL.ENC_EN cleared and set again while STATUS.ENC_BUSY is set
      - The frame in progress continues, and the next frame takes the next frame number, so the two frames
