@@ -641,11 +641,12 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - A sync error (see `Source sideband`_). The current frame, the one whose pulses are arriving, is
        finished with its missing lines taken as ready, and this pulse and every later one are discarded until
        the current frame's last line has been fetched
-     - ``early_frame_start``, ``missing_pulse``, unit test ``rdma``
+     - ``early_frame_start``, ``missing_pulse``, ``source_ahead_early_k*``, unit test ``rdma``
    * - ``frame_start_i`` pulse after the current frame's HEIGHT pulses, before its last line is fetched
      - Credited like any pulse, so the next frame starts when the current one has been fetched. Up to three
        frames wait in this way, each fetched in turn
-     - ``loopback_overlay_ramp_s64_b8`` (two frames, every line ready at once), unit test ``rdma``
+     - ``loopback_overlay_ramp_s64_b8`` (two frames, every line ready at once), ``source_ahead_three_frames``,
+       unit test ``rdma``
    * - ``frame_start_i`` pulse with three frames credited ahead of the frame being fetched
      - A sync error. The three frames are fetched, and pulses are discarded until the last of them has been
        fetched
@@ -657,7 +658,8 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - The frame in progress continues, and the next frame takes the next frame number, so the two frames
        hold different configuration copies, and V and NEAR are kept. Only an enable from idle starts again at
        frame number 0
-     - ``encoder_reenable``, unit tests ``csr`` and ``rdma``
+     - ``encoder_reenable``, ``encoder_reenable_reads_done_*``, ``rate_reenable_*``, unit tests ``csr`` and
+       ``rdma``
    * - Several lanes finish lines in the same cycle
      - The order of their writes to memory is free, and each line is complete when its last write response
        returns

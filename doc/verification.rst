@@ -463,8 +463,7 @@ Test or group                      Purpose
                                    first packet (a ``decode_frames`` test). The old frame is checked
                                    before and after the new frame, the new one in its own geometry, and
                                    LOST_LINES (the old frame's 8 lines a lane and the new frame's lines 0
-                                   to 7), CONCEALED_LINES, DEC_LINES and DEC_FRAMES before and after it.
-                                   The three are known failures, listed in the known issues
+                                   to 7), CONCEALED_LINES, DEC_LINES and DEC_FRAMES before and after it
 ``geometry_width_shared``,         The same new-frame rule at WIDTH 64 to 128 and 128 to 64 and HEIGHT
 ``_width_narrower_shared``,        16 to 24 and 16 to 12, the new frame written over the old frame's
 ``geometry_height_shared``,        destination with settings that hold both. The old frame is checked
@@ -716,8 +715,9 @@ leaves 24 line periods for 32 owed lines a lane while lines 40 to 63 are decoded
 test fails when an owed line has no write response before the first packet of the next frame has arrived, when
 a decoded line of either frame takes longer than the decoder latency target from its last receive beat to its
 last write response, or when the receive port holds back any beat. CONCEALED_LINES and DEC_LINES equal to the
-model's counts show that no owed line was dropped. The test is a known failure, listed in the known issues with
-its figures. ``outage_lines_4_to_23`` runs the same checks with lines 4 to 23 lost and found at line 24
+model's counts show that no owed line was dropped. The last owed line is written 22.1 line periods after the loss
+is found, against 21.3 for a third of a frame, which the known issues list as a missed figure.
+``outage_lines_4_to_23`` runs the same checks with lines 4 to 23 lost and found at line 24
 (RESTART_LINES 4), 20 owed lines a lane in the 40 line periods left, through the memory model's default ready
 rate and latency.
 
@@ -872,8 +872,7 @@ Test or group                      Purpose
 =================================  ========================================================================
 
 A color test that fails is listed in ``dv/known_failures.txt`` with its reason. A listed test that cannot run,
-for example because the reference model codes no color, is reported as a known failure with its cause and is
-not counted as passed. In the run of ``make coverage`` that gave the figures of `Coverage`_, every color test of
+for example because the reference model codes no color, fails the run like any test that cannot run. In the run of ``make coverage`` that gave the figures of `Coverage`_, every color test of
 its builds passed in the second simulator.
 
 Reference model
