@@ -29,7 +29,7 @@ module fb_csr #(
     output wire [2*`FB_ENC_CFG_W(ADDR_W)-1:0] enc_cfg_o,
     output wire [`FB_DEC_COPIES*`FB_DEC_CFG_W(ADDR_W)-1:0] dec_cfg_o,
     output wire enc_cfg_ok_o,
-    output wire [11:0] enc_height_o,
+    output wire [`FB_HEIGHT_W-1:0] enc_height_o,
     input wire enc_frame_start_i,
     input wire enc_frame_parity_i,
     input wire dec_frame_start_i,

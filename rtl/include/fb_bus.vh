@@ -8,5 +8,6 @@
 `define FB_DLINE_W 31
 `define FB_DEC_TAG_W 2
 `define FB_DEC_COPIES 4
+`define FB_HEIGHT_W 12
 `define FB_WORD_W(max_bits) (8 * (max_bits))
 `endif
