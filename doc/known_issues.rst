@@ -16,8 +16,8 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        lane's loop, which only simulation checks. The decoder lane's proof assumes its sequencer's and run
        unit's rules, which simulation asserts.
    * - Mutant table
-     - 37 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and no
-       row was drawn in its place.
+     - 36 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and row
+       5 when the credits of frames ahead rewrote its line in the read master. No row was drawn in their place.
    * - Whole-block timing of the color RTL
      - ``make synth`` meets 80 MHz at the slow corner with 0.07 ns to spare on release 1.1's RTL (run P of
        *Frogbit-LS implementation*, section "Full design", commit 32a6db3), on the decoder loop. The same
@@ -81,7 +81,7 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        against a shadow of the rule in the controller's bound checker, the packet stream against the step,
        ceiling and lock rules, and every rate run is recoded by the model with the NEAR of its headers.
    * - Mutants
-     - 34 of the 37 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's
+     - 33 of the 36 deliberate test bugs are caught by their tests. Mutant 29 (a reset value in the decoder's
        run unit) is proved equivalent by an unbounded induction proof over two whole decoder lanes from reset
        (*Frogbit-LS verification*, section "Mutants"), written for SymbiYosys directly, because the
        equivalence front end eqy compares without a reset and reports the register as different. Mutant 37

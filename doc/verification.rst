@@ -1309,7 +1309,7 @@ writes (asserted in simulation only), and the update, prediction and transform a
 Mutants
 -------
 
-Thirty-seven deliberate test bugs of one changed line each are listed in ``dv/mutants/mutants.tsv``, with the
+Thirty-six deliberate test bugs of one changed line each are listed in ``dv/mutants/mutants.tsv``, with the
 line's old and new text and the test that must catch the bug. ``make mutants`` runs ``dv/mutants/run.py``,
 which applies each row, and the probe ``p1`` of ``dv/mutants/probes.tsv``, to a copy of the RTL and runs the
 row's unit or top-level test in that copy. A line that has moved is found by its text when that text is unique
@@ -1347,10 +1347,10 @@ The changed lines of the receive parser held no control line that an operator ap
 control row went to the run unit.
 
 Row 21, a fault in the context walker's left neighbour above, left the table when the color transform rewrote
-its line. Rows 5, 29 and 30 name the new line numbers of their lines, which moved with the color changes and,
-for row 5, with the read master's frame-start fix and its frame numbering after a re-enable, because their text
-is not unique in its file. A runner reports such a row as gone and fails, which two whole runs of ``make
-mutants`` within ``.ci/run`` did after the line moved. Each time row 5 was pointed at its line and caught there.
+its line, and row 5, a fault in the read master's credit of the next frame, when the credits of frames ahead
+replaced that line. Every row names the current number of its line, since a line whose text is not unique in
+its file cannot be found by its text (row 8, whose text the receive parser now holds twice). A runner reports
+such a row as gone and fails.
 Each mutant's copy is removed once its outcome is known, and its log keeps its first and last 2,000 lines,
 because a caught mutant can print an error every cycle. A whole run of ``make mutants`` on commit 6f83ddd left
 7.4 MB in its build folder, where one on commit c371445 had left 6.5 GB, nearly all of it in the logs of three
@@ -1359,7 +1359,7 @@ caught mutants; all 37 rows and the probe passed in both.
 ================  ============================================  ====================================
 Mutants           Result                                        Record
 ================  ============================================  ====================================
-34 of the 37      Caught by their tests                         Last column of the table
+33 of the 36      Caught by their tests                         Last column of the table
 Mutants 29, 37    Proved equivalent to the design               ``dv/mutants/equivalence/``
 Mutant 20         Not observable, waived                        ``dv/mutants/waivers.txt``
 Probe ``p1``      Caught, with the store checker's message      ``dv/mutants/probes.tsv``
