@@ -3,7 +3,12 @@ create_clock -name clk -period 12.5 [get_ports clk_i]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
 # ports: the peers are registered, a fifth of the period outside on each side
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+# a part of a lane unit that holds no reset register has no rst_ni
+set reset_port [get_ports -quiet rst_ni]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+if {[llength $reset_port] > 0} {
+  set data_inputs [delete_from_list $data_inputs $reset_port]
+}
 set_input_delay -max 2.5 -clock clk $data_inputs
 set_input_delay -min 0.5 -clock clk $data_inputs
 set_output_delay -max 2.5 -clock clk [all_outputs]
@@ -21,8 +26,8 @@ set_load 0.073 [all_outputs]
 # corner, slow corner
 # min 0.25 ns: clock-to-output 0.15 ns and one buffer, fast corner
 if {[llength [get_cells -quiet u_rst_sync]] > 0} {
-  set_false_path -from [get_ports rst_ni]
-} else {
-  set_input_delay -max 5.5 -clock clk [get_ports rst_ni]
-  set_input_delay -min 0.25 -clock clk [get_ports rst_ni]
+  set_false_path -from $reset_port
+} elseif {[llength $reset_port] > 0} {
+  set_input_delay -max 5.5 -clock clk $reset_port
+  set_input_delay -min 0.25 -clock clk $reset_port
 }
