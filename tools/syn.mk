@@ -41,7 +41,7 @@ elab:
 	    grep -E 'Warning' $(BUILD)/elab_$${lanes}_$${bits}.log || true; \
 	    $(call syn_elab_sdc,fb_top,$(RTL_F),LANES=$$lanes$(syn_comma)MAX_BITS=$$bits,top_$${lanes}_$${bits}); \
 	done
-	@set -e; for unit in $(PNR_UNITS); do \
+	@set -e; for unit in $(PNR_UNITS) $(foreach unit,$(PNR_PARTS_UNITS),$(call pnr_parts,$(unit))); do \
 	    $(call syn_elab_sdc,$$unit,rtl/$$unit.v,-,$$unit); \
 	done
 
