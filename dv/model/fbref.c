@@ -907,6 +907,7 @@ void fb_decoded_free(fb_decoded_frame_t *f) {
 /* expected: the next coding position of the lane, line x planes + component */
 typedef struct {
   int frame_index;
+  int last_index;
   int frame;
   int expected;
   int in_step;
@@ -990,6 +991,41 @@ static int new_frame_record(fb_decoded_frame_t **frames, int *count, const fb_he
   return (*count)++;
 }
 
+/* the decoder keeps the destination of its last four decoder frames: a new one ends the frame four starts back,
+   and every lane still in it leaves it with the lines it has not received lost */
+#define FB_DEC_COPIES 4
+
+static void evict_frame(fb_decoded_frame_t *frames, int index, lane_t *lanes, fb_counters_t *counters) {
+  fb_decoded_frame_t *f = &frames[index];
+  int l;
+  f->evicted = 1;
+  for (l = 0; l < FB_LANES_MAX; l++) {
+    if (lanes[l].frame_index != index) continue;
+    if (lanes[l].expected < f->height * f->planes) counters->lost_lines += f->height * f->planes - lanes[l].expected;
+    f->left[l] = 1;
+    lanes[l].frame_index = -1;
+    lanes[l].frame = -1;
+    lanes[l].expected = 0;
+    lanes[l].in_step = 0;
+  }
+}
+
+/* ended: evicted, or every lane has written the last line or joined a newer frame */
+static void mark_ended(fb_decoded_frame_t *frames, int count) {
+  int i, j, l;
+  for (i = 0; i < count; i++) {
+    fb_decoded_frame_t *f = &frames[i];
+    f->ended = 1;
+    if (f->evicted) continue;
+    for (l = 0; l < f->lanes && f->ended; l++) {
+      int later = 0;
+      if (f->concealed[line_cell(f, f->height - 1, f->planes - 1, l)] >= 0) continue;
+      for (j = i + 1; j < count && !later; j++) later = frames[j].joined[l];
+      if (!later) f->ended = 0;
+    }
+  }
+}
+
 static int same_frame(const fb_decoded_frame_t *f, const fb_header_t *h) {
   return f->frame == h->frame && f->width == h->width && f->height == h->height && f->bits == h->bits &&
          f->lanes == h->lanes && f->mode == h->mode;
@@ -1018,6 +1054,7 @@ int fb_decode_stream_color(const fb_packet_list_t *in, int build_lanes, int max_
   memset(lanes, 0, sizeof(lanes));
   for (l = 0; l < FB_LANES_MAX; l++) {
     lanes[l].frame_index = -1;
+    lanes[l].last_index = -1;
     lanes[l].frame = -1;
     lanes[l].expected = 0;
     lanes[l].in_step = 0;
@@ -1055,16 +1092,22 @@ int fb_decode_stream_color(const fb_packet_list_t *in, int build_lanes, int max_
       if (lane->frame_index >= 0) {
         f = &frames[lane->frame_index];
         if (lane->expected < f->height * f->planes) counters->lost_lines += f->height * f->planes - lane->expected;
+        f->left[h.stripe] = 1;
+        lane->frame_index = -1;
       }
-      for (j = lane->frame_index + 1; j < count; j++) {
-        if (same_frame(&frames[j], &h) && !frames[j].joined[h.stripe]) {
+      for (j = lane->last_index + 1; j < count; j++) {
+        if (same_frame(&frames[j], &h) && !frames[j].joined[h.stripe] && !frames[j].evicted) {
           index = j;
           break;
         }
       }
-      if (index < 0) index = new_frame_record(&frames, &count, &h, counters);
+      if (index < 0) {
+        index = new_frame_record(&frames, &count, &h, counters);
+        if (index >= FB_DEC_COPIES) evict_frame(frames, index - FB_DEC_COPIES, lanes, counters);
+      }
       frames[index].joined[h.stripe] = 1;
       lane->frame_index = index;
+      lane->last_index = index;
       lane->frame = h.frame;
       lane->expected = 0;
       lane->in_step = 0;
@@ -1144,6 +1187,7 @@ int fb_decode_stream_color(const fb_packet_list_t *in, int build_lanes, int max_
       lanes[l].expected = f->height * f->planes;
     }
   }
+  mark_ended(frames, count);
   *frames_out = frames;
   *frame_count = count;
   return 0;

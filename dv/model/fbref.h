@@ -214,7 +214,9 @@ typedef struct {
 } fb_counters_t;
 
 /* concealed: -1 never written (stream ended, or the lane started a new frame), 0 decoded, 1 concealed.
-   pixels holds planes planes; near_used and concealed are indexed ((line * planes + comp) * lanes + stripe) */
+   pixels holds planes planes; near_used and concealed are indexed ((line * planes + comp) * lanes + stripe).
+   left: the lane left the frame for a new frame of its own or when the frame was ended four decoder frame
+   starts later (evicted); ended: the frame has ended, as the interface specification's "Interrupt" defines it */
 typedef struct {
   int frame;
   int width;
@@ -222,6 +224,9 @@ typedef struct {
   int bits;
   int lanes;
   int joined[FB_LANES_MAX];
+  int left[FB_LANES_MAX];
+  int evicted;
+  int ended;
   uint16_t *pixels;
   int *near_used;
   int *concealed;

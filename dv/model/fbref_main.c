@@ -13,7 +13,7 @@ static void usage(void) {
           "               [--ctxdump FILE] [--near-from PACKETS.hex] [--near-map FILE] [--counters FILE]\n"
           "               [--trace FILE] [--mode MODE]\n"
           "  fbref decode --in PACKETS.hex --out FRAMES.raw [--counters FILE] [--lines FILE] [--ctxdump FILE]\n"
-          "               [--geometry FILE] [--lanes LANES] [--max-bits MAX_BITS] [--color 0|1] [--stop]\n"
+          "               [--geometry FILE] [--ends FILE] [--lanes LANES] [--max-bits MAX_BITS] [--color 0|1] [--stop]\n"
           "  fbref payload --cfg CFG --in FRAME.ppm|FRAME.raw [--modes M,M,..]\n"
           "  fbref line --bits B --near NEAR --pixels P,P,.. [--above P,P,..] [--t1 T --t2 T --t3 T]\n"
           "             [--base P,P,.. --base-above P,P,..]\n"
@@ -312,6 +312,7 @@ static int command_decode(int argc, char **argv) {
   const char *lines_path = option(argc, argv, "--lines");
   const char *dump_path = option(argc, argv, "--ctxdump");
   const char *geometry_path = option(argc, argv, "--geometry");
+  const char *ends_path = option(argc, argv, "--ends");
   fb_packet_list_t packets;
   fb_decoded_frame_t *frames;
   fb_counters_t counters;
@@ -376,6 +377,17 @@ static int command_decode(int argc, char **argv) {
               frames[i].lanes);
       if (frames[i].mode) fprintf(f, " %d", frames[i].mode);
       fputc('\n', f);
+    }
+    fclose(f);
+  }
+  /* per frame: ended, evicted, and the mask of lanes that left it */
+  if (ends_path) {
+    f = fopen(ends_path, "w");
+    if (!f) return 1;
+    for (i = 0; i < frame_count; i++) {
+      int mask = 0;
+      for (s = 0; s < FB_LANES_MAX; s++) mask |= frames[i].left[s] << s;
+      fprintf(f, "%d %d %d\n", frames[i].ended, frames[i].evicted, mask);
     }
     fclose(f);
   }
