@@ -1504,6 +1504,89 @@ task automatic check_dest_premise(input int older, input int newer, input longin
   end
 endtask
 
+// the cycle at which each stripe-line of planned frame k was first written, 0 when never
+function automatic void dest_first_writes(input int k, output longint unsigned first_write[]);
+  first_write = new[frame_plan[k].height * LANES];
+  foreach (first_write[i]) first_write[i] = 0;
+  foreach (u_mem.write_trace[t]) begin
+    for (int i = 0; i < AXI_W / 8; i++) begin
+      int line, line_byte, stripe, position;
+      if (!u_mem.write_trace[t].strb[i]) continue;
+      if (dest_region(longint'(u_mem.write_trace[t].addr) + i, line, line_byte) != k) continue;
+      stripe = (8 * line_byte / container_bits(frame_plan[k].dst_fmt)) / (frame_plan[k].width / LANES);
+      position = line * LANES + stripe;
+      if (first_write[position] == 0 || u_mem.write_trace[t].cycle < first_write[position])
+        first_write[position] = u_mem.write_trace[t].cycle;
+    end
+  end
+endfunction
+
+// frame newer's first packet ends frame newer - 4, whose stripe-lines are still to be written when its last beat
+// is offered: the receive port must hold that beat until every packet and decoded line of the older frame has
+// been taken by the write master. With a memory that takes every write at once, a line first written more than
+// REUSE_TAKEN_CYCLES after the offer was not yet taken when the beat was offered
+localparam int REUSE_TAKEN_CYCLES = 64;
+
+task automatic check_reuse_wait(input int newer);
+  int older = newer - 4;
+  int first = frame_plan[newer].first_packet;
+  longint unsigned first_write[];
+  longint unsigned offered;
+  int unsigned held;
+  int unsigned late = 0;
+  if (older < 0 || !rx_last_offered.exists(first)) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: the last beat of frame %0d's first packet never came", newer));
+    return;
+  end
+  offered = rx_last_offered[first];
+  held = rx_last_held.exists(first) ? rx_last_held[first] : 0;
+  dest_first_writes(older, first_write);
+  foreach (first_write[i]) begin
+    if (dest_state[older][i] < 0 || dest_state[older][i] == 2) continue;
+    if (first_write[i] == 0 || first_write[i] > offered + REUSE_TAKEN_CYCLES) late++;
+  end
+  fb_tb_pkg::note("frames", $sformatf("last beat of frame %0d's first packet offered at cycle %0d and held %0d cycles, %0d stripe-lines of frame %0d begun more than %0d cycles after the offer",
+                                      newer, offered, held, late, older, REUSE_TAKEN_CYCLES));
+  if (plusarg_int("aw_high_max", 0) != 0 || plusarg_int("ready", 70) != 100 || plusarg_int("lat_max", 100) > 8)
+    fb_tb_pkg::fail("frames", "the wait check needs a memory that takes every write at once (+ready=100, +lat_max=8 at most)");
+  if (late == 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: no stripe-line of frame %0d begun more than %0d cycles after frame %0d's last beat was offered",
+                                        older, REUSE_TAKEN_CYCLES, newer));
+  end else if (held == 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("the receive port took the last beat of frame %0d's first packet at once, with %0d stripe-lines of frame %0d still to begin",
+                                        newer, late, older));
+  end
+endtask
+
+// frame newer's first packet ends frame newer - 4 while a lane still owes concealed lines of it: of the owed
+// lines not yet begun when the last beat is taken, only the one the write master may already hold is written
+task automatic check_reuse_drop(input int newer);
+  int older = newer - 4;
+  longint unsigned first_write[];
+  longint unsigned start = dest_arrival(frame_plan[newer].first_packet);
+  int unsigned owed = 0;
+  int unsigned begun = 0;
+  if (older < 0 || start == 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: the first packet of frame %0d never arrived", newer));
+    return;
+  end
+  dest_first_writes(older, first_write);
+  foreach (first_write[i]) begin
+    if (dest_state[older][i] != 3) continue;
+    if (first_write[i] == 0 || first_write[i] > start) owed++;
+    if (first_write[i] > start) begun++;
+  end
+  fb_tb_pkg::note("frames", $sformatf("%0d owed stripe-lines of frame %0d not begun when frame %0d started at cycle %0d, %0d of them begun later",
+                                      owed, older, newer, start, begun));
+  if (owed < 2) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: %0d owed stripe-lines of frame %0d left at frame %0d's frame start, 2 needed",
+                                        owed, older, newer));
+  end else if (begun > 1) begin
+    fb_tb_pkg::fail("frames", $sformatf("%0d owed stripe-lines of frame %0d begun after frame %0d ended it, at most 1 may be",
+                                        begun, older, newer));
+  end
+endtask
+
 task automatic wait_dest_first_line(input int k);
   int unsigned seen = 0;
   for (int unsigned cycles = 0; cycles < 200000; cycles++) begin
@@ -1525,6 +1608,7 @@ task automatic test_frame_destinations();
   bit lasts[$];
   int packet_start[$];
   int premise_pairs[$];
+  int settle_before[$];
   longint unsigned last_write[][];
   int pause_at = plusarg_int("pause_at", -1);
   int unsigned dropped = 0;
@@ -1537,6 +1621,7 @@ task automatic test_frame_destinations();
     return;
   end
   if ($value$plusargs("premise_pairs=%s", text)) parse_list(text, premise_pairs);
+  if ($value$plusargs("settle_before=%s", text)) parse_list(text, settle_before);
   load_frame_plan(plan_path);
   if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
   if (frame_plan.size() == 0) return;
@@ -1565,6 +1650,15 @@ task automatic test_frame_destinations();
       take_planned_destination(k);
       program_decoder();
     end
+    foreach (settle_before[i]) begin
+      if (settle_before[i] != k) continue;
+      // the link quiet and the writes settled, the counters as the model gives them before this frame
+      wait_writes_done(1000);
+      check_counter(REG_DEC_LINES, frame_plan[k].lines_before, $sformatf("DEC_LINES before frame %0d", k));
+      check_counter(REG_LOST_LINES, frame_plan[k].lost_before, $sformatf("LOST_LINES before frame %0d", k));
+      check_counter(REG_CONCEALED_LINES, frame_plan[k].concealed_before, $sformatf("CONCEALED_LINES before frame %0d", k));
+      check_counter(REG_DEC_FRAMES, frame_plan[k].frames_before, $sformatf("DEC_FRAMES before frame %0d", k));
+    end
     for (int p = frame_plan[k].first_packet; p < frame_plan[k].end_packet; p++) begin
       if (p == pause_at) begin
         int unsigned pause = fb_tb_pkg::rand_range(plusarg_int("pause_min", 0), plusarg_int("pause_max", 0));
@@ -1583,6 +1677,8 @@ task automatic test_frame_destinations();
   end
   check_dest_trace(last_write);
   for (int i = 0; i + 1 < premise_pairs.size(); i += 2) check_dest_premise(premise_pairs[i], premise_pairs[i+1], last_write);
+  if (plusarg_int("wait_at", -1) >= 0) check_reuse_wait(plusarg_int("wait_at", -1));
+  if (plusarg_int("drop_at", -1) >= 0) check_reuse_drop(plusarg_int("drop_at", -1));
   outside = writes_outside_plan();
   if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines of every frame", outside));
 

@@ -336,6 +336,20 @@ module tb_top;
     end
   end
 
+  // the last beat of each packet held back by the receive port: the cycle it was first offered and the cycles held,
+  // by the packet's index in the stream
+  longint unsigned rx_last_offered[int unsigned];
+  int unsigned rx_last_held[int unsigned];
+  always @(posedge clk) begin
+    if (rst_n && rx_tvalid && rx_tlast) begin
+      if (!rx_last_offered.exists(u_source.packet_index)) rx_last_offered[u_source.packet_index] = u_source.cycle;
+      if (!rx_tready) begin
+        rx_last_held[u_source.packet_index] = rx_last_held.exists(u_source.packet_index) ?
+            rx_last_held[u_source.packet_index] + 1 : 1;
+      end
+    end
+  end
+
   // loopback channel: transmit beats queue into the receive source
   int unsigned loopback_depth = 256;
   bit loopback = 1'b0;

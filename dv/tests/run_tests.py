@@ -457,6 +457,49 @@ def frame_copy_tests():
                        dict(frame=14, source="ramp_h_s64_b12", start=0, end=16)]),
         pause=(2, 7, 1500, 4000), overlap=[(0, 2)]))
 
+    # frames 30 to 34 at 3840 x 8, frame 34 the fourth decoder frame start after frame 30, so it takes frame 30's
+    # destination copy and ends it. Between them lanes 0 to 6 receive line 0 of frames 31 to 33 only, each frame
+    # with its own destination
+    noisy = ("noise_low", 3840, 8, 12)
+    flat = ("flat_mid", 3840, 8, 12)
+    others = [8] * (lane - 1)
+    between = [dict(frame=31 + number, source=flat, image="inverted" if number % 2 else "frame", start=0, end=1,
+                    ends=[1] * (lane - 1) + [0]) for number in range(3)]
+    slow_writes = ("+aw_high_min=1", "+aw_high_max=1", "+aw_low_min=20", "+aw_low_max=40")
+
+    # lane 7's lines of frame 30 sent after the other lanes' whole frame, so that it still decodes them when frame
+    # 34 arrives: the receive port waits at the last beat of frame 34's first packet. The memory takes every
+    # write at once, so that a line begun late was not yet taken by the write master
+    tests.append(with_keys(
+        test("dst_reuse_wait_decoding", "frame_destinations", seed=730, frame="phantom_s64_b12", restart=4,
+             plusargs=("+ready=100", "+lat_min=4", "+lat_max=8"),
+             segments=[dict(frame=30, source=noisy, start=0, end=8, ends=others + [0]),
+                       dict(frame=30, source=noisy, start=0, end=8, starts=others + [0], more=True)] + between +
+                      [dict(frame=34, source=noisy, image="inverted", start=0, end=8)]),
+        overlap=[(0, 4)], wait_at=[4]))
+
+    # lane 7 loses line 1 of frame 30 at one band a frame, so it owes lines 1 to 7 behind the decoded lines of a
+    # slow memory, and receives nothing more: frame 34 ends frame 30, and the owed lines not yet begun are never
+    # written and count in LOST_LINES only
+    tests.append(with_keys(
+        test("dst_reuse_drop_owed", "frame_destinations", seed=731, frame="phantom_s64_b12", restart=0,
+             plusargs=("+aw_high_min=1", "+aw_high_max=1", "+aw_low_min=30", "+aw_low_max=60"),
+             segments=[dict(frame=30, source=noisy, start=0, end=8, skip=[(1, 7)])] + between +
+                      [dict(frame=34, source=noisy, image="inverted", start=0, end=8, ends=others + [0])]),
+        drop_at=[4]))
+
+    # lane 7 receives lines 0 to 3 of frame 30 and then nothing while the other lanes go on to frame 34: frame 30
+    # ends at frame 34's frame start, and lane 7's next packet, line 4 of frame 30, starts a new frame (a decoder
+    # frame start with a destination of its own) whose lines 0 to 3 are concealed as zeros and whose band from
+    # line 4 is decoded. The counters are read with the writes settled before frames 34 and 35
+    tests.append(with_keys(
+        test("dst_reuse_idle_lane", "frame_destinations", seed=732, frame="phantom_s64_b12", restart=4,
+             plusargs=slow_writes,
+             segments=[dict(frame=30, source=noisy, start=0, end=8, ends=others + [4])] + between +
+                      [dict(frame=34, source=noisy, image="inverted", start=0, end=8, ends=others + [0]),
+                       dict(frame=30, source=noisy, start=4, end=8, starts=others + [4])]),
+        settle_before=[4, 5]))
+
     # frames 0, 2, ..., 78 of full width, every lane receiving only line 0 of each, back to back, write responses
     # 200 cycles after the last beat: each frame but the last ends when every lane has left it
     tests.append(test("dec_frames_even_numbers", "decode_loss", seed=711, frame="phantom_full_b12", restart=4,
@@ -1234,9 +1277,10 @@ def decode_frames(model, work, entry, packets, tag):
     decoded = work / f"decoded{tag}.raw"
     lines = work / f"lines{tag}.txt"
     geometry = work / f"geometry{tag}.txt"
+    ends = work / f"ends{tag}.txt"
     command = [str(model), "decode", "--in", str(stream), "--out", str(decoded), "--lanes", str(entry["lanes"]),
                "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
-               "--geometry", str(geometry), "--ctxdump", str(work / f"ctx_dec{tag}.txt")]
+               "--geometry", str(geometry), "--ends", str(ends), "--ctxdump", str(work / f"ctx_dec{tag}.txt")]
     if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
         raise RuntimeError("the model could not decode the stream")
     values = {key: int(value) for key, value in
@@ -1246,6 +1290,7 @@ def decode_frames(model, work, entry, packets, tag):
     frames_out = []
     at_state = 0
     at_byte = 0
+    frame_ends = [[int(field) for field in line.split()] for line in ends.read_text().splitlines() if line.strip()]
     for line in geometry.read_text().splitlines():
         number, width, height, bits, lanes = (int(field) for field in line.split())
         status = {}
@@ -1255,23 +1300,22 @@ def decode_frames(model, work, entry, packets, tag):
             status[(y, stripe)] = state
         at_state += height * lanes
         size = width * height * 2
+        if len(frame_ends) <= len(frames_out):
+            raise RuntimeError("the model's frame ends do not match its geometry file")
+        ended, evicted, left = frame_ends[len(frames_out)]
         frames_out.append(dict(frame=number, width=width, height=height, bits=bits, status=status,
-                               pixels=data[at_byte:at_byte + size]))
+                               pixels=data[at_byte:at_byte + size], ended=bool(ended), evicted=bool(evicted),
+                               left={s for s in range(lanes) if left >> s & 1}))
         at_byte += size
-    if at_state != len(states) or at_byte != len(data):
+    if at_state != len(states) or at_byte != len(data) or len(frame_ends) != len(frames_out):
         raise RuntimeError("the model's decoded frames do not match its geometry file")
     return values, frames_out
 
 
 def frames_ended(frames_out, lanes):
-    """Decoder frames that every lane has finished, by writing its last line or by moving on to a newer frame."""
-    joined = [{s for (_, s), state in f["status"].items() if state >= 0} for f in frames_out]
-    ended = 0
-    for index, f in enumerate(frames_out):
-        later = set().union(*joined[index + 1:]) if index + 1 < len(frames_out) else set()
-        if all(f["status"][(f["height"] - 1, s)] >= 0 or s in later for s in range(lanes)):
-            ended += 1
-    return ended
+    """Decoder frames that the model has ended: every lane has written the last line or moved on to a newer frame,
+    or the frame was ended four decoder frame starts later."""
+    return sum(1 for f in frames_out if f["ended"])
 
 
 def prepare_frames(entry, work, frames, model):
@@ -1317,6 +1361,14 @@ def prepare_frames(entry, work, frames, model):
         chosen = [packet for number, packet in enumerate(read_packets(packets_path))
                   if starts[number % lanes] <= number // lanes < ends[number % lanes] and
                   (number // lanes, number % lanes) not in skipped]
+        if segment.get("more"):
+            # more packets of the frame before, sent after it: the same frame, destination and plan entry
+            if not plan or (plan[-1]["frame"], plan[-1]["width"], plan[-1]["height"], plan[-1]["bits"]) != \
+                    (segment["frame"] & 0xFFFF, width, height, bits):
+                raise RuntimeError(f"segment {index} continues no frame of its geometry")
+            plan[-1]["end"] += len(chosen)
+            stream += chosen
+            continue
         base = DESTINATION_BASE + index * DESTINATION_SPACING
         fmt = segment.get("dst_fmt", container_of(bits))
         stride = segment.get("dst_stride", ((width * CONTAINER_BITS[fmt] + 7) // 8 + 31) // 32 * 32 + 32)
@@ -1374,17 +1426,16 @@ def prepare_destinations(entry, work, frames, model):
     be on their way when the newer one starts.
     """
     plusargs = prepare_frames(entry, work, frames, model)
-    lanes = entry["lanes"]
     rows = (work / "frame_plan.txt").read_text().splitlines()
-    joined = []
-    for row in rows:
-        states = [[int(field) for field in line.split()] for line in pathlib.Path(row.split()[10]).read_text().splitlines()]
-        joined.append({stripe for _, stripe, state in states if state >= 0})
-    for index, row in enumerate(rows):
+    # the lanes that left each frame, for a new frame of their own or at the frame's end four decoder frame
+    # starts later, as the model's decode of the whole stream gives them
+    ends = [[int(field) for field in line.split()] for line in (work / "ends.txt").read_text().splitlines()]
+    if len(ends) != len(rows):
+        raise RuntimeError("the model's frame ends do not match the plan")
+    for row, (_, _, left) in zip(rows, ends):
         path = pathlib.Path(row.split()[10])
-        later = set().union(*joined[index + 1:]) if index + 1 < len(rows) else set()
         states = [[int(field) for field in line.split()] for line in path.read_text().splitlines()]
-        path.write_text("".join(f"{y} {s} {3 if state == 1 and s in later else state}\n" for y, s, state in states))
+        path.write_text("".join(f"{y} {s} {3 if state == 1 and left >> s & 1 else state}\n" for y, s, state in states))
     if entry.get("pause"):
         segment, stripe, low, high = entry["pause"]
         first, end = (int(field) for field in rows[segment].split()[:2])
@@ -1395,6 +1446,16 @@ def prepare_destinations(entry, work, frames, model):
         plusargs += [f"+pause_at={at}", f"+pause_min={low}", f"+pause_max={high}"]
     if entry.get("overlap"):
         plusargs.append("+premise_pairs=" + ",".join(f"{older},{newer}" for older, newer in entry["overlap"]))
+    # frames whose first packet is a decoder frame start that ends the frame four starts back, which the model
+    # must end there: the receive port waits at its last beat (wait_at), owed lines of the ended frame are left
+    # unwritten (drop_at), and the counters settle before the packets of a frame (settle_before)
+    for key in ("wait_at", "drop_at"):
+        for newer in entry.get(key, ()):
+            if newer < 4 or not ends[newer - 4][1]:
+                raise RuntimeError(f"case not reached: the model does not end frame {newer - 4} at frame {newer}")
+            plusargs.append(f"+{key}={newer}")
+    if entry.get("settle_before"):
+        plusargs.append("+settle_before=" + ",".join(str(index) for index in entry["settle_before"]))
     return plusargs
 
 
