@@ -692,7 +692,8 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - A lane that starts a newer frame has finished every older one, and each frame ends once. A decoder
        frame start that takes the copy of a frame still in the decoder waits at its last beat (see `Receive
        checks`_) and ends that frame
-     - ``dec_frames_even_numbers``
+     - ``dec_frames_even_numbers``, ``dst_reuse_wait_decoding``, ``dst_reuse_drop_owed``,
+       ``dst_reuse_idle_lane``
    * - A component-line turns raw on its last code, and the lane's next component-line is ready to start
      - The next component-line is coded only after the reset that the raw component-line causes, and its CTXRST
        is set

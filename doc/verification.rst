@@ -489,6 +489,27 @@ Test or group                      Purpose
                                    addresses. Lane 7's owed lines of frame 10 are written at frame 10's
                                    destination, whole, or not at all, and must still be owed when frame
                                    12 starts
+``dst_reuse_wait_decoding``       Frames 30 to 34 at 3840 x 8, each with its own destination. Lanes 0
+                                   to 6 receive frame 30, then lane 7 its eight lines of it, then lanes
+                                   0 to 6 line 0 of frames 31 to 33 and all lanes frame 34, whose first
+                                   packet ends frame 30 and takes its destination copy. The memory
+                                   takes every write at once. The receive port must hold the last beat
+                                   of frame 34's first packet, and every line of frame 30 must be at
+                                   its own destination. The test fails as not reached unless a line of
+                                   frame 30 is first written more than 64 cycles after that beat is
+                                   offered
+``dst_reuse_drop_owed``            The same frames at one band a frame through a slow memory (AWREADY
+                                   high 1 cycle, low 30 to 60), lane 7 losing line 1 of frame 30 and
+                                   receiving nothing more. Of lane 7's owed lines not begun when frame
+                                   34 ends frame 30, at most one (taken by the write master) may be
+                                   written, and the rest count in LOST_LINES only. The test fails as
+                                   not reached unless two owed lines are left at that frame start
+``dst_reuse_idle_lane``            The same frames, lane 7 receiving lines 0 to 3 of frame 30 and then
+                                   nothing until lines 4 to 7 of frame 30 after frame 34. DEC_LINES,
+                                   LOST_LINES, CONCEALED_LINES and DEC_FRAMES are read with the writes
+                                   settled before frame 34 and before lane 7's next packet, which
+                                   starts a new frame at a destination of its own: lines 0 to 3
+                                   concealed as zeros, lines 4 to 7 decoded from the band start
 ``dec_frames_even_numbers``        Frames 0, 2, ..., 78 at 3840 x 64, every lane receiving only line 0
                                    of each, back to back, write responses 200 cycles after the last
                                    beat. DEC_FRAMES against the frames that every lane has left in the
@@ -910,6 +931,9 @@ Command                                                     Effect
                                                             stripe-line and the decoder's context stores
 ``--geometry FILE``                                         Also writes the frame number, WIDTH, HEIGHT, BITS and
                                                             LANES of every decoded frame, one frame a line
+``--ends FILE``                                             Also writes, for every decoded frame, whether it has
+                                                            ended, whether the fourth decoder frame start after
+                                                            it ended it, and the mask of lanes that left it
 ``--lanes N``, ``--max-bits N``                             The build's LANES and MAX_BITS for the header checks
 ``--stop``                                                  The decoder is disabled after the last packet, so the
                                                             rest of every lane's current frame is concealed

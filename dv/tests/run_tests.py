@@ -1326,7 +1326,8 @@ def prepare_frames(entry, work, frames, model):
     a drawn frame as (class, width, height, bits), in place of the test's frame, bits, dst_fmt and dst_stride,
     the destination container and stride (by default the smallest container that holds BITS and a line plus 32
     bytes), and shared, which writes the frame over the destination of the segment before it, with that
-    segment's settings. Each other segment has a destination of its own. The model decodes the whole stream,
+    segment's settings. Each other segment has a destination of its own. A segment with more set holds further
+    packets of the frame of the segment before it, sent after that segment, and shares its plan entry. The model decodes the whole stream,
     and each of its frames, with its own geometry, is the expected content of its destination. The model's decode of the packets before each segment gives the counters that software
     reads before the testbench programs that segment's destination. Returns the plusargs.
     """
@@ -1423,7 +1424,9 @@ def prepare_destinations(entry, work, frames, model):
     the lane starts that frame, so it is written whole at its own frame's destination or never. entry["pause"]
     names a segment, a stripe and the least and most cycles that the link goes quiet before that stripe's first
     packet of the segment, and entry["overlap"] pairs of segments (older, newer): lines of the older must still
-    be on their way when the newer one starts.
+    be on their way when the newer one starts. Segments here are entries of the plan, so a segment with more set
+    counts with the one it continues. entry["wait_at"], entry["drop_at"] and entry["settle_before"] name plan
+    entries whose first packet ends the entry four before it (see the checks of test_frame_destinations).
     """
     plusargs = prepare_frames(entry, work, frames, model)
     rows = (work / "frame_plan.txt").read_text().splitlines()
