@@ -736,6 +736,47 @@ fb_dlane    full    213,031  283,570       0           3.772   57.3  0.368  0.34
 
 Both pass. fb_dlane keeps 0.368 ns of setup slack at the slow corner, where it kept 0.171 ns on commit 15888fb.
 
+Layout with the reset and port constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit was laid out again by ``make pnr UNIT=name`` with the constraints of `Constraints`_, at full size
+and at its default parameters, with the flow and settings of the release. fb_txmux, fb_genc, fb_run, fb_pack
+and fb_ctx were laid out on commit 6641f0c, fb_rate, fb_csr, fb_rdma, fb_wdma, fb_linebuf and fb_rxparse on
+commit 76c25ef, and fb_dlane on commit f1260eb. Their RTL is that of commit 98d7482, which changed no RTL file
+after commit 76c25ef, and fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx read the same RTL files on both
+commits, with include files that gained names they do not use. ``make eq`` proves each routed netlist equal to
+the RTL of commit 98d7482 (see `Equivalence`_). The constraints of commit f1260eb leave out ``rst_ni`` where a
+part of a lane unit has no such port, which the constraints of the earlier commits named and so failed on
+fb_dlane_line. For every unit and part with ``rst_ni`` they are the same. The setup and hold figures include
+the recovery and removal checks, which are also given alone. Reset pins counts the asynchronous reset pins that
+``rst_ni`` reaches, each with a recovery and removal check at both corners. The other columns are those of the
+tables above.
+
+==========  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
+Unit        Synthesis  Cells    Macros  Area   Util.  Setup  Hold   Recov.  Remov.  Setup  Hold   Recov.  Remov.  Reset  DRC  Time
+            cells                       (mm2)  (%)    slow   slow   slow    slow    fast   fast   fast    fast    pins        (min)
+==========  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
+fb_txmux        1,146    2,666       0  0.029   25.7  5.707  0.302   5.707   0.769  6.292  0.201   6.292   0.284      9    0    1.1
+fb_rate         3,572    4,491       0  0.053   54.5  2.507  0.293   4.584   0.652  5.849  0.200   5.849   0.213    232    0    0.7
+fb_genc         2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    1.2
+fb_csr          7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    0.8
+fb_rdma         7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    0.8
+fb_wdma        21,579   33,479       0  0.444   61.7  3.561  0.363   4.026   0.749  5.611  0.179   5.611   0.248    262    0    1.8
+fb_pack        12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    1.5
+fb_linebuf     18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    7.7
+fb_rxparse     21,111   47,270      32  3.681   32.3  0.565  0.589   0.565   2.130  4.279  0.119   4.279   0.770  2,636    0    5.9
+fb_run          9,012   11,531       0  0.122   55.1  0.963  0.314   4.616   0.789  4.659  0.169   5.863   0.277     55    0    1.5
+fb_ctx        156,648  218,172       0  3.096   57.4  0.203  0.439   1.084   1.136  4.414  0.151   4.414   0.392    661    0    6.7
+fb_dlane      213,755  282,147       0  3.794   57.5  0.642  0.786   0.642   1.880  4.208  0.164   4.208   0.688  1,216    0    4.7
+==========  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
+
+Every unit passes, with no router DRC violation and no negative slack of any kind at either corner. The least
+setup slack at the slow corner is that of fb_ctx, 0.203 ns. In fb_rxparse and fb_dlane the worst check at the
+slow corner is a recovery check at the end of the reset tree (0.565 and 0.642 ns), and in fb_linebuf,
+fb_pack and fb_txmux too, with more slack. The least hold slack is that of fb_linebuf at the fast corner,
+0.067 ns. The times are wall times of synthesis and layout together, with test runs
+sharing the machine.
+
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
 default parameters.
@@ -851,6 +892,12 @@ fb_run         8,831  none                                 177           0      
 fb_ctx       183,245  none                                 351           0        70  equivalent
 fb_dlane     271,279  none                                 294           0       934  equivalent
 ===========  =======  ===========================  ===========  ==========  ========  ==========
+
+The layouts of `Layout with the reset and port constraints`_ were checked by one run of ``make eq-all`` on the
+RTL of commit 98d7482, which proved all twelve routed units equal to that RTL in 859 s, beside a run of the
+test suite. Every proof read its stages, or was decided by the search where its stages left points open. The
+proofs of fb_dlane took 795 s, 750 s of them for fb_dlane_loop, those of fb_ctx 47 s, and those of each other
+unit 1 to 18 s.
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
 were not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s. fb_ctx ended with 60 output

@@ -61,6 +61,17 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        while it writes concealed lines, so *Frogbit-LS interface specification*, section "Write-back order",
        now gives about 35% of a frame. Reaching a third would take a second line read ahead and a deeper
        row-above buffer in every lane, which were not tried.
+   * - Frame end after eight decoder frame starts
+     - The write master keeps one epoch bit for each of the four decoder frame tags, so that a late write
+       response of a frame whose tag has been taken again is not counted in the newer frame. A write response
+       held back by the memory while eight decoder frame starts pass would count in the wrong frame, and
+       DEC_FRAME and DEC_FRAMES would then be early or late for it. No data is written to a wrong place. No
+       test holds a response that long.
+   * - Enable from idle
+     - An enable is from idle when STATUS.ENC_BUSY is clear in the cycle of the write. The rule takes it that
+       ENC_BUSY never falls for a cycle while a line is still passing between the read master, the lanes and
+       the transmit mux. No assertion checks this, and the tests of a re-enable set ENC_EN only with ENC_BUSY
+       clearly set or clear.
    * - Concealment of a third run of lost lines
      - A loss that would start a third run of owed lines makes reception wait until the oldest run is
        written. The wait follows the pace at which the memory takes writes, and is bounded in *Frogbit-LS
@@ -91,7 +102,7 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        ``conceal_meets_decode``, not by a data check.
    * - Time of the decoder loop part's proof
      - ``make eq-all`` proves every routed unit, the lane units by parts, each part with the stages of its
-       own synthesis. The proof of ``fb_dlane_loop`` took 913 to 1,672 s of its budget of 3,600 s in the runs
+       own synthesis. The proof of ``fb_dlane_loop`` took 750 to 1,672 s of its budget of 3,600 s in the runs
        made, where it took 92 s while the part was kept in place in a synthesis of the whole unit. Synthesized
        alone, this part misses the clock on the estimate of synthesis by 2.07 ns, on a path from
        ``forward_hit_i`` to ``rx_o`` without a register, which meets once the unit is laid out
