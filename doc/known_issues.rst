@@ -70,8 +70,7 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Enable from idle
      - An enable is from idle when STATUS.ENC_BUSY is clear in the cycle of the write. The rule takes it that
        ENC_BUSY never falls for a cycle while a line is still passing between the read master, the lanes and
-       the transmit mux. No assertion checks this, and the tests of a re-enable set ENC_EN only with ENC_BUSY
-       clearly set or clear.
+       the transmit mux. No assertion checks this.
    * - Concealment of a third run of lost lines
      - A loss that would start a third run of owed lines makes reception wait until the oldest run is
        written. The wait follows the pace at which the memory takes writes, and is bounded in *Frogbit-LS
