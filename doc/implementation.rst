@@ -252,6 +252,38 @@ worst endpoint is a line buffer macro's address (-5.19 ns), which the repair buf
 of wall time beside a run of the whole test suite. Its 0.07 ns is well inside the 0.56 ns that runs L, M and N
 of one RTL spread over by the draw alone, so the decoder loop still has no margin in the whole block.
 
+Runs Q to S read the RTL of commit 98d7482, which tags the decoder's frames and keeps four destination copies,
+credits frames that the source sends ahead of the encoder, widens the count of lost lines and reads the write
+master's next line early, with the constraints of `Constraints`_. No RTL of either loop changed after run P.
+
+* Run Q: the default draw and effort.
+* Run R: run Q at effort 3 of synthesis (``make synth SYNTH_EFFORT=3``).
+* Run S: run Q with another draw (``make synth SYNTH_SEED=1``).
+
+=====================================  =========  =========  =========
+Figure                                 Run Q      Run R      Run S
+=====================================  =========  =========  =========
+Cells                                  3,545,417  3,468,087  3,548,414
+Registers                              476,439    476,439    476,439
+Area, cells and macros (mm\ :sup:`2`)  98.37      97.37      98.38
+Slack, estimate of the layout (ns)     -0.07      -0.01      0.01
+Worst slack, ideal clocks, unrepaired  -5.30      -3.89      -5.55
+Processor time (minutes)               18         59         14
+Wall time (minutes)                    5          21         4
+Peak memory (GB)                       11.2       16.8       11.1
+=====================================  =========  =========  =========
+
+Run Q misses the clock by 0.07 ns, on the decoder loop of lane 7 from the forwarding's hit flags
+(``u_fwd.hit_q``) into Ra. Run R meets the decoder loop, and misses by 0.01 ns on the encoder's context walker
+of lane 6 (``u_walk.word_q`` into ``u_walk.window_src_q``). Run S meets the clock with 0.008 ns to spare, so
+``make synth SYNTH_SEED=1`` passes on the RTL of commit 98d7482. Its latest paths are the decoder loop of lane 2
+from Ra into the reconstructed pixel (0.008 ns) and of lane 1 from the forwarding's last written context into
+Ra (0.027 ns), and the encoder loop of lane 4 (0.033 ns). The first path outside the loops is the receive port
+into the parser's error flag (``u_rxparse.bad_q``, 0.47 ns). In every run the worst recovery check with ideal
+clocks is 8.83 ns, from the synchronizer to a register of the read DMA, over 476,439 asynchronous reset pins.
+The three runs spread over 0.08 ns, inside the 0.56 ns of runs L, M and N, so neither loop has margin in the
+whole block.
+
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
 ``fb_pack``, ``fb_ctx`` and ``fb_dlane``) stay modules of their own. Nothing is moved across their borders,
@@ -1119,7 +1151,9 @@ color loopback added to the tests of the default build, passed on the netlist of
 477,914 registers, commit 07a976b), and then on that of run L (3,555,813 cells, 477,915 registers, commit
 314c391), and on that of run P (3,550,567 cells, 478,139 registers, commit 32a6db3), whose RTL is release
 1.1's, each in one run of ``make netsim NETLIST=build/synth/fb_top.v``. On the run-P netlist the reset check
-found the 12 control outputs idle at each of 9 edges in reset and known at each of 64 edges after it.
+found the 12 control outputs idle at each of 9 edges in reset and known at each of 64 edges after it. The same
+run passed on the netlist of run S (3,548,414 cells, 476,439 registers, commit 98d7482), with the same reset
+figures, in 4.6 minutes.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result

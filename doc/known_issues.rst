@@ -18,13 +18,13 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Mutant table
      - 36 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and row
        5 when the credits of frames ahead rewrote its line in the read master. No row was drawn in their place.
-   * - Whole-block timing of the color RTL
-     - ``make synth`` meets 80 MHz at the slow corner with 0.07 ns to spare on release 1.1's RTL (run P of
-       *Frogbit-LS implementation*, section "Full design", commit 32a6db3), on the decoder loop. The same
-       loop missed by 0.003 to 0.56 ns in runs L, M and N of one earlier RTL, which differ only by the draw of
-       synthesis, and by 0.44 ns in run O. Runs O and P shortened the paths from the k store's view and the
-       escape value, but the loop as a whole has no margin in the whole block, and a run with another seed
-       may miss again. Synthesis at a higher effort was not tried to completion.
+   * - Whole-block timing
+     - On the RTL of commit 98d7482 ``make synth`` misses 80 MHz at the slow corner by 0.07 ns with the default
+       draw of synthesis (run Q of *Frogbit-LS implementation*, section "Full design"), on the decoder loop,
+       and by 0.01 ns at effort 3 (run R), on the encoder's context walker. ``make synth SYNTH_SEED=1`` meets
+       with 0.008 ns to spare (run S). Neither loop's RTL changed since run P, which met by 0.07 ns, and runs
+       of one RTL have spread over 0.56 ns by the draw alone, so the loops have no margin in the whole block.
+       Every unit meets when laid out (``make pnr``).
    * - Margin of the whole-block timing
      - ``make synth`` met 80 MHz at the slow corner with 0.03 ns to spare on the release 1.0 RTL (run H of
        *Frogbit-LS implementation*, section "Full design"), on the decoder loop. Synthesis spends time it does
