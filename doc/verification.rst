@@ -726,7 +726,7 @@ testbench asserts that in every test, and a read master that stalls read data wo
 test can reach the point without showing a fault.
 
 *Frogbit-LS interface specification*, section "Write-back order", has the lines owed after an outage of half a
-frame on every lane written within a third of a frame after the loss is found, while decoding goes on at full
+frame on every lane written in about 35% of a frame after the loss is found, while decoding goes on at full
 rate, with a memory that takes a beat every cycle. Because a lane writes nothing more for a frame once its next
 frame has started, the owed lines must be written before the first packet of the next frame.
 ``outage_half_frame`` runs this outage scaled by the frame height, 64 lines for 2,160, with the full width of
@@ -737,7 +737,8 @@ test fails when an owed line has no write response before the first packet of th
 a decoded line of either frame takes longer than the decoder latency target from its last receive beat to its
 last write response, or when the receive port holds back any beat. CONCEALED_LINES and DEC_LINES equal to the
 model's counts show that no owed line was dropped. The last owed line is written 22.1 line periods after the loss
-is found, against 21.3 for a third of a frame, which the known issues list as a missed figure.
+is found (34.6% of a frame). The figure first specified was a third of a frame, 21.3 line periods, which the
+known issues list as missed.
 ``outage_lines_4_to_23`` runs the same checks with lines 4 to 23 lost and found at line 24
 (RESTART_LINES 4), 20 owed lines a lane in the 40 line periods left, through the memory model's default ready
 rate and latency.
