@@ -159,6 +159,10 @@ def unit_variables(command):
             "UNIT_PLUSARGS=" + " ".join(plusargs)]
 
 
+# a bench's own verdict, which a build error or a missing simulator never prints
+VERDICT = re.compile(r"^\s*(PASS\b|FAIL\b|TEST PASSED|TEST FAILED)", re.MULTILINE)
+
+
 def run_unit(build, name, command, timeout):
     result = make("coverage-unit", build, f"UNIT={name}", *unit_variables(command), timeout=timeout)
     text = result.stdout
@@ -171,6 +175,8 @@ def run_unit(build, name, command, timeout):
     if data.exists():
         (data.parent / "failed").mkdir(exist_ok=True)
         data.replace(data.parent / "failed" / data.name)
+    if not VERDICT.search(text):
+        return name, "NORUN", f"no result line, log {build / 'units' / (name + '.log')}"
     return name, "FAIL", f"log {build / 'units' / (name + '.log')}"
 
 

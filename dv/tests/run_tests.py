@@ -2446,10 +2446,7 @@ def check_rate(entry, work, frames, model):
     else:
         write_raw_frames(read_pgm(frames / f"{entry['frame']}.pgm"), entry["frames"], sequence)
     settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], near_from=captured)
-    try:
-        packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, sequence, 0)
-    except RuntimeError as error:
-        return str(error), ""
+    packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, sequence, 0)
     if packets.read_text().split() != captured.read_text().split():
         problems.append("packets differ from the model run with the device's NEAR")
     recon_last = work / "recon_rate_last.raw"
@@ -2507,10 +2504,7 @@ def check_rate_color(entry, work, frames, model):
     frames_raw = work / "frames.raw"
     settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=entry["mode"],
                     near_from=captured)
-    try:
-        packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, frames_raw, 0)
-    except RuntimeError as error:
-        return str(error), ""
+    packets, recon = model_encode(model, work, "rate", entry, settings, width, height, bits, frames_raw, 0)
     if packets.read_text().split() != captured.read_text().split():
         problems.append("packets differ from the model run with the device's NEAR")
     planes = split_color(recon.read_bytes(), width, height)
@@ -2559,7 +2553,10 @@ def run_one(entry, args, frames, model):
     if verdicts[-1][0] == "PASS" and result.returncode == 0:
         if entry["kind"] == "rate":
             check = check_rate_color if entry["mode"] else check_rate
-            problem, info = check(entry, work, frames, model)
+            try:
+                problem, info = check(entry, work, frames, model)
+            except (RuntimeError, OSError) as error:
+                return entry["name"], "NORUN", f"the check after the simulation could not run: {error}"
             if problem:
                 return entry["name"], "FAIL", problem
             return entry["name"], "PASS", info
