@@ -6,8 +6,9 @@ The block is synthesized for IHP SG13G2 at the slow corner (1.08 V, 125 C) again
 are read from their own slow-corner Liberty files and stay black boxes, and their simulation models in
 ``dv/models`` are never read by synthesis. The technology and cell LEF files give the wire estimate.
 
-Every figure below was measured by one of two make targets. The tools that run them, and their versions, are
-listed in ``tools/README.rst``.
+The synthesis figures below come from the two make targets of the table unless their section names another, and
+those of layout, equivalence and netlist simulation from ``make pnr``, ``make eq`` or ``make eq-all`` and ``make
+netsim``. The tools that run them, and their versions, are listed in ``tools/README.rst``.
 
 =============================  ===========================================  ==================================
 Target                         Design                                       Results
@@ -91,10 +92,10 @@ run checks.
 Full design
 -----------
 
-``make synth`` reads the whole design at its default parameters in one run. Runs A to H in the table were
-built flat, as one module, which is the default of ``make synth``. Each column names the commit of
-this repository whose RTL was read. Every run of this section was made with an earlier form of
-``syn/fb.sdc``, whose ports had no load or driving cell. The block's ``rst_ni`` was a false path then as now.
+``make synth`` reads the whole design at its default parameters in one run. Runs A to H in the table were built
+flat, as one module, which is the default of ``make synth``. Each column names the commit of this repository whose
+RTL was read. Every run of this section but runs Q to S was made with an earlier form of ``syn/fb.sdc``, whose
+ports had no load or driving cell. The block's ``rst_ni`` was a false path then as now.
 
 * Run A, commit bcc2eec: the design before the timing work described here.
 * Run B, RTL of commit c8f648d: the read DMA with its registered sideband, the split packer, and the first
@@ -114,7 +115,7 @@ this repository whose RTL was read. Every run of this section was made with an e
   and MAXVAL copies that keep only the bits from 8 upward.
 * Run H, commit 138a014: run G plus the decoder loop that registers the escape test beside each zero count of
   the bit fetch, the one-hot k slots of the forwarding and the k store, and Rb and Rb - Rc less MAXVAL + 1 in
-  the read stage, and the decoder frame start on a change of geometry. Its RTL is the release's.
+  the read stage, and the decoder frame start on a change of geometry. Its RTL is that of release 1.0.
 
 =====================================  =========  =========  =========  =========  =========  =========  =========  =========
 Figure                                 Run A      Run B      Run C      Run D      Run E      Run F      Run G      Run H
@@ -134,13 +135,13 @@ D to H use 160 x 2P_256x32 (15.40 mm\ :sup:`2`), because every decoder lane's li
 reconstructed slots, and the same 64 x 2P_64x32. The wall times were taken while the machine was shared with
 other jobs, so only the processor time compares between runs.
 
-Run H, on the RTL of this release, meets the clock with 0.03 ns to spare on the estimate of the layout, and
-synthesis reports the clock in reach, with none of the period left unused. Runs A to G missed it, by 0.68 ns
-in run G. Synthesis stops shortening paths once the clock is met (see `Timing figures`_), so the slack of a
-run that meets says little about the margin left. The margin of the loops is measured at a shorter period
-instead (see `Margin of the loops`_). Runs of nearly the same RTL differ by up to about 0.5 ns, because
-synthesis chooses its structures afresh each time, and no second run of the release RTL was made. The worst
-paths of runs E to H are listed under `Worst paths`_.
+Run H, on the RTL of release 1.0, meets the clock with 0.03 ns to spare on the estimate of the layout, and
+synthesis reports the clock in reach, with none of the period left unused. Runs A to G missed it, by 0.68 ns in run
+G. Synthesis stops shortening paths once the clock is met (see `Timing figures`_), so the slack of a run that meets
+says little about the margin left. The margin of the loops is measured at a shorter period instead (see `Margin of
+the loops`_). Runs of the same or nearly the same RTL differ, because synthesis chooses its structures afresh each
+time (see runs L, M and N below), and no second run of the RTL of release 1.0 was made. The worst paths of runs E
+to H are listed under `Worst paths`_.
 
 Runs I to P read RTL with three-component color built in every unit (COLOR 1, the default), again built
 flat at LANES 8 and MAX_BITS 16.
@@ -243,14 +244,14 @@ the latest path is the decoder loop of lane 5 from the registered escape field (
 into the reconstructed pixel and Ra, through the escape value's increment. Ra into the reconstructed pixel
 misses by 0.21 ns in the same run.
 
-Run P meets the clock with 0.07 ns to spare on the estimate of the layout, so ``make synth`` passes on the RTL
-of commit 32a6db3. The latest paths are the decoder loop of lane 5 from the bit fetch's zero count
-(``u_fetch.zeros_o``) into Ra and the reconstructed pixel (0.07 ns), and the loop of lane 4 from Ra into Ra
-(0.08 ns). The first path outside the decoder loop is the APB address into the read DMA's sequencer
+Run P meets the clock with 0.07 ns to spare on the estimate of the layout, so ``make synth`` passes on the RTL of
+commit 32a6db3. The latest paths are the decoder loop of lane 5 from the bit fetch's zero count
+(``u_fetch.zeros_o``) into Ra and the reconstructed pixel (0.07 ns), and the loop of lane 4 from Ra into Ra (0.08
+ns). The first path outside the decoder loop is the APB address into the read DMA's sequencer
 (``u_rdma.u_seq.issued_q``, 0.71 ns), then the APB read data (0.98 ns). With ideal clocks and before repair the
-worst endpoint is a line buffer macro's address (-5.19 ns), which the repair buffers. The run took 31 minutes
-of wall time beside a run of the whole test suite. Its 0.07 ns is well inside the 0.56 ns that runs L, M and N
-of one RTL spread over by the draw alone, so the decoder loop still has no margin in the whole block.
+worst endpoint is a line buffer macro's address (-5.19 ns), which the repair buffers. The run took 31 minutes of
+wall time beside a run of the whole test suite. Its 0.07 ns is well inside the spread of runs L, M and N of one RTL
+by the draw alone, so the decoder loop still has no margin in the whole block.
 
 Runs Q to S read the RTL of commit 98d7482, which tags the decoder's frames and keeps four destination copies,
 credits frames that the source sends ahead of the encoder, widens the count of lost lines and reads the write
@@ -281,7 +282,7 @@ from Ra into the reconstructed pixel (0.008 ns) and of lane 1 from the forwardin
 Ra (0.027 ns), and the encoder loop of lane 4 (0.033 ns). The first path outside the loops is the receive port
 into the parser's error flag (``u_rxparse.bad_q``, 0.47 ns). In every run the worst recovery check with ideal
 clocks is 8.83 ns, from the synchronizer to a register of the read DMA, over 476,439 asynchronous reset pins.
-The three runs spread over 0.08 ns, inside the 0.56 ns of runs L, M and N, so neither loop has margin in the
+The three runs spread over 0.08 ns, inside the spread of runs L, M and N, so neither loop has margin in the
 whole block.
 
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
@@ -318,7 +319,7 @@ The first processor time and memory are those of synthesis alone. The figures in
 writing the netlist and timing the paths between units. Run G read an older RTL, so the two builds do not
 compare cell for cell. In the kept build the estimate of each unit is within 0.14 ns of meeting the clock,
 but the whole misses by 2.12 ns on a path inside ``fb_ctx`` (see `Paths of the kept build`_). Both builds
-miss the clock, so ``make synth`` fails in either mode.
+miss the clock, so ``make synth`` failed on both, and both read RTL older than release 1.0.
 
 Most registers are the context stores. Every lane keeps its 9 banks of 41 contexts in flip-flops, and every
 decoder lane keeps k beside them in a second store of the same shape. The loop reads a whole row of 9
@@ -384,8 +385,8 @@ misses. The following were checked and are not the cause of the 3.5 ns:
 * Merged registers. No register under ``keep`` was merged with another. Across lanes, 511 bits were merged,
   all in the encoder line buffers: the tags of the source slots, which the read DMA writes alike into every
   lane, so lanes 1 to 7 read the tags of lane 0. The flags that every unit sets after reset (``live_q``,
-  ``active_q``), forty in the lanes and one in most other units, became one register. None of them lies on a loop path, and a layout unit by unit keeps them
-  apart.
+  ``active_q``), forty in the lanes and one in most other units, became one register. None of them lies on
+  a loop path, and a layout unit by unit keeps them apart.
 * Nets of high fan-out. The two largest of the 41 nets that drive many register pins are constants. The 706
   pins of constant 1 are mostly the kept copies of the low 8 bits of MAXVAL in the decoder's candidates, which
   are always one because the depth is at least 8 bits, and 454 pins take constant 0. Every other net of the
@@ -421,14 +422,14 @@ alone, to meet the clock in the whole block.
 Units
 -----
 
-Each unit was synthesized alone by ``make syn-unit UNIT=name``, every row on the RTL of this release. The rows
-of fb_txmux, fb_wdma, fb_rxparse and fb_dlane were measured on commit 0dfc93a, that of fb_dec_lane on commit
-15d6c57, the rows of fb_run, fb_ctx and fb_enc_lane on commit 9631a2b (run G above), and the other rows on
-commit 50a7b45 (run F). Each commit holds the release's RTL of the unit in its row.
-``fb_dlane`` is one decoder lane's loop unit, ``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each.
-The ports of a unit carry the 2.5 ns delays of the block's own ports. Inside the block a path between two
-units has one period for both parts, which no unit run checks. The rows were measured with an earlier form of
-``syn/fb.sdc``, in which a unit's ``rst_ni`` was a false path and the ports had no load or driving cell.
+Each unit was synthesized alone by ``make syn-unit UNIT=name``, every row on the RTL of release 1.0. The rows of
+fb_txmux, fb_wdma, fb_rxparse and fb_dlane were measured on commit 0dfc93a, that of fb_dec_lane on commit 15d6c57,
+the rows of fb_run, fb_ctx and fb_enc_lane on commit 9631a2b (run G above), and the other rows on commit 50a7b45
+(run F). Each commit holds the RTL of release 1.0 of the unit in its row. ``fb_dlane`` is one decoder lane's loop
+unit, ``fb_enc_lane`` and ``fb_dec_lane`` are one whole lane each. The ports of a unit carry the 2.5 ns delays of
+the block's own ports. Inside the block a path between two units has one period for both parts, which no unit run
+checks. The rows were measured with an earlier form of ``syn/fb.sdc``, in which a unit's ``rst_ni`` was a false
+path and the ports had no load or driving cell.
 
 ===========  =======  ===================  ===========================  ==========
 Unit           Cells  Area (mm\ :sup:`2`)  SRAM macros                  Slack (ns)
@@ -451,9 +452,9 @@ fb_dec_lane  211,210                3.716  8 x 2P_256x32                      0.
 
 The fb_ctx row is not a timing of the unit by the estimate of the layout. In that run synthesis kept the RAM
 wrapper of the context store as a module of its own and then timed the whole unit with longer wires and less
-repair, which puts the loop's path from Ra into the update stage's scaled error
-(``u_loop.ra_bound_q`` to ``u_loop.u_err_scaled_q``) 1.54 ns short. The same unit meets inside fb_enc_lane by
-0.22 ns, and laid out alone by ``make pnr`` it meets by 0.60 ns at the slow corner (see `Layout`_).
+repair, which puts the loop's path from Ra into the update stage's scaled error (``u_loop.ra_bound_q`` to
+``u_loop.u_err_scaled_q``) 1.54 ns short. The same unit meets inside fb_enc_lane by 0.22 ns, and laid out alone by
+``make pnr`` it meets at the slow corner in the layouts of every release (see `Layout`_).
 
 Margin of the loops
 ~~~~~~~~~~~~~~~~~~~
@@ -472,18 +473,18 @@ fb_dec_lane  -2.08 ns     +0.12 ns     15d6c57          forwarded bias flags int
 fb_dlane     -1.71 ns     +0.009 ns    5f03b94          zero count into the forwarded k
 ===========  ===========  ===========  ===============  ================================================
 
-Commits 4e4f3c4 and 15d6c57 hold the release's logic of their lane. Commit 5f03b94 is fb_dlane before the
-late take select and the split of its line control, which were not probed again. The best figure of the
-encoder lane was +0.49 ns, on commit d29530f, before the later changes of the run unit and the residues.
-The decoder lane meets the probe on the release RTL, with 0.12 ns to spare (210,510 cells), where commit
-1da4044 missed it by 0.07 ns. Its four latest paths in that probe lie within 0.04 ns of each other: the
-forwarded bias flags into the reconstructed pixel and into Ra, the beat placement of the bit fetch into its
-tail, and the k store's override into the forwarded bias flags. The encoder lane misses the probe by 1.05 ns.
+Commits 4e4f3c4 and 15d6c57 hold the logic of their lane of release 1.0. Commit 5f03b94 is fb_dlane before the late
+take select and the split of its line control, which were not probed again. The best figure of the encoder lane was
++0.49 ns, on commit d29530f, before the later changes of the run unit and the residues. The decoder lane meets the
+probe on the RTL of release 1.0, with 0.12 ns to spare (210,510 cells), where commit 1da4044 missed it by 0.07 ns.
+Its four latest paths in that probe lie within 0.04 ns of each other: the forwarded bias flags into the
+reconstructed pixel and into Ra, the beat placement of the bit fetch into its tail, and the k store's override into
+the forwarded bias flags. The encoder lane misses the probe by 1.05 ns.
 
-Probes of other changes to the decoder loop, none of them part of the release, moved the figure by up to
-1.8 ns either way, with changes that made the logic shorter among those that came out later, so a single
-probe is a rough guide to a change. The same RTL gives the same netlist: the probe of the release's decoder
-lane, run twice, gave 0.12 ns both times.
+Probes of other changes to the decoder loop, none of them part of release 1.0, moved the figure by up to 1.8 ns
+either way, with changes that made the logic shorter among those that came out later, so a single probe is a rough
+guide to a change. The same RTL gives the same netlist: the probe of the decoder lane of release 1.0, run twice,
+gave 0.12 ns both times.
 
 Worst paths
 -----------
@@ -491,7 +492,7 @@ Worst paths
 Paths of the full design
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-In run H, on the RTL of this release, every path meets. The latest runs through the decoder loop of lane 6,
+In run H, on the RTL of release 1.0, every path meets. The latest runs through the decoder loop of lane 6,
 from the registered escape field of the code stage (``g_dec[6].u_dec_lane.u_dlane.u_loop.u_code.escape_raw_q``)
 to the Ra register (``u_dlane.u_ctl.ra_q``) and the reconstructed pixel (``u_dlane.u_ctl.wr_pixel_q``), with
 0.03 ns to spare. Next come the decoder's run index into the bit fetch's ready flag (``u_fwd.u_ctxmem.run_index_q``
@@ -505,7 +506,7 @@ leaves its unit, so every path from a register of one unit to a register of anot
 0.05 ns in run H. The latest path through two units ends at a port: a lane's packer read
 (``g_enc[1].u_enc_lane.u_pack.u_read.fetch_valid_q``) through ``fb_csr`` to ``prdata_o``, 1.55 ns to spare.
 The paths between units that the kept build measures are given under `Paths of the kept build`_, on the
-earlier release's RTL.
+RTL of commit 4c654ee.
 
 In run G only the decoder loop misses the clock. Its worst path runs from the
 registered zero count of the bit fetch (``g_dec[7].u_dec_lane.u_dlane.u_fetch.zeros_o``) to the reconstructed
@@ -607,7 +608,7 @@ of the interface.
 Paths of the units
 ~~~~~~~~~~~~~~~~~~
 
-On the RTL of this release fb_dec_lane meets by 0.03 ns, with the bit fetch's tail into Ra
+On the RTL of release 1.0 fb_dec_lane meets by 0.03 ns, with the bit fetch's tail into Ra
 (``u_dlane.u_fetch.tail_o`` to ``u_dlane.u_ctl.ra_q``) as its worst path, and fb_dlane by 0.02 ns, with the
 forwarding hit into the reconstructed pixel (``u_fwd.hit_q`` to ``u_ctl.wr_pixel_q``).
 fb_enc_lane meets by 0.22 ns, with the loop's select of the next pixel into the run unit's interruption type
@@ -660,17 +661,16 @@ The layouts of the tables below were made with an earlier form of ``syn/fb.sdc``
 false path in every run and the ports had no load or driving cell, so they give no recovery or removal
 figures.
 
-Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and
-every unit passes. Each row was measured by ``make pnr UNIT=name`` on the release RTL (commit b585307), with
-the synthesis by parts of the lane units. The rows of the other ten units equal those of their earlier runs
-on the same RTL of each unit (commits 69a404f, 34350b6 and 60f363c), but for the time. The lane units fb_ctx and fb_dlane are synthesized for
-layout by parts, with their registers kept as written and without the rewrites that are hardest to prove, so
-that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Their synthesis cells are the
-sum over the parts and the top. Cells are
-counted after layout without fill cells, so they include the flow's port, repair, clock tree and hold
-buffers, tie cells and antenna diodes. Area is that of the cells and macros, and utilization is that area
-over the core. Slack is in nanoseconds. Time is the wall time of synthesis and layout together, taken while
-other heavy jobs shared the machine.
+Every unit was laid out at full size, at its default parameters (LANES 8, MAX_BITS 16 where it has them), and every
+unit passes. Each row was measured by ``make pnr UNIT=name`` on the RTL of release 1.0 (commit b585307), with the
+synthesis by parts of the lane units. The rows of the other ten units equal those of their earlier runs on the same
+RTL of each unit (commits 69a404f, 34350b6 and 60f363c), but for the time. The lane units fb_ctx and fb_dlane are
+synthesized for layout by parts, with their registers kept as written and without the rewrites that are hardest to
+prove, so that their routed netlists can be proved equal to the RTL (see `Equivalence`_). Their synthesis cells are
+the sum over the parts and the top. Cells are counted after layout without fill cells, so they include the flow's
+port, repair, clock tree and hold buffers, tie cells and antenna diodes. Area is that of the cells and macros, and
+utilization is that area over the core. Slack is in nanoseconds. Time is the wall time of synthesis and layout
+together, taken while other heavy jobs shared the machine.
 
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 Unit        Size  Synthesis  Cells    Macros  Area            Util.  Setup  Hold   Setup  Hold   DRC  Time
@@ -698,31 +698,29 @@ extracted routed layout before fill, and where it is missed it is repaired there
 again (``syn/pnr/route_hold.tcl``). In the runs of the table every routed layout met hold before fill, the
 least being fb_linebuf with 0.068 ns, so the step changed nothing.
 
-The least setup slack is that of fb_dlane, 0.60 ns at the slow corner, and then that of fb_ctx, 0.70 ns.
-These two units hold the loops that set the clock. Each is synthesized for layout by parts, so that it can be
-proved by parts (see `Proof of the lane units by parts`_): every module that its top instantiates is
-synthesized alone, at the parameter values of its instance, and the top is synthesized with those modules as
-black boxes. The netlists are joined into one, which the layout places and routes flat. A part's ports are
-constrained as a unit's are, with a fifth of the period outside on each side, and the layout times and
-repairs the joined netlist across the parts. Alone, fb_dlane_loop misses the clock on the estimate of
-synthesis by 2.07 ns, on a path without a register from ``forward_hit_i`` to ``rx_o``. Its input comes from
-a register of fb_dlane_fwd, and laid out with the rest of the unit the path meets. The earlier synthesis of
-each whole unit, with the parts kept in place, left 0.085 ns (fb_dlane) and 0.171 ns (fb_ctx) after layout.
-The packet read data of fb_dlane (``rxp_rd_data_i``),
-which inside the block is the read data of the receive parser's SRAM macro and arrives about 7.2 ns after
-the clock, is registered before the bit fetch places it, so no path from that port runs through the fetch's
-logic.
+On the RTL of release 1.0 the least setup slack is that of fb_dlane, 0.60 ns at the slow corner, and then that of
+fb_ctx, 0.70 ns. These two units hold the loops that set the clock. Each is synthesized for layout by parts, so
+that it can be proved by parts (see `Proof of the lane units by parts`_): every module that its top instantiates is
+synthesized alone, at the parameter values of its instance, and the top is synthesized with those modules as black
+boxes. The netlists are joined into one, which the layout places and routes flat. A part's ports are constrained as
+a unit's are, with a fifth of the period outside on each side, and the layout times and repairs the joined netlist
+across the parts. Alone, fb_dlane_loop misses the clock on the estimate of synthesis by 2.07 ns, on a path without
+a register from ``forward_hit_i`` to ``rx_o``. Its input comes from a register of fb_dlane_fwd, and laid out with
+the rest of the unit the path meets. The earlier synthesis of each whole unit, with the parts kept in place, left
+0.085 ns (fb_dlane) and 0.171 ns (fb_ctx) after layout. The packet read data of fb_dlane (``rxp_rd_data_i``), which
+inside the block is the read data of the receive parser's SRAM macro and arrives about 7.2 ns after the clock, is
+registered before the bit fetch places it, so no path from that port runs through the fetch's logic.
 
 Layout of the color RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The units whose RTL changed for three-component color were laid out again by ``make pnr UNIT=name``, at full
-size and at their default parameters (COLOR 1), with the flow, settings and constraints of the release. The
+size and at their default parameters (COLOR 1), with the flow, settings and constraints of release 1.0. The
 RTL of every row is that of commit 314c391. fb_csr, fb_ctx and fb_dlane were laid out on commit 15888fb,
 whose RTL of these three units is the same, and the other units on commit 314c391. fb_txmux, fb_rate and
 fb_genc were laid out as well, so that every unit of the block has a layout on this RTL. The logic of these
 three did not change, and the configuration input of fb_rate and fb_genc grew by the color fields, which
-neither reads. fb_txmux gives the figures of the release but for the time. The columns are those of the
+neither reads. fb_txmux gives the figures of release 1.0 but for the time. The columns are those of the
 table above.
 
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
@@ -743,15 +741,15 @@ fb_ctx      full    156,541  218,506       0           3.107   57.8  0.149  0.71
 fb_dlane    full    213,756  281,708       0           3.772   57.2  0.171  0.486  5.877  0.153    0   13.3
 ==========  ====  =========  =======  ======  ==============  =====  =====  =====  =====  =====  ===  =====
 
-Every unit of the table passes. fb_linebuf holds 16 x 2P_256x32 and 8 x 2P_64x32 macros, where it held 4 and 8
-on the release RTL, for the rows of three components, and keeps the least hold slack at the fast corner, 0.084
-ns above zero. fb_rxparse keeps 0.353 ns of setup slack at the slow corner, where it kept 0.973 ns. The lane
-units hold the least setup slack at the slow corner, as on the release RTL, but with less of it. fb_ctx grew
-from 183,245 to 218,506 cells and keeps 0.149 ns where it kept 0.695 ns, and fb_dlane grew from 271,279 to
-281,708 cells and keeps 0.171 ns where it kept 0.601 ns. A layout of fb_dlane on commit 07a976b, whose decoder
-loop adds Ra to a sum of the other operands formed ahead of it, kept 0.474 ns at the slow corner (281,562
-cells, no DRC violation, 0.165 ns of hold slack at the fast corner). That change was reverted in commit
-314c391, and the whole block built from it had missed the clock by 1.34 ns (run K of `Full design`_).
+Every unit of the table passes. fb_linebuf holds 16 x 2P_256x32 and 8 x 2P_64x32 macros, where it held 4 and 8 on
+the RTL of release 1.0, for the rows of three components, and keeps the least hold slack at the fast corner, 0.084
+ns above zero. fb_rxparse keeps 0.353 ns of setup slack at the slow corner, where it kept 0.973 ns. The lane units
+hold the least setup slack at the slow corner, as on the RTL of release 1.0, but with less of it. fb_ctx grew from
+183,245 to 218,506 cells and keeps 0.149 ns where it kept 0.695 ns, and fb_dlane grew from 271,279 to 281,708 cells
+and keeps 0.171 ns where it kept 0.601 ns. A layout of fb_dlane on commit 07a976b, whose decoder loop adds Ra to a
+sum of the other operands formed ahead of it, kept 0.474 ns at the slow corner (281,562 cells, no DRC violation,
+0.165 ns of hold slack at the fast corner). That change was reverted in commit 314c391, and the whole block built
+from it had missed the clock by 1.34 ns (run K of `Full design`_).
 
 Release 1.1 changes the RTL of two units after commit 314c391: fb_dlane (the k store's view and the escape
 value of runs O and P) and fb_rdma (the frame numbering after a re-enable). Both were laid out again on
@@ -771,18 +769,17 @@ Both pass. fb_dlane keeps 0.368 ns of setup slack at the slow corner, where it k
 Layout with the reset and port constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit was laid out again by ``make pnr UNIT=name`` with the constraints of `Constraints`_, at full size
-and at its default parameters, with the flow and settings of the release. fb_txmux, fb_genc, fb_run, fb_pack
-and fb_ctx were laid out on commit 6641f0c, fb_rate, fb_csr, fb_rdma, fb_wdma, fb_linebuf and fb_rxparse on
-commit 76c25ef, and fb_dlane on commit f1260eb. Their RTL is that of commit 98d7482, which changed no RTL file
-after commit 76c25ef, and fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx read the same RTL files on both
-commits, with include files that gained names they do not use. ``make eq`` proves each routed netlist equal to
-the RTL of commit 98d7482 (see `Equivalence`_). The constraints of commit f1260eb leave out ``rst_ni`` where a
-part of a lane unit has no such port, which the constraints of the earlier commits named and so failed on
-fb_dlane_line. For every unit and part with ``rst_ni`` they are the same. The setup and hold figures include
-the recovery and removal checks, which are also given alone. Reset pins counts the asynchronous reset pins that
-``rst_ni`` reaches, each with a recovery and removal check at both corners. The other columns are those of the
-tables above.
+Every unit was laid out again by ``make pnr UNIT=name`` with the constraints of `Constraints`_, at full size and at
+its default parameters, with the flow and settings of `Layout`_. fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx were
+laid out on commit 6641f0c, fb_rate, fb_csr, fb_rdma, fb_wdma, fb_linebuf and fb_rxparse on commit 76c25ef, and
+fb_dlane on commit f1260eb. Their RTL is that of commit 98d7482, which changed no RTL file after commit 76c25ef,
+and fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx read the same RTL files on both commits, with include files that
+gained names they do not use. ``make eq`` proves each routed netlist equal to the RTL of commit 98d7482 (see
+`Equivalence`_). The constraints of commit f1260eb leave out ``rst_ni`` where a part of a lane unit has no such
+port, which the constraints of the earlier commits named and so failed on fb_dlane_line. For every unit and part
+with ``rst_ni`` they are the same. The setup and hold figures include the recovery and removal checks, which are
+also given alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with a recovery and
+removal check at both corners. The other columns are those of the tables above.
 
 ==========  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
 Unit        Synthesis  Cells    Macros  Area   Util.  Setup  Hold   Recov.  Remov.  Setup  Hold   Recov.  Remov.  Reset  DRC  Time
@@ -902,11 +899,11 @@ are deliberate test changes, made to copies and never to the product:
   only loads its net.
 
 The routed netlists of ``make pnr`` (``build/pnr/UNIT/final.v``, with the stages of the same synthesis) were
-checked by one run of ``make eq-all`` on the release RTL (commit b585307), which proved all twelve units equal
-to their RTL in 1,137 s. They hold the buffers, hold delay cells and resized cells of layout. fb_ctx and
-fb_dlane are proved by parts (see `Proof of the lane units by parts`_), and their time is the wall time of
-every proof of the unit, two at a time. Every proof read its stages. In seven units the stages left some
-proof points undecided within their share of the run, and the search decided them.
+checked by one run of ``make eq-all`` on the RTL of release 1.0 (commit b585307), which proved all twelve units
+equal to their RTL in 1,137 s. They hold the buffers, hold delay cells and resized cells of layout. fb_ctx and
+fb_dlane are proved by parts (see `Proof of the lane units by parts`_), and their time is the wall time of every
+proof of the unit, two at a time. Every proof read its stages. In seven units the stages left some proof points
+undecided within their share of the run, and the search decided them.
 
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                  Output bits  Macro pins  Time (s)  Result
@@ -931,31 +928,30 @@ test suite. Every proof read its stages, or was decided by the search where its 
 proofs of fb_dlane took 795 s, 750 s of them for fb_dlane_loop, those of fb_ctx 47 s, and those of each other
 unit 1 to 18 s.
 
-The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists
-were not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s. fb_ctx ended with 60 output
-bits open, and fb_dlane without a relation between the registers. ``make pnr`` therefore synthesizes the two
-lane units with their registers kept as written and without the rewrites that are hardest to prove, as
-``EQ_SYN_PROVABLE`` does. On the earlier release's RTL a routed fb_ctx of that synthesis (183,513 cells) was
-proved whole in 2,320 s, and fb_dlane (281,208 cells) was not proved, because the search found no relation
-between the registers within the budget. fb_dlane was therefore laid out from a synthesis that kept its
+The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists were
+not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s. fb_ctx ended with 60 output bits open,
+and fb_dlane without a relation between the registers. ``make pnr`` therefore synthesizes the two lane units with
+their registers kept as written and without the rewrites that are hardest to prove, as ``EQ_SYN_PROVABLE`` does. On
+an RTL older than release 1.0, whose fb_ctx is that of release 1.0, a routed fb_ctx of that synthesis (183,513
+cells) was proved whole in 2,320 s, and fb_dlane (281,208 cells) was not proved, because the search found no
+relation between the registers within the budget. fb_dlane was therefore laid out from a synthesis that kept its
 parts in place, and proved by parts.
 
-On the release RTL, whose fb_ctx is the same as the earlier release's, the proof of a routed fb_ctx of the
-whole-unit synthesis (181,173 cells) gave no answer within its budget of 3,600 s (exit 2). fb_ctx was then laid
-out with its parts kept in place, as fb_dlane was, and the proofs of its parts ran without stages (see `Proof
-of the lane units by parts`_). All but fb_ctx_walk were proved, and fb_ctx_walk gave no answer within 1,800 s.
-Both lane units are now synthesized by parts, each part with stages of its own, and are proved by parts as
-described below.
+On the RTL of release 1.0 the proof of a routed fb_ctx of the whole-unit synthesis (181,173 cells) gave no answer
+within its budget of 3,600 s (exit 2). fb_ctx was then laid out with its parts kept in place, as fb_dlane was, and
+the proofs of its parts ran without stages (see `Proof of the lane units by parts`_). All but fb_ctx_walk were
+proved, and fb_ctx_walk gave no answer within 1,800 s. Both lane units are now synthesized by parts, each part with
+stages of its own, and are proved by parts as described below.
 
-The cells are those of the routed netlist, as the layout flow reports them, and every row is from the layouts
-of `Layout`_ on the release RTL. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that
+The cells are those of the routed netlist, as the layout flow reports them, and every row is from the layouts of
+`Layout`_ on the RTL of release 1.0. The routed fb_txmux netlist holds 1,431 buffers and 138 hold delay cells that
 synthesis did not place.
 
 On the color RTL the units laid out again (see `Layout of the color RTL`_) were each checked by one run of
 ``make eq UNIT=name`` on their routed netlists, with the RTL of commit 314c391, the default budget of 3,600 s a
 proof and the same keys as above. Every proof read its stages. The references of fb_rdma, fb_wdma, fb_pack,
 fb_linebuf and fb_rxparse, and of the parts fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq, hold the
-unknown value of a case statement that no arm matches, as on the release RTL.
+unknown value of a case statement that no arm matches, as on the RTL of release 1.0.
 
 ===========  =======  ============================  ===========  ==========  ========  ==========
 Unit           Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
@@ -994,12 +990,12 @@ the RTL of release 1.1.
 Proof of the lane units by parts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-fb_ctx and fb_dlane are proved in parts, because no proof of either whole routed unit against its RTL ended
-within its budget on the release RTL. The parts of a unit are the modules that its top instantiates. On the
-release RTL they are fb_ctx_seq, fb_ctxmem, fb_ctx_walk, fb_ctx_loop and fb_run in fb_ctx, and fb_dlane_seq,
+fb_ctx and fb_dlane are proved in parts, because no proof of either whole routed unit against its RTL ended within
+its budget on the RTL of release 1.0. The parts of a unit are the modules that its top instantiates. On the RTL of
+release 1.0 they are fb_ctx_seq, fb_ctxmem, fb_ctx_walk, fb_ctx_loop and fb_run in fb_ctx, and fb_dlane_seq,
 fb_dlane_line, fb_dlane_fetch, fb_dlane_above, fb_dlane_nbr, fb_dlane_fwd, fb_dlane_loop, fb_dlane_run,
-fb_dlane_rint and fb_dlane_ctl in fb_dlane. The list is read from the RTL of the unit at every run, so a part
-that is added or removed there is followed.
+fb_dlane_rint and fb_dlane_ctl in fb_dlane. The list is read from the RTL of the unit at every run, so a part that
+is added or removed there is followed.
 
 Synthesis for layout builds each part alone, at the parameter values of its instance in the unit, and then
 the top with every part as a black box. Each of these runs keeps the registers as written and writes the
@@ -1049,13 +1045,13 @@ STAGES=build/pnr/fb_ctx/stages/fb_ctx PARAMS=ADDR_W=32,LANES=8,MAX_BITS=16 EQ_RE
 although its search alone found the part equal in 77 s.
 
 The tables give the proofs of ``make eq UNIT=fb_ctx`` and ``make eq UNIT=fb_dlane`` on the routed netlists of
-``make pnr``, all on the release RTL (commit b585307), with the default budget of 3,600 s a proof and two
-parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s, of which
-fb_dlane_loop took 1,672 s. In the later run of ``make eq-all`` on the same netlists, on a machine less
-loaded, they took 70 s and 934 s (fb_dlane_loop 913 s). Cells and registers are those of the synthesized part,
-and the layout row counts the routed netlist. The proof points of the layout link are the output ports and the
-register inputs, those of a part its output bits, and those of the top its output ports and the input pins of
-the parts. The first table is that of fb_ctx, the second that of fb_dlane.
+``make pnr``, all on the RTL of release 1.0 (commit b585307), with the default budget of 3,600 s a proof and two
+parts proved at a time. The proof of fb_ctx took 148 s in all, and that of fb_dlane 1,713 s, of which fb_dlane_loop
+took 1,672 s. In the later run of ``make eq-all`` on the same netlists, on a machine less loaded, they took 70 s
+and 934 s (fb_dlane_loop 913 s). Cells and registers are those of the synthesized part, and the layout row counts
+the routed netlist. The proof points of the layout link are the output ports and the register inputs, those of a
+part its output bits, and those of the top its output ports and the input pins of the parts. The first table is
+that of fb_ctx, the second that of fb_dlane.
 
 =================  =======  =========  ==============  ============  ========  ==========
 Proof                Cells  Registers  Start           Proof points  Time (s)  Result
@@ -1086,14 +1082,14 @@ fb_dlane_line          796        158  any state                187        36  e
 top                     92          0  reset                  3,026         2  equivalent
 =================  =======  =========  ==============  ============  ========  ==========
 
-The method was first run on fb_dlane on the RTL of commit 4c654ee, before the release's decoder loop, where
-the same proofs, then without stages, took 1,236 s with a budget of 1,200 s each, the longest being
-fb_dlane_fetch with 1,006 s. On the release RTL, with the parts kept in place and without stages, they took
-about 470 s, the longest being fb_dlane_fetch with 355 s and fb_dlane_rint with 134 s. With stages of their
-own, fb_dlane_rint and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget of
-3,600 s, where the part kept in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its
-estimate (see `Layout`_), and synthesis then builds it for what is in reach rather than for the clock, which
-gives another netlist than the part kept in place.
+The method was first run on fb_dlane on the RTL of commit 4c654ee, before the decoder loop of release 1.0, where
+the same proofs, then without stages, took 1,236 s with a budget of 1,200 s each, the longest being fb_dlane_fetch
+with 1,006 s. On the RTL of release 1.0, with the parts kept in place and without stages, they took about 470 s,
+the longest being fb_dlane_fetch with 355 s and fb_dlane_rint with 134 s. With stages of their own, fb_dlane_rint
+and fb_dlane_fetch took 7 s and 171 s, but fb_dlane_loop took 1,672 s of its budget of 3,600 s, where the part kept
+in place had taken 92 s. Synthesized alone, fb_dlane_loop misses the clock on its estimate (see `Layout`_), and
+synthesis then builds it for what is in reach rather than for the clock, which gives another netlist than the part
+kept in place.
 
 The reference of fb_ctx_walk, fb_ctx_seq, fb_dlane_ctl and fb_dlane_seq holds an unknown value, that of a case
 statement when none of its arms matches, as the reference of the whole unit does. These proofs therefore let
@@ -1113,9 +1109,9 @@ synthesized fb_dlane_run, in the top and in the routed netlist: the proof of the
 ``fill_o``, that of the top at the part input ``u_fetch.pair_two_i[3]``, and the layout link at the data input
 of the register ``u_fetch.tail_o[1]``. All three failed with exit 1 (not equivalent).
 
-``make eq-syn UNIT=fb_ctx`` runs the same synthesis by parts without the layout. On the release RTL its
-netlist was proved by parts in 106 s (``make eq UNIT=fb_ctx NETLIST=N SYNTH=N STAGES=S`` with ``N`` and ``S``
-the netlist and stages of ``build/eqsyn/fb_ctx``) before fb_ctx was laid out.
+``make eq-syn UNIT=fb_ctx`` runs the same synthesis by parts without the layout. On the RTL of release 1.0 its
+netlist was proved by parts in 106 s (``make eq UNIT=fb_ctx NETLIST=N SYNTH=N STAGES=S`` with ``N`` and ``S`` the
+netlist and stages of ``build/eqsyn/fb_ctx``) before fb_ctx was laid out.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -1124,36 +1120,37 @@ Netlist simulation
 timing, and with the SRAM simulation models of ``dv/models``. It runs two checks:
 
 * the reset check of ``dv/netlist``, which starts with every register unknown and ``rst_ni`` low, drives the
-  handshake inputs low and the data inputs unknown, as peers in reset would, and releases the reset after
-  eight cycles. It requires the twelve control outputs (``pready_o``, ``pslverr_o``, the AXI valids and
-  readies, ``axi_wlast_o``, ``tx_tvalid_o``, ``tx_tlast_o``, ``rx_tready_o`` and ``irq_o``) to be low at every
-  edge in the reset and at the first edge after it, as *Frogbit-LS interface*, section "Reset", holds them,
-  and to be 0 or 1 at each of the 64 edges after the release, whatever their valid;
-* the top-level tests of the build in ``dv/tests/run_tests.py``, with their expected packets and frames from
-  the reference model (one test at LANES 1 and MAX_BITS 8, and a grayscale and a color loopback at the default
-  parameters). The testbench's ``fb_top`` is then a wrapper of ``dv/netlist`` around the netlist, which refuses
-  a netlist of another build, LANES, MAX_BITS and COLOR alike.
+  handshake inputs low and the data inputs unknown, as peers in reset would, and releases the reset after eight
+  cycles. It requires the twelve control outputs (``pready_o``, ``pslverr_o``, the AXI valids and readies,
+  ``axi_wlast_o``, ``tx_tvalid_o``, ``tx_tlast_o``, ``rx_tready_o`` and ``irq_o``) to be low at every edge in the
+  reset and at the first edge after it, as *Frogbit-LS interface specification*, section "Reset", holds them, and
+  to be 0 or 1 at each of the 64 edges after the release, whatever their valid;
+* the top-level tests of the build in ``dv/tests/run_tests.py``, with their expected packets and frames from the
+  reference model (``random_42`` at LANES 1 and MAX_BITS 8, and the grayscale ``loopback_one_band`` and the color
+  ``color_loopback_m2_overlay_b8`` at the default parameters). The testbench's ``fb_top`` is then a wrapper of
+  ``dv/netlist`` around the netlist, which refuses a netlist of another build, LANES, MAX_BITS and COLOR alike.
 
-The checkers that the testbench binds into the RTL's modules do not exist in a netlist, so they do not run.
-Of the two records of such checkers that the testbench reads, the lengths that each lane reports to rate
-control are taken from the packer's registers in the netlist, and the context stores are not compared.
+The checkers that the testbench binds into the RTL's inner modules have nothing to bind to in a netlist, so they do
+not run. The receive wait checker, which is bound to ``fb_top`` and sees only the block's ports, runs on the
+netlist as on the RTL. Of the two records of such checkers that the testbench reads, the lengths that each lane
+reports to rate control are taken from the packer's registers in the netlist, and the context stores are not
+compared.
 
-Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BITS 8, synthesized by
-``make netsim-syn`` with the script of ``make eq-syn`` and the block's constraints (302,390 cells, 51,847
-registers), and then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034
-registers, as in run D of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner.
-The full-size checks were run again on the netlist of run G (2,984,745 cells, 411,283 registers), whose RTL is
-the earlier release's, and both passed. Once the last flags were formed from reset state, the reset check as
-described above passed on a reduced build of commit f2a826a from ``make netsim-syn`` (343,076 cells, 52,881
-registers), and so did ``random_42`` on the same netlist. Both checks then passed on the netlist of run H
-(2,974,579 cells, 412,897 registers), whose RTL is the release's. On the color RTL both checks, with the
-color loopback added to the tests of the default build, passed on the netlist of run K (3,560,736 cells,
-477,914 registers, commit 07a976b), and then on that of run L (3,555,813 cells, 477,915 registers, commit
-314c391), and on that of run P (3,550,567 cells, 478,139 registers, commit 32a6db3), whose RTL is release
-1.1's, each in one run of ``make netsim NETLIST=build/synth/fb_top.v``. On the run-P netlist the reset check
-found the 12 control outputs idle at each of 9 edges in reset and known at each of 64 edges after it. The same
-run passed on the netlist of run S (3,548,414 cells, 476,439 registers, commit 98d7482), with the same reset
-figures, in 4.6 minutes.
+Both checks were first run on a reduced build, ``fb_top`` at LANES 1 and MAX_BITS 8, synthesized by ``make
+netsim-syn`` with the script of ``make eq-syn`` and the block's constraints (302,390 cells, 51,847 registers), and
+then on the netlist of ``make synth`` at the default parameters (2,486,981 cells and 398,034 registers, as in run D
+of `Full design`_). Both netlists are from the RTL of commit cc62718, at the slow corner. The full-size checks were
+run again on the netlist of run G (2,984,745 cells, 411,283 registers, commit 9631a2b), and both passed. Once the
+last flags were formed from reset state, the reset check as described above passed on a reduced build of commit
+f2a826a from ``make netsim-syn`` (343,076 cells, 52,881 registers), and so did ``random_42`` on the same netlist.
+Both checks then passed on the netlist of run H (2,974,579 cells, 412,897 registers), whose RTL is that of release
+1.0. On the color RTL both checks, with the color loopback added to the tests of the default build, passed on the
+netlist of run K (3,560,736 cells, 477,914 registers, commit 07a976b), and then on that of run L (3,555,813 cells,
+477,915 registers, commit 314c391), and on that of run P (3,550,567 cells, 478,139 registers, commit 32a6db3),
+whose RTL is release 1.1's, each in one run of ``make netsim NETLIST=build/synth/fb_top.v``. On the run-P netlist
+the reset check found the 12 control outputs idle at each of 9 edges in reset and known at each of 64 edges after
+it. The same run passed on the netlist of run S (3,548,414 cells, 476,439 registers, commit 98d7482), with the same
+reset figures, in 4.6 minutes.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
@@ -1169,8 +1166,8 @@ Run G                 Loopback test                      ``make netsim-test NETL
                       ``loopback_one_band``
 f2a826a, reduced      Reset from unknown state           ``make netsim-reset``                                 pass
 f2a826a, reduced      Loopback test ``random_42``        ``make netsim-test``                                  pass
-Run H, release RTL    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
-Run H, release RTL    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
+Run H, release 1.0    Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
+Run H, release 1.0    Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
                       ``loopback_one_band``
 Run K, color RTL      Reset from unknown state           ``make netsim-reset NETLIST=build/synth/fb_top.v``    pass
 Run K, color RTL      Loopback test                      ``make netsim-test NETLIST=build/synth/fb_top.v``     pass
@@ -1225,4 +1222,4 @@ Not run
 * Simulation of a routed netlist, or of any netlist with its timing. Both netlist simulations run the
   synthesized netlists without delays.
 * More than two top-level tests a build on a netlist, the bound checkers other than the receive wait checker,
-  which sees only the block's ports, and the comparison of the context stores.
+  and the comparison of the context stores.
