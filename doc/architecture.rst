@@ -264,7 +264,7 @@ fb_wdma collects finished stripe-lines from the lanes, packs them into the desti
 them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.
 Its packer takes 16 pixels a cycle, one 32-byte beat in the 16-bit container. It reads a line's words while the
 last words of the line before are packed, so the read port idles one cycle between lines. Decoded lines take 40%
-of its cycles at 4K60 and an outage of half a frame on every lane is written within the next frame. *Frogbit-LS
+of its cycles at 4K60 and an outage of half a frame on every lane is written before the next frame. *Frogbit-LS
 interface specification*, section "Write-back order", gives the figures.
 
 Three-component color

@@ -47,7 +47,7 @@ Per-line constants
 Every stripe-line has its own NEAR, 0 to 15, carried in its packet header. B is the bits per pixel of the
 frame, 8 to 16. The constants of a line are:
 
-.. code-block:: none
+.. code-block:: text
 
    MAXVAL    = 2^B - 1
    RANGE     = (MAXVAL + 2 * NEAR) / (2 * NEAR + 1) + 1
@@ -82,7 +82,7 @@ Gradient thresholds
 T1, T2 and T3 are constant for a frame and carried in every packet header. A threshold register that holds zero
 selects the ITU-T T.87 default for B at NEAR 0:
 
-.. code-block:: none
+.. code-block:: text
 
    FACTOR = (min(MAXVAL, 4095) + 128) >> 8
    T1 = FACTOR + 2
@@ -119,7 +119,7 @@ x = SW-1  Rd = Rb
 At x = 0 ITU-T T.87 takes Rc from the line two above. Frogbit-LS uses Rb instead, so a lane never holds more
 than one row above.
 
-.. code-block:: none
+.. code-block:: text
 
    neighbours(x):
      Rb = above[x]
@@ -143,7 +143,7 @@ Context determination
 Gradients
 ~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    D1 = Rd - Rb
    D2 = Rb - Rc
@@ -154,7 +154,7 @@ Gradient quantization
 
 Each gradient D is quantized to Q in -4 to 4 by the first test that holds, in this order:
 
-.. code-block:: none
+.. code-block:: text
 
    -NEAR <= D <= NEAR : 0
    D <= -T3           : -4
@@ -166,7 +166,7 @@ Each gradient D is quantized to Q in -4 to 4 by the first test that holds, in th
    D <  T3            :  3
    otherwise          :  4
 
-The zero bin is |D| <= NEAR of the current line, whatever the thresholds. When NEAR < T1 this is the order of
+The zero bin is ``|D| <= NEAR`` of the current line, whatever the thresholds. When NEAR < T1 this is the order of
 ITU-T T.87. When NEAR >= T1 the bins that lie inside the zero bin are empty, on both sides alike.
 
 Q1, Q2 and Q3 are the quantized D1, D2 and D3. When Q1 = Q2 = Q3 = 0 the pixel starts run mode
@@ -175,7 +175,7 @@ Q1, Q2 and Q3 are the quantized D1, D2 and D3. When Q1 = Q2 = Q3 = 0 the pixel s
 Sign merging
 ~~~~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    SIGN = +1
    if (Q1, Q2) != (0, 0):
@@ -192,7 +192,7 @@ Context numbering
 The context store has 9 banks of 41 rows. The bank is selected by Q3 and the row by (Q1, Q2), so that all nine
 candidates of one (Q1, Q2) lie in one row:
 
-.. code-block:: none
+.. code-block:: text
 
    bank = Q3 + 4                              0 to 8
    row  = 0                       if Q1 == 0 and Q2 == 0
@@ -213,7 +213,7 @@ is then updated.
 Prediction and bias correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    if Rc >= max(Ra, Rb):      Px = min(Ra, Rb)
    else if Rc <= min(Ra, Rb): Px = max(Ra, Rb)
@@ -225,7 +225,7 @@ Prediction and bias correction
 Prediction error and near-lossless quantization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    Errval = SIGN * (Ix - Px)
    if NEAR > 0:
@@ -237,7 +237,7 @@ Reconstruction
 
 The encoder and the decoder reconstruct with the same procedure:
 
-.. code-block:: none
+.. code-block:: text
 
    reconstruct(Px, SIGN, Errval):
      Rx = Px + SIGN * Errval * (2 * NEAR + 1)
@@ -253,7 +253,7 @@ the encoder's value. At NEAR 0, Rx = Ix.
 Modulo reduction
 ~~~~~~~~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    if Errval < 0:                Errval = Errval + RANGE
    if Errval >= (RANGE + 1) / 2: Errval = Errval - RANGE
@@ -265,7 +265,7 @@ reduction.
 Golomb parameter
 ~~~~~~~~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    k = the smallest k >= 0 with (N[Q] << k) >= A[Q]
 
@@ -274,7 +274,7 @@ k is taken from the context before its update.
 Error mapping
 ~~~~~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    if NEAR == 0 and k == 0 and 2 * B[Q] <= -N[Q]:
      MErrval = (Errval >= 0) ? 2 * Errval + 1 : -2 * (Errval + 1)
@@ -287,7 +287,7 @@ L = LIMIT.
 Context update
 ~~~~~~~~~~~~~~
 
-.. code-block:: none
+.. code-block:: text
 
    B[Q] = B[Q] + Errval * (2 * NEAR + 1)
    A[Q] = A[Q] + |Errval|
@@ -322,7 +322,7 @@ A pixel whose gradients all quantize to zero starts a run at position x with RUN
 every following pixel, this one included, whose source value is within NEAR of RUNval, and ends at the first
 pixel that is not or at the end of the stripe-line. Every pixel of the run is reconstructed as RUNval.
 
-.. code-block:: none
+.. code-block:: text
 
    RUNval = Ra
    R = 0
@@ -335,7 +335,7 @@ Run length code
 
 The J table has 32 entries:
 
-.. code-block:: none
+.. code-block:: text
 
    J[0..31] = 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3,
               4, 4, 5, 5, 6, 6, 7, 7, 8, 9, 10, 11, 12, 13, 14, 15
@@ -343,7 +343,7 @@ The J table has 32 entries:
 A run that ends before the end of the stripe-line (x + R < SW) is coded as a number of segment bits, a zero and
 the remainder:
 
-.. code-block:: none
+.. code-block:: text
 
    while R >= 2^J[RUNindex]:
      emit 1
@@ -360,7 +360,7 @@ End-of-line run
 A run that reaches the end of the stripe-line (x + R = SW) is not coded: it contributes no bits at all, and the
 stripe-line ends with it. RUNindex still advances as if the segments of the run had been coded:
 
-.. code-block:: none
+.. code-block:: text
 
    while R >= 2^J[RUNindex]:
      R = R - 2^J[RUNindex]
@@ -376,7 +376,7 @@ Run interruption pixel
 Ra is the reconstructed pixel to the left of the interruption pixel (RUNval when R > 0), Rb the pixel above it.
 The neighbourhood rules of `Neighbourhood`_ apply, so a run of length 0 at x = 0 has Ra = Rb.
 
-.. code-block:: none
+.. code-block:: text
 
    RItype = (|Ra - Rb| <= NEAR) ? 1 : 0
    Px     = RItype ? Ra : Rb
@@ -396,7 +396,7 @@ The neighbourhood rules of `Neighbourhood`_ apply, so a run of length 0 at x = 0
 EMErrval is coded with the limited-length Golomb code, with k and L = LIMIT - J[RUNindex] - 1, where RUNindex is
 the value after the run length code. The context is then updated and RUNindex steps back:
 
-.. code-block:: none
+.. code-block:: text
 
    if Errval < 0: Nn[RItype] = Nn[RItype] + 1
    A[RItype] = A[RItype] + ((EMErrval + 1 - RItype) >> 1)
@@ -417,7 +417,7 @@ Limited-length Golomb code
 Regular pixels and run interruption pixels share one code for a non-negative value M with parameter k and
 limit L:
 
-.. code-block:: none
+.. code-block:: text
 
    golomb(M, k, L):
      if (M >> k) < L - qbpp - 1:
@@ -434,7 +434,7 @@ An escape is exactly L bits long. At B = 16, NEAR 0 and L = LIMIT = 64 it is 47 
 Coding a stripe-line
 --------------------
 
-.. code-block:: none
+.. code-block:: text
 
    encode_line(I[0..SW-1], above[0..SW-1]):
      apply a pending context reset (see Context resets)
@@ -504,7 +504,7 @@ The decoder holds the same state as the encoder and runs the same classification
 from the same reconstructed values, so it always selects the same mode, context and k. It reads the payload bit
 by bit from position 0, and knows the payload length LENGTH from the header.
 
-.. code-block:: none
+.. code-block:: text
 
    decode_line(payload, LENGTH, RAW, above[0..SW-1]):
      apply a pending context reset
@@ -546,7 +546,7 @@ bits of M. A count of exactly L - qbpp - 1 is an escape and is followed by M - 1
 
 A regular pixel is decoded by inverting the mapping and reconstructing:
 
-.. code-block:: none
+.. code-block:: text
 
    if NEAR == 0 and k == 0 and 2 * B[Q] <= -N[Q]:
      Errval = (MErrval odd) ? (MErrval - 1) / 2 : -(MErrval / 2) - 1
@@ -557,7 +557,7 @@ A regular pixel is decoded by inverting the mapping and reconstructing:
 
 A run interruption pixel is decoded with the k and limit of the encoder, then:
 
-.. code-block:: none
+.. code-block:: text
 
    map = (EMErrval + RItype) & 1
    magnitude = (EMErrval + RItype + map) / 2
@@ -592,7 +592,7 @@ Row above a band's first line               The constant P0, the line's own firs
 Run that reaches the end of the line        Not coded. RUNindex advances, the decoder detects it from
                                             the exhausted payload
 Default thresholds                          The NEAR 0 defaults, not adjusted for NEAR
-Gradient zero bin                           Tested first, so it is |D| <= NEAR for any thresholds
+Gradient zero bin                           Tested first, so it is ``|D| <= NEAR`` for any thresholds
 NEAR                                        Per stripe-line, contexts carried across NEAR changes
 Context reset                               Every band start and after every raw line, INITIAL_A from the
                                             NEAR of the line after the reset
@@ -728,7 +728,7 @@ above, and g(x) = R_0[x] is component 0's reconstruction of the same line, which
 component k begins. Differences are formed only at positions inside the stripe, and the stripe-edge rules are
 then applied to the differences:
 
-.. code-block:: none
+.. code-block:: text
 
    b'(x) = above_k[x] - above_0[x]          x = 0 to SW - 1
    a'(x) = R_k[x] - g(x)                    x = 0 to SW - 1
@@ -753,7 +753,7 @@ sample starts run mode, otherwise it is a regular sample.
 A regular sample is predicted on the differences and the prediction is then returned to the sample's own values.
 The bias correction has no clamp of its own, and only the final prediction is clamped:
 
-.. code-block:: none
+.. code-block:: text
 
    if Rc' >= max(Ra', Rb'):      P' = min(Ra', Rb')
    else if Rc' <= min(Ra', Rb'): P' = max(Ra', Rb')
@@ -769,7 +769,7 @@ mapping, code and context update.
 A run starts with RUNval' = Ra' and continues over every sample whose run reconstruction lies within NEAR of
 its source:
 
-.. code-block:: none
+.. code-block:: text
 
    RUNval' = Ra'
    R = 0
@@ -784,7 +784,7 @@ The run interruption sample takes Ra' = RUNval' and Rb' = b'(x) at its own posit
 samples this Ra' is RUNval' even if the last of them was clamped, in the same way that grayscale takes Ra as
 RUNval:
 
-.. code-block:: none
+.. code-block:: text
 
    Ra'    = RUNval'
    Rb'    = b'(x)

@@ -337,7 +337,7 @@ counts in LOST_LINES, and the lane decodes again from the next packet with BAND 
 Concealment
 ~~~~~~~~~~~
 
-Every line of a frame that a lane does not decode is concealed: it is written to the destination as a copy of
+Every line of a lane's frame that the lane does not decode is concealed: it is written to the destination as a copy of
 the last line that the lane decoded or concealed above it in the same frame, or as zeros when no line of the
 frame has been decoded yet, and it increments CONCEALED_LINES and DEC_LINES when its last write response has
 returned. This covers lost lines, lines dropped while the lane waits for a band start, malformed lines, and the
@@ -362,7 +362,7 @@ that frame in the lane.
 
 The decoder keeps the destination configuration of its last four decoder frames. A decoder frame start ends
 the decoder frame four frame starts back if that frame has not ended yet. Every lane still in that frame leaves
-it as it would leave it for a new frame of its own: its owed lines that the write master has not begun are
+it as it would leave it for a new frame of its own: its owed lines that the write master has not taken are
 not written, the lines it has not received count in LOST_LINES, and its next packet starts a new frame.
 
 Write-back order

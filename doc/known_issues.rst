@@ -24,13 +24,10 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        and by 0.01 ns at effort 3 (run R), on the encoder's context walker. ``make synth SYNTH_SEED=1`` meets
        with 0.008 ns to spare (run S). Neither loop's RTL changed since run P, which met by 0.07 ns, and runs
        of one RTL have spread over 0.56 ns by the draw alone, so the loops have no margin in the whole block.
-       Every unit meets when laid out (``make pnr``).
-   * - Margin of the whole-block timing
-     - ``make synth`` met 80 MHz at the slow corner with 0.03 ns to spare on the release 1.0 RTL (run H of
-       *Frogbit-LS implementation*, section "Full design"), on the decoder loop. Synthesis spends time it does
-       not need on area, so this slack is no measure of the margin, and runs of nearly the same RTL have
-       differed by about 0.5 ns. The build that keeps the layout's units apart (``SYNTH_MODE=kept``) was run on
-       the earlier release only, where it missed by 2.12 ns inside ``fb_ctx``.
+       Synthesis spends time it does not need on area, so no slack of these runs measures the margin. Every
+       unit meets when laid out (``make pnr``). The build that keeps the layout's units apart
+       (``SYNTH_MODE=kept``) was run only on an RTL older than release 1.0, where it missed by 2.12 ns inside
+       ``fb_ctx``.
    * - Margin of the loops
      - At a 10.5 ns probe of ``make syn-unit`` the decoder lane meets with 0.12 ns to spare, short of the
        0.3 ns aimed at, with three groups of paths within 0.04 ns of each other, and the encoder lane misses by
@@ -38,12 +35,12 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        "Margin of the loops"). A change that forms A from the product without the reduced quotient, and the
        scaled error from Ix - med ahead of the context select, brought the encoder lane's probe to 0.78 ns
        short, with the run interruption's quotient as its worst path. It was not adopted, because the block
-       meets without it and the encoder loop is not among the block's worst paths.
+       met without it on release 1.0. In run R the encoder's context walker is the block's worst path.
    * - Context unit alone
      - ``make syn-unit UNIT=fb_ctx`` reports 1.54 ns short, because in that run synthesis keeps the context
        store's RAM wrapper as a module of its own and times the unit as a whole with longer wires and less
-       repair. The same unit meets by 0.22 ns inside ``make syn-unit UNIT=fb_enc_lane`` and by 0.60 ns at the
-       slow corner when laid out by ``make pnr``.
+       repair. The same unit met by 0.22 ns inside ``make syn-unit UNIT=fb_enc_lane`` on release 1.0, and it
+       meets at both corners when laid out by ``make pnr`` (*Frogbit-LS implementation*, section "Layout").
    * - Compression at RESTART_LINES 16
      - Measured by ``make compression`` at NEAR 0: the payload is above 105% of the JPEG-LS encoder's scan data
        on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%) and phantom (106.0%). With one
@@ -96,8 +93,8 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        (*Frogbit-LS verification*, section "Mutants"), written for SymbiYosys directly, because the
        equivalence front end eqy compares without a reset and reports the register as different. Mutant 37
        (a value of the component register in the write master's line setup that selects the same base) is
-       proved equivalent by the same method. eqy was not run on it. Mutant 20 is waived, because no test can observe it and no proof was made. The
-       reason is in ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of
+       proved equivalent by the same method. eqy was not run on it. Mutant 20 is waived, because no test can
+       observe it and no proof was made. The reason is in ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of
        ``conceal_meets_decode``, not by a data check.
    * - Time of the decoder loop part's proof
      - ``make eq-all`` proves every routed unit, the lane units by parts, each part with the stages of its

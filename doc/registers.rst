@@ -86,7 +86,7 @@ in every build, and a build with COLOR set sends color packets with version 2.
 Writing CTRL.ENC_EN from 0 to 1 enables the encoder. When STATUS.ENC_BUSY is clear in the cycle of the write,
 this is an enable from idle: the encoder waits for the next frame start on the source sideband, numbers that
 frame 0 and clears the rate control state (see `Rate control and NEAR`_). Clearing ENC_EN stops the encoder at
-the next frame boundary, and a frame that has been credited but not begun is not coded. Setting it again while
+the next frame boundary, as the encoder's "Stopping" describes. Setting it again while
 STATUS.ENC_BUSY is still set lets the frame in progress continue, the next frame takes the next frame number,
 and the rate control state is kept.
 Setting CTRL.DEC_EN starts the decoder with the next packet. Clearing it makes the receive port drop further

@@ -1,7 +1,7 @@
 Frogbit-LS verification
 =======================
 
-The block is verified at its ports. One module-based SystemVerilog testbench drives ``fb_top`` through bus
+The block is tested at its ports. One module-based SystemVerilog testbench drives ``fb_top`` through bus
 functional models, compares every packet and every decoded pixel with the reference model, and measures the
 targets. The tests are written from *Frogbit-LS interface specification* and *Frogbit-LS bitstream
 specification* alone. Expected values come from the reference model, never from the design.
@@ -156,7 +156,7 @@ Counters and interrupt                 Error counters stay zero in clean runs. I
                                        monitor's status call reads them, and with LOST_LINES,
                                        HDR_ERRORS and DEC_FRAMES equal the model's counts (a frame ends
                                        when every lane has written its last line or moved on to a newer
-                                       frame), WR_ERRORS and RD_ERRORS equal
+                                       frame, or at the fourth decoder frame start after it), WR_ERRORS and RD_ERRORS equal
                                        the error bursts the memory model gave, and IRQ_STATUS holds
                                        exactly the bits that these counts set. ``irq_o`` follows them
 Bus protocol                           The assertions of the bus models, plus the fixed AXI attributes,
@@ -489,7 +489,7 @@ Test or group                      Purpose
                                    addresses. Lane 7's owed lines of frame 10 are written at frame 10's
                                    destination, whole, or not at all, and must still be owed when frame
                                    12 starts
-``dst_reuse_wait_decoding``       Frames 30 to 34 at 3840 x 8, each with its own destination. Lanes 0
+``dst_reuse_wait_decoding``        Frames 30 to 34 at 3840 x 8, each with its own destination. Lanes 0
                                    to 6 receive frame 30, then lane 7 its eight lines of it, then lanes
                                    0 to 6 line 0 of frames 31 to 33 and all lanes frame 34, whose first
                                    packet ends frame 30 and takes its destination copy. The memory
@@ -1377,9 +1377,7 @@ replaced that line. Every row names the current number of its line, since a line
 its file cannot be found by its text (row 8, whose text the receive parser now holds twice). A runner reports
 such a row as gone and fails.
 Each mutant's copy is removed once its outcome is known, and its log keeps its first and last 2,000 lines,
-because a caught mutant can print an error every cycle. A whole run of ``make mutants`` on commit 6f83ddd left
-7.4 MB in its build folder, where one on commit c371445 had left 6.5 GB, nearly all of it in the logs of three
-caught mutants; all 37 rows and the probe passed in both.
+because a caught mutant can print an error every cycle.
 
 ================  ============================================  ====================================
 Mutants           Result                                        Record
@@ -1407,8 +1405,7 @@ Id    Unit     Line                      Kind     Test                          
 38    rxparse  ``fb_rxparse.v`` 122      data     ``rxparse_color0``               Caught                       1.5
 ====  =======  ========================  =======  ===============================  ===========================  ========
 
-Row 33 first named ``dlane_color_loss``, which did not catch it (9.4 s). Its test was then changed to a
-top-level test written for its case, and the row's line and text were left as drawn.
+Row 33's test is a top-level test written for its case, because ``dlane_color_loss`` does not catch it.
 
 Together the eight rows add 85 s of simulation to ``make mutants`` when they run one after another, and less
 with the target's parallel jobs. Every catch is a data or protocol check of its testbench, and none is a
@@ -1481,7 +1478,8 @@ LANES 2 (MAX_BITS 16) with line and user coverage counters, with COLOR 1 and, fo
 build with COLOR 0. It runs every quick test of those builds and the unit tests ``errmap``, ``genc``, ``csr``,
 ``rdma``, ``ctx_s1`` and ``ram``, and merges the data of the runs that pass. ``--jobs N`` limits both the
 simulations and the builds that run at once. A failed run counts for nothing. A test listed as a known failure
-is reported, and any other failure fails the target.
+that ran and failed is reported, and any other failure, or a test or unit bench that could not run, fails the
+target.
 
 The counts cover every file of the RTL file list and no testbench or model file. They are summed over all
 instances and all builds.
