@@ -68,6 +68,20 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - An enable is from idle when STATUS.ENC_BUSY is clear in the cycle of the write. The rule takes it that
        ENC_BUSY never falls for a cycle while a line is still passing between the read master, the lanes and
        the transmit mux. No assertion checks this.
+   * - Destination bits above BITS
+     - *Frogbit-LS interface specification*, section "Destination memory", writes the bits above BITS as zero
+       in every container. The testbench checks them in the 16-bit container only, and leaves them unchecked
+       in the packed containers.
+   * - Paths through a unit between two others
+     - The constraints take every port of a unit as registered on the other side. A lane's report that it
+       leaves a frame depends in the same cycle on the write master's take of its owed line, and feeds the
+       write master's frame-end masks, so that path runs from the write master through the lane and back.
+       Only ``make synth`` times it whole. The layouts of the units alone each time their own share of it
+       against the port delays, which do not add up to the path.
+   * - Clock of the port delays
+     - The port delays of a unit, the reset release included, count from the ideal clock edge, so the units'
+       clock trees are taken as balanced with each other. No skew between the trees of two units is
+       accounted, because the block is never laid out whole.
    * - Concealment of a third run of lost lines
      - A loss that would start a third run of owed lines makes reception wait until the oldest run is
        written. The wait follows the pace at which the memory takes writes, and is bounded in *Frogbit-LS
