@@ -399,6 +399,7 @@ def test_list():
 
     tests += frame_copy_tests()
     tests += color_tests()
+    tests += frame_tag_variant_tests()
 
     # targets on full-width frames of each class, each at three memory seeds
     for suffix, offset in PERF_SEEDS:
@@ -523,10 +524,80 @@ def prepare_lost_rule(entry, work, frames, model):
     """A decode_loss test whose LOST_LINES the rules of the specification also give, counted from its stream."""
     plusargs = prepare(dict(entry, lost_rule=False), work, frames, model)
     values = dict(arg.lstrip("+").split("=", 1) for arg in plusargs if arg.startswith(("+exp_lost=", "+input=")))
-    expected = lost_by_rule(read_packets(pathlib.Path(values["input"])))
+    rule = lost_by_rule_color if entry["mode"] else lost_by_rule
+    expected = rule(read_packets(pathlib.Path(values["input"])))
     if int(values["exp_lost"]) != expected:
         raise RuntimeError(f"the model counts {values['exp_lost']} lost lines, the rules {expected}")
     return plusargs
+
+
+def lost_by_rule_color(packets):
+    """LOST_LINES of a color stream by the rules of the interface specification's "Decoder order, loss and
+    concealment": a packet of another FRAME, geometry or MODE, or of an earlier (LINE, COMP), starts a new frame,
+    whose component-lines not reached in the frame left count, and so do the component-lines skipped up to a
+    packet further on. The count takes a skip only up to a band start of component 0, which the lane decodes at
+    once."""
+    lost = 0
+    lanes_at = {}
+    for packet in packets:
+        first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
+        frame, line, stripe = (first >> 24) & 0xFFFF, (first >> 40) & 0xFFF, (first >> 52) & 0x7
+        band, comp, mode = (first >> 56) & 1, (first >> 58) & 0x3, (first >> 60) & 0x3
+        width, height, bits = second & 0x1FFF, (second >> 16) & 0xFFF, (second >> 32) & 0x1F
+        key = (frame, width, height, bits, mode)
+        position = 3 * line + comp
+        current = lanes_at.get(stripe)
+        if current is None or current["key"] != key or position < current["next"]:
+            if current is not None:
+                lost += 3 * current["height"] - current["next"]
+            current = dict(key=key, next=0, height=height)
+        if position != current["next"]:
+            if not band or comp != 0:
+                raise RuntimeError(f"the rule count takes a skip only to a band start of component 0, stripe "
+                                   f"{stripe} jumps to line {line} component {comp}")
+            lost += position - current["next"]
+        current["next"] = position + 1
+        lanes_at[stripe] = current
+    return lost
+
+
+def frame_tag_variant_tests():
+    """Frame tags, the lost-line count and a source ahead of the encoder in color and at LANES 1."""
+    tests = []
+
+    # six color frames of 4,095 lines, every lane receiving only line 0 of each: each new frame cuts the one before
+    # short by 12,282 component-lines a lane
+    tests.append(with_keys(
+        test("color_lost_lines_cut_short_l8", "decode_loss", seed=760, drawn=("color_phantom", 64, 4095, 8), mode=2,
+             restart=4, segments=[dict(frame=number, start=0, end=1) for number in range(6)],
+             plusargs=("+wait_idle",)),
+        lost_rule=True))
+    # frame 0 cut after line 0, then frame 1 from the band start at line 4,092: each lane finds 12,282
+    # component-lines of frame 0 and 12,276 of frame 1 lost with one packet, and conceals the latter as zeros
+    tests.append(with_keys(
+        test("color_lost_lines_late_packet_l8", "decode_loss", seed=761, drawn=("color_phantom", 64, 4095, 8),
+             mode=1, restart=4, segments=[dict(frame=0, start=0, end=1), dict(frame=1, start=4092, end=4095)],
+             plusargs=("+wait_idle",)),
+        lost_rule=True))
+
+    # frames 0, 2, ..., 78 as in dec_frames_even_numbers, in color and at LANES 1
+    tests.append(test("color_dec_frames_even_numbers", "decode_loss", seed=762, frame="color_phantom_full_b12",
+                      mode=2, restart=4,
+                      segments=[dict(frame=number, image="frame" if number % 4 else "inverted", start=0, end=1)
+                                for number in range(0, 80, 2)],
+                      plusargs=("+lat_min=200", "+lat_max=200", "+wait_idle")))
+    tests.append(test("dec_frames_even_numbers_l1", "decode_loss", lanes=1, seed=763, drawn=("phantom", 480, 64, 12),
+                      restart=4,
+                      segments=[dict(frame=number, image="frame" if number % 4 else "inverted", start=0, end=1)
+                                for number in range(0, 80, 2)],
+                      plusargs=("+lat_min=200", "+lat_max=200", "+wait_idle")))
+
+    # three frames of 8 lines, every pulse in 24 consecutive cycles, at LANES 1 and in color
+    tests.append(test("source_ahead_three_frames_l1", "source_ahead", lanes=1, seed=764, drawn=("phantom", 64, 8, 10),
+                      frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
+    tests.append(test("color_source_ahead_three_frames", "source_ahead", seed=765, drawn=("color_phantom", 64, 8, 10),
+                      mode=2, frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
+    return tests
 
 
 COLOR_PACED = ("+period=1851", "+check_targets=1")
@@ -1919,16 +1990,28 @@ def tune_raw_last_code(entry, work, frames, model):
 
 def prepare_color_segments(entry, work, frames, model):
     """A color decode_loss test: the stream joins the lines [start, end) of the test's frame coded in each
-    segment's MODE, all with frame number 0, and the model's decode of that stream gives the destination. With
-    stop_after the decoder is disabled once the packets before that index have been sent."""
+    segment's MODE (the test's by default) and frame number (0 by default), "inverted" as image inverting every
+    sample, and the model's decode of that stream gives the destination. With stop_after the decoder is disabled
+    once the packets before that index have been sent."""
     width, height, bits = frame_geometry(entry)
     name = entry["frame"]
     frames_raw = work / "frames.raw"
-    write_color_frames(read_color(frames, name), 1, frames_raw)
+    planes = read_color(frames, name)
+    write_color_frames(planes, 1, frames_raw)
+    inverted_raw = None
     stream = []
     for number, segment in enumerate(entry["segments"]):
-        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=segment["mode"])
-        packets, _ = model_encode(model, work, f"s{number}", entry, settings, width, height, bits, frames_raw, 0)
+        segment_mode = segment.get("mode", entry["mode"])
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=segment_mode)
+        source_raw = frames_raw
+        if segment.get("image", "frame") == "inverted":
+            if inverted_raw is None:
+                inverted_raw = work / "frames_inverted.raw"
+                write_color_frames([[(1 << bits) - 1 - value for value in plane] for plane in planes], 1,
+                                   inverted_raw)
+            source_raw = inverted_raw
+        packets, _ = model_encode(model, work, f"s{number}", entry, settings, width, height, bits, source_raw,
+                                  segment.get("frame", 0))
         headers = read_color_headers(packets)
         stream += [packet for packet, header in zip(read_packets(packets), headers)
                    if segment["start"] <= header["line"] < segment["end"]]
@@ -1944,8 +2027,8 @@ def prepare_color_segments(entry, work, frames, model):
     recon_paths, more = expected_color_destination(model, work, entry, clean, width, height, bits,
                                                    stop=stop is not None)
     # the stream as the expected packets gives the testbench the NEAR of every stripe-line for its bound check
-    plusargs += [f"+mode={entry['segments'][0]['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
-                 f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
+    plusargs += [f"+mode={entry['segments'][0].get('mode', entry['mode'])}", f"+near={entry['near']}",
+                 f"+lock={entry['lock']}", f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
                  f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
     plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
     return plusargs + more + color_plusargs(name, recon_paths, frames)
