@@ -1846,6 +1846,57 @@ task automatic test_source_ahead();
   report_counters();
 endtask
 
+// frame 0 (+height_a= lines) fetched behind a stalled transmit port and frame 1's pulses credited behind it, then
+// FRAME_SIZE.HEIGHT written (+height_b=) before frame 2's frame start. Frame 1 has not begun, so that frame start
+// judges it by the new HEIGHT, and frame 1 takes the new HEIGHT at its own frame start. With more lines than
+// frame 1 had pulses the frame start is a sync error: frame 1 is finished with the rest of its lines taken as
+// ready, frame 2's pulses are discarded, and frame 2 starts at the frame start after frame 1 has been fetched
+task automatic test_source_ahead_height();
+  int first_height = required_plusarg("height_a");
+  int next_height = required_plusarg("height_b");
+  bit sync_error = next_height > first_height;
+  bit starts[$];
+  logic [31:0] value;
+  if (first_height > height || next_height > height) fb_tb_pkg::fail("top", "the stored frame is shorter than a HEIGHT");
+  height = first_height;
+  program_encoder();
+  u_sink.stall_percent = 100;
+  set_enables(1'b1, 1'b0);
+  for (int f = 0; f < 2; f++) for (int y = 0; y < first_height; y++) starts.push_back(y == 0);
+  u_pacer.run_pulses(starts);
+  repeat (200) @(posedge clk);
+  reg_write(REG_FRAME_SIZE, (next_height << FRAME_HEIGHT_LSB) | (width << FRAME_WIDTH_LSB));
+  starts.delete();
+  for (int y = 0; y < next_height; y++) starts.push_back(y == 0);
+  u_pacer.run_pulses(starts);
+  repeat (20) @(posedge clk);
+  // frame 1 begins only once the last read burst of frame 0 has been issued
+  if (source_line_reads(first_height - 1) != 0) begin
+    fb_tb_pkg::fail("top", "case not reached: frame 0's last line was requested before frame 2's frame start");
+  end
+  fb_tb_pkg::note("frames", $sformatf("HEIGHT %0d written with frame 1 credited and %0d packets sent, then frame 2's frame start",
+                                      next_height, u_sink.packets));
+  u_sink.stall_percent = tx_stall_percent;
+  if (sync_error) begin
+    wait_source_reads(first_height, 2, 40000, "frame 1 over frame 0's lines");
+    wait_source_reads(next_height, 1, 40000, "the last line of frame 1");
+    repeat (50) @(posedge clk);
+    fb_tb_pkg::note("frames", $sformatf("frame 1 fetched, %0d packets sent, frame start of frame 2", u_sink.packets));
+    u_pacer.run_frame(next_height, line_period);
+  end
+  height = next_height;
+  wait_packets(expected_packets, 20000);
+  final_packets = 1'b1;
+  check_counter(REG_SYNC_ERRORS, sync_error, "SYNC_ERRORS");
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_SYNC_ERR_BIT] != sync_error) begin
+    fb_tb_pkg::fail("irq", $sformatf("SYNC_ERR is %0b in IRQ_STATUS %h", value[IRQ_SYNC_ERR_BIT], value));
+  end
+  check_counter(REG_ENC_FRAMES, 3, "ENC_FRAMES");
+  check_counter(REG_ENC_LINES, expected_packets, "ENC_LINES");
+  report_counters();
+endtask
+
 // with +reenable_line=n, ENC_EN cleared once every stripe has sent line n - 1 and set again +reenable_gap=
 // cycles later, while the frame goes on
 task automatic reenable_mid_frame();
@@ -1891,6 +1942,7 @@ task automatic run_test(input string name);
     "mode_refused": test_mode_refused();
     "color0_gray_after": test_color0_gray_after();
     "mode_inflight": test_mode_inflight();
+    "source_ahead_height": test_source_ahead_height();
     default: fb_tb_pkg::fail("top", {"unknown test ", name});
   endcase
 endtask

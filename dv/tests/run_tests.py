@@ -597,7 +597,36 @@ def frame_tag_variant_tests():
                       frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
     tests.append(test("color_source_ahead_three_frames", "source_ahead", seed=765, drawn=("color_phantom", 64, 8, 10),
                       mode=2, frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
+    # FRAME_SIZE.HEIGHT written while frame 1 waits credited behind frame 0, before frame 2's frame start: up from
+    # 16 to 24 lines, which makes that frame start a sync error, and down from 24 to 16, which does not
+    for name, heights in (("source_ahead_height_up", (16, 24)), ("source_ahead_height_down", (24, 16))):
+        tests.append(with_keys(
+            test(name, "source_ahead_height", seed=766 + len(tests), drawn=("noise_full", 3840, max(heights), 12),
+                 restart=8, plusargs=("+tx_stall=30",)),
+            heights=heights))
     return tests
+
+
+def prepare_source_ahead_height(entry, work, frames, model):
+    """A source_ahead_height test: frame 0 at the first of entry["heights"] and frames 1 and 2 at the second, each
+    coded by the model from the first lines of the test's frame with its own frame number."""
+    first, second = entry["heights"]
+    width, height, bits = frame_geometry(entry)
+    if max(first, second) != height:
+        raise RuntimeError(f"the frame has {height} lines, the taller HEIGHT is {max(first, second)}")
+    pixels = read_pgm(frames / f"{entry['frame']}.pgm")
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+    stream = ""
+    for number, lines in enumerate((first, second, second)):
+        raw = work / f"frame{number}.raw"
+        write_raw_frames(pixels[:width * lines], 1, raw)
+        packets, _ = model_encode(model, work, f"f{number}", entry, settings, width, lines, bits, raw, number)
+        stream += packets.read_text()
+    expected = work / "expected.hex"
+    expected.write_text(stream)
+    return [f"+expect={expected}", f"+frame={frames / (entry['frame'] + '.hex')}", f"+near={entry['near']}",
+            f"+lock={entry['lock']}", f"+restart={entry['restart']}", f"+height_a={first}",
+            f"+height_b={second}"] + [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
 
 
 COLOR_PACED = ("+period=1851", "+check_targets=1")
@@ -2212,6 +2241,8 @@ def prepare(entry, work, frames, model):
         return plusargs + prepare_reenable_config(entry, work, frames, model)
     if entry["kind"] == "reenable_reads_done":
         return plusargs + prepare_reenable_reads_done(entry, work, frames, model)
+    if entry["kind"] == "source_ahead_height":
+        return plusargs + prepare_source_ahead_height(entry, work, frames, model)
     if entry["mode"] or entry["kind"] in ("mode_mix", "mode_inflight"):
         return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
