@@ -482,6 +482,11 @@ Test or group                      Purpose
                                    destination, and the counters against the model's decode. The test
                                    fails when the first frame was wholly in memory before the second
                                    started, since the case was then not reached
+``color_dst_same_frame_twice_l8``  The same two frames in MODE 2, each with three destination planes of
+                                   its own, programmed once the first frame has a line in memory (a
+                                   ``color_destinations`` test). Every byte is checked against the plane
+                                   whose destination holds it, and the test fails as not reached when the
+                                   first frame was wholly in memory before the second started
 ``dst_lane_two_frames_behind``     Frames 10 to 14 at one band a frame, each with its own destination.
                                    Lane 7 loses line 2 of frame 10 and drops the rest while it waits
                                    for a band start, loses frame 11, and the link pauses 1,500 to 4,000
@@ -514,10 +519,20 @@ Test or group                      Purpose
                                    of each, back to back, write responses 200 cycles after the last
                                    beat. DEC_FRAMES against the frames that every lane has left in the
                                    model's decode
+``dec_frames_even_numbers_l1``     The same frames at LANES 1 and 480 x 64
+``color_dec_frames_even_numbers``  The same frames in MODE 2 at 3840 x 64
 ``lost_lines_cut_short_l8``,       Six frames of WIDTH 8 x LANES and HEIGHT 4,095 with consecutive
 ``_l1``                            numbers, every lane receiving only line 0 of each, back to back.
                                    LOST_LINES against the model, whose count the script also checks
                                    against a count by the rules of "Frames and lines"
+``color_lost_lines_cut_short_l8``  The same six frames in MODE 2 at LANES 8, so each new frame cuts the
+                                   one before short by 12,282 component-lines a lane. LOST_LINES against
+                                   the model and against a count by the rules of "Decoder order, loss and
+                                   concealment"
+``color_lost_lines_late_band_l8``  A MODE 1 frame 0 cut after line 0, then frame 1 from the band start at
+                                   line 4,092: one packet shows each lane 24,558 lost component-lines,
+                                   12,276 of them concealed as zeros. LOST_LINES, CONCEALED_LINES and
+                                   DEC_LINES against the model, LOST_LINES also by the same rules
 ``frame_number_repeat``            Frame 7 cut in mid-frame, reception resumes at a lower line of frame
                                    263 (the same low 8 bits of the 16-bit FRAME), on four lanes at a band
                                    start. Those four finish the frame, the others are cut again, then
@@ -585,6 +600,18 @@ Test or group                      Purpose
                                    issued, the first k pulses of frame 1 and a frame start: one sync
                                    error, frame 1 sent whole, and a frame start issued 50 cycles after
                                    the last read of frame 1 has returned starts frame 2
+``source_ahead_three_frames_l1``   The three frames of ``source_ahead_three_frames`` at LANES 1
+``color_source_ahead_m2``          The same three frames in MODE 2
+``source_ahead_height_up``,        Frame 0 (3840 wide, 12-bit noise) held behind a stalled transmit port
+``_down``                          with frame 1's pulses credited behind it, then FRAME_SIZE.HEIGHT
+                                   written from 16 to 24 lines, or from 24 to 16, before frame 2's frame
+                                   start. Frame 1 has not begun, so that frame start judges it by the new
+                                   HEIGHT. Up, it is a sync error, frame 1 is finished with its last 8
+                                   lines taken as ready, frame 2's pulses are discarded and its frame
+                                   start is sent again once frame 1 has been fetched. Down, there is no
+                                   sync error. Frames 1 and 2 must equal the model's coding at the new
+                                   HEIGHT, and the test fails as not reached when frame 0's last line was
+                                   requested before frame 2's frame start
 ``rate_reenable_*``                Rate control on noise with BUDGET 0 and both thresholds 0, so NEAR
                                    climbs one step a line to a ceiling of 4 to 8. ENC_EN is cleared and
                                    set again 1 to 10 cycles apart once every stripe has sent line 7, and

@@ -1699,6 +1699,116 @@ task automatic test_frame_destinations();
   report_counters();
 endtask
 
+// color frames in one stream, sent as test_frame_destinations sends them, each with three destination planes of
+// its own that software writes once the frame before has its first line in memory. The plan holds one entry a
+// plane, three for each frame in component order, each naming the frame's packets, so every byte that reaches
+// memory is checked against the plane whose destination holds it
+task automatic check_color_dest_premise(input int older, input int newer, input longint unsigned last_write[][]);
+  longint unsigned start = dest_arrival(frame_plan[3*newer].first_packet);
+  int unsigned pending = 0;
+  int unsigned lines = 0;
+  if (start == 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("the first packet of color frame %0d never arrived", newer));
+    return;
+  end
+  for (int k = 3 * older; k < 3 * older + 3; k++) begin
+    foreach (dest_state[k][i]) begin
+      if (dest_state[k][i] < 0 || dest_state[k][i] == 2) continue;
+      lines++;
+      if (last_write[k][i] == 0 || last_write[k][i] > start) pending++;
+    end
+  end
+  fb_tb_pkg::note("frames", $sformatf("%0d of %0d component-lines of color frame %0d not yet in memory when frame %0d started at cycle %0d",
+                                      pending, lines, older, newer, start));
+  if (pending == 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: color frame %0d was in memory before frame %0d started",
+                                        older, newer));
+  end
+endtask
+
+task automatic test_color_destinations();
+  string plan_path;
+  string input_path;
+  string text;
+  logic [127:0] beats[$];
+  bit lasts[$];
+  int packet_start[$];
+  int premise_pairs[$];
+  longint unsigned last_write[][];
+  int unsigned dropped = 0;
+  int unsigned outside;
+  int color_frames;
+  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen;
+  int exp_lines = required_plusarg("exp_dec_lines");
+  int exp_concealed = required_plusarg("exp_concealed");
+  if (!$value$plusargs("frame_plan=%s", plan_path) || !$value$plusargs("input=%s", input_path)) begin
+    fb_tb_pkg::fail("top", "+frame_plan= and +input= are needed by this test");
+    return;
+  end
+  if (components != 3) fb_tb_pkg::fail("top", "a color_destinations test needs +mode= 1 or 2");
+  if ($value$plusargs("premise_pairs=%s", text)) parse_list(text, premise_pairs);
+  load_frame_plan(plan_path);
+  if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
+  if (frame_plan.size() == 0 || frame_plan.size() % 3 != 0) begin
+    fb_tb_pkg::fail("top", "the plan of a color_destinations test holds three entries a frame");
+    return;
+  end
+  color_frames = frame_plan.size() / 3;
+  packet_start.push_back(0);
+  foreach (lasts[i]) if (lasts[i]) packet_start.push_back(i + 1);
+  if (frame_plan[$].end_packet != packet_start.size() - 1) fb_tb_pkg::fail("top", "the plan leaves packets out");
+  dest_recon = new[frame_plan.size()];
+  dest_state = new[frame_plan.size()];
+  foreach (frame_plan[k]) begin
+    select_planned_frame(k);
+    dest_recon[k] = recon_pixels;
+    dest_state[k] = line_state;
+  end
+  if (plusarg_int("aw_high_max", 0) != 0) begin
+    u_mem.set_aw_bursts(plusarg_int("aw_high_min", 1), plusarg_int("aw_high_max", 0), plusarg_int("aw_low_min", 0),
+                        plusarg_int("aw_low_max", 0));
+  end
+  u_mem.trace_writes = 1'b1;
+
+  for (int f = 0; f < color_frames; f++) begin
+    if (f != 0) wait_dest_first_line(3 * (f - 1));
+    take_planned_destination(3 * f);
+    for (int k = 0; k < 3; k++) plane_dst_base[k] = frame_plan[3*f+k].dst_base;
+    program_decoder();
+    if (f == 0) set_enables(1'b0, 1'b1);
+    for (int i = packet_start[frame_plan[3*f].first_packet]; i < packet_start[frame_plan[3*f].end_packet]; i++)
+      u_source.push_beat(beats[i], lasts[i]);
+  end
+  wait_writes_done(20000);
+
+  foreach (frame_plan[k]) begin
+    check_planned_frame(k, beats, lasts, packet_start, $sformatf("(color frame %0d component %0d) at the end", k / 3,
+                                                                 k % 3));
+    dropped += owed_lines_dropped();
+  end
+  check_dest_trace(last_write);
+  for (int i = 0; i + 1 < premise_pairs.size(); i += 2)
+    check_color_dest_premise(premise_pairs[i], premise_pairs[i+1], last_write);
+  outside = writes_outside_plan();
+  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the planes of every frame", outside));
+
+  // owed component-lines that a lane left unwritten at its new frame are taken off the model's counts
+  fb_tb_pkg::note("counters", $sformatf("%0d owed component-lines left unwritten at a new frame", dropped));
+  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
+  if (lines_done != exp_lines - dropped)
+    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines - dropped));
+  if (concealed_lines != exp_concealed - dropped) begin
+    fb_tb_pkg::fail("counters", $sformatf("CONCEALED_LINES is %0d, the model gives %0d", concealed_lines,
+                                          exp_concealed - dropped));
+  end
+  check_counter(REG_LOST_LINES, required_plusarg("exp_lost"), "LOST_LINES");
+  check_counter(REG_DEC_FRAMES, required_plusarg("exp_dec_frames"), "DEC_FRAMES");
+  check_counter(REG_CRC_ERRORS, required_plusarg("exp_crc"), "CRC_ERRORS");
+  check_counter(REG_HDR_ERRORS, required_plusarg("exp_hdr"), "HDR_ERRORS");
+  check_counter(REG_WR_ERRORS, 0, "WR_ERRORS");
+  report_counters();
+endtask
+
 // encoder frames around a re-enable, and a source ahead of the encoder
 
 // times source line y has been requested whole: the fewest, over the line's beats, of its requests divided by
@@ -1943,6 +2053,7 @@ task automatic run_test(input string name);
     "color0_gray_after": test_color0_gray_after();
     "mode_inflight": test_mode_inflight();
     "source_ahead_height": test_source_ahead_height();
+    "color_destinations": test_color_destinations();
     default: fb_tb_pkg::fail("top", {"unknown test ", name});
   endcase
 endtask

@@ -575,7 +575,7 @@ def frame_tag_variant_tests():
     # frame 0 cut after line 0, then frame 1 from the band start at line 4,092: each lane finds 12,282
     # component-lines of frame 0 and 12,276 of frame 1 lost with one packet, and conceals the latter as zeros
     tests.append(with_keys(
-        test("color_lost_lines_late_packet_l8", "decode_loss", seed=761, drawn=("color_phantom", 64, 4095, 8),
+        test("color_lost_lines_late_band_l8", "decode_loss", seed=761, drawn=("color_phantom", 64, 4095, 8),
              mode=1, restart=4, segments=[dict(frame=0, start=0, end=1), dict(frame=1, start=4092, end=4095)],
              plusargs=("+wait_idle",)),
         lost_rule=True))
@@ -595,13 +595,23 @@ def frame_tag_variant_tests():
     # three frames of 8 lines, every pulse in 24 consecutive cycles, at LANES 1 and in color
     tests.append(test("source_ahead_three_frames_l1", "source_ahead", lanes=1, seed=764, drawn=("phantom", 64, 8, 10),
                       frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
-    tests.append(test("color_source_ahead_three_frames", "source_ahead", seed=765, drawn=("color_phantom", 64, 8, 10),
+    tests.append(test("color_source_ahead_m2", "source_ahead", seed=765, drawn=("color_phantom", 64, 8, 10),
                       mode=2, frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
+    # two color frames of FRAME 4 back to back, as dst_same_frame_twice_l8 sends them, each with three planes of
+    # its own
+    source = ("color_phantom", 128, 8, 8)
+    tests.append(with_keys(
+        test("color_dst_same_frame_twice_l8", "color_destinations", seed=768, drawn=source, mode=2, restart=4,
+             plusargs=AW_BURSTS,
+             segments=[dict(frame=4, source=source, start=0, end=8),
+                       dict(frame=4, source=source, image="inverted", start=0, end=8)]),
+        overlap=[(0, 1)]))
+
     # FRAME_SIZE.HEIGHT written while frame 1 waits credited behind frame 0, before frame 2's frame start: up from
     # 16 to 24 lines, which makes that frame start a sync error, and down from 24 to 16, which does not
-    for name, heights in (("source_ahead_height_up", (16, 24)), ("source_ahead_height_down", (24, 16))):
+    for name, seed, heights in (("source_ahead_height_up", 766, (16, 24)), ("source_ahead_height_down", 767, (24, 16))):
         tests.append(with_keys(
-            test(name, "source_ahead_height", seed=766 + len(tests), drawn=("noise_full", 3840, max(heights), 12),
+            test(name, "source_ahead_height", seed=seed, drawn=("noise_full", 3840, max(heights), 12),
                  restart=8, plusargs=("+tx_stall=30",)),
             heights=heights))
     return tests
@@ -627,6 +637,151 @@ def prepare_source_ahead_height(entry, work, frames, model):
     return [f"+expect={expected}", f"+frame={frames / (entry['frame'] + '.hex')}", f"+near={entry['near']}",
             f"+lock={entry['lock']}", f"+restart={entry['restart']}", f"+height_a={first}",
             f"+height_b={second}"] + [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+
+
+def decode_color_frames(model, work, entry, packets, tag):
+    """Model decode of a color packet list: its counters and its frames, each with its geometry, the state of every
+    component-line, its planes, whether it has ended and the lanes that left it."""
+    stream = work / f"stream{tag}.hex"
+    write_packets(packets, stream)
+    counters = work / f"counters{tag}.txt"
+    decoded = work / f"decoded{tag}.raw"
+    lines = work / f"lines{tag}.txt"
+    geometry = work / f"geometry{tag}.txt"
+    ends = work / f"ends{tag}.txt"
+    command = [str(model), "decode", "--in", str(stream), "--out", str(decoded), "--lanes", str(entry["lanes"]),
+               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
+               "--geometry", str(geometry), "--ends", str(ends), "--ctxdump", str(work / f"ctx_dec{tag}.txt"),
+               "--color", "1"]
+    if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
+        raise RuntimeError("the model could not decode the color stream")
+    values = {key: int(value) for key, value in
+              (line.split() for line in counters.read_text().splitlines() if line.strip())}
+    states = [[int(field) for field in line.split()] for line in lines.read_text().splitlines() if line.strip()]
+    frame_ends = [[int(field) for field in line.split()] for line in ends.read_text().splitlines() if line.strip()]
+    data = decoded.read_bytes()
+    frames_out = []
+    at_state = 0
+    at_byte = 0
+    for line in geometry.read_text().splitlines():
+        fields = [int(field) for field in line.split()]
+        number, width, height, bits, lanes = fields[:5]
+        frame_mode = fields[5] if len(fields) > 5 else 0
+        planes = 3 if frame_mode else 1
+        status = {}
+        for record in states[at_state:at_state + height * lanes * planes]:
+            if record[0] != number or len(record) != (6 if planes == 3 else 5):
+                raise RuntimeError(f"the model's component-line states of frame {number} are out of order")
+            status[(record[1], record[2], record[5] if planes == 3 else 0)] = record[4]
+        at_state += height * lanes * planes
+        size = width * height * 2
+        if len(frame_ends) <= len(frames_out):
+            raise RuntimeError("the model's frame ends do not match its geometry file")
+        ended, evicted, left = frame_ends[len(frames_out)]
+        frames_out.append(dict(frame=number, width=width, height=height, bits=bits, mode=frame_mode, status=status,
+                               planes=[data[at_byte + k * size:at_byte + (k + 1) * size] for k in range(planes)],
+                               ended=bool(ended), evicted=bool(evicted), left={s for s in range(lanes) if left >> s & 1}))
+        at_byte += size * planes
+    if at_state != len(states) or at_byte != len(data) or len(frame_ends) != len(frames_out):
+        raise RuntimeError("the model's decoded color frames do not match its geometry file")
+    return values, frames_out
+
+
+# distance between the three destination planes of a color frame
+PLANE_SPACING = 0x0040_0000
+
+
+def prepare_color_destinations(entry, work, frames, model):
+    """A color_destinations test: the frames of a frame_destinations test in color, each with three destination
+    planes of its own, sent without waiting for their writes.
+
+    A segment gives frame, start and end, and may give starts and ends, the same per lane, source and image as for
+    prepare_frames, and mode (the test's by default). The plan holds one entry a plane, three a frame in component
+    order, each with the frame's packets. A component-line that the model conceals in a frame that its lane later
+    leaves may still be owed when the lane starts the newer frame, so it is written whole at its own plane or
+    never. entry["overlap"] pairs frames (older, newer) whose lines must still be on their way when the newer one
+    starts.
+    """
+    if entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"] or entry["shorten"] or \
+            entry["stop_after"] is not None:
+        raise RuntimeError("a color_destinations test takes no link faults and no stop")
+    lanes = entry["lanes"]
+    stream = []
+    plan = []
+    for index, segment in enumerate(entry["segments"]):
+        name = segment_source(entry, segment) or entry["frame"]
+        if isinstance(segment.get("source"), tuple):
+            width, height, bits = segment["source"][1:]
+        else:
+            width, height, bits = frame_geometry(dict(frame=name))
+        planes = read_color(frames, name)
+        if segment.get("image", "frame") == "inverted":
+            planes = [[(1 << bits) - 1 - value for value in plane] for plane in planes]
+        raw = work / f"segment{index}.raw"
+        write_color_frames(planes, 1, raw)
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"],
+                        mode=segment.get("mode", entry["mode"]))
+        packets_path, _ = model_encode(model, work, f"segment{index}", entry, settings, width, height, bits, raw,
+                                       segment["frame"])
+        starts = segment.get("starts", [segment["start"]] * lanes)
+        ends = segment.get("ends", [segment["end"]] * lanes)
+        chosen = [packet for packet, header in zip(read_packets(packets_path), read_color_headers(packets_path))
+                  if starts[header["stripe"]] <= header["line"] < ends[header["stripe"]]]
+        sources = []
+        for component, plane in enumerate(planes):
+            plane_raw = work / f"segment{index}_c{component}.raw"
+            write_raw_frames(plane, 1, plane_raw)
+            sources.append(work / f"segment{index}_c{component}_source.hex")
+            raw_to_hex(plane_raw, sources[-1], width, height, bits)
+        fmt = container_of(bits)
+        plan.append(dict(first=len(stream), end=len(stream) + len(chosen), width=width, height=height, bits=bits,
+                         base=DESTINATION_BASE + index * DESTINATION_SPACING, fmt=fmt,
+                         stride=((width * CONTAINER_BITS[fmt] + 7) // 8 + 31) // 32 * 32 + 32,
+                         frame=segment["frame"] & 0xFFFF, sources=sources))
+        stream += chosen
+
+    values, decoded = decode_color_frames(model, work, entry, stream, "")
+    if len(decoded) != len(plan):
+        raise RuntimeError(f"the model decodes {len(decoded)} frames from {len(plan)} segments")
+    rows = []
+    for index, (step, result) in enumerate(zip(plan, decoded)):
+        shape = (step["frame"], step["width"], step["height"], step["bits"])
+        if (result["frame"], result["width"], result["height"], result["bits"]) != shape or not result["mode"]:
+            raise RuntimeError(f"the model's frame {index} is not segment {index}'s color frame")
+        before = dict(lines_written=0, lost_lines=0, concealed_lines=0)
+        ended = 0
+        if step["first"]:
+            before, earlier = decode_color_frames(model, work, entry, stream[:step["first"]], f"_before{index}")
+            ended = sum(1 for frame in earlier if frame["ended"])
+        for component in range(3):
+            recon_raw = work / f"recon_frame{index}_c{component}.raw"
+            recon_raw.write_bytes(result["planes"][component])
+            recon_hex = work / f"recon_frame{index}_c{component}.hex"
+            raw_to_hex(recon_raw, recon_hex, step["width"], step["height"], step["bits"])
+            states = work / f"line_state_frame{index}_c{component}.txt"
+            text = ""
+            for y in range(step["height"]):
+                for s in range(lanes):
+                    state = result["status"][(y, s, component)]
+                    text += f"{y} {s} {3 if state == 1 and s in result['left'] else state}\n"
+            states.write_text(text)
+            rows.append(f"{step['first']} {step['end']} {step['width']} {step['height']} {step['bits']} "
+                        f"{step['base'] + component * PLANE_SPACING:x} {step['stride']} {step['fmt']} "
+                        f"{step['sources'][component]} {recon_hex} {states} {before['lines_written']} "
+                        f"{before['lost_lines']} {before['concealed_lines']} {ended}\n")
+    plan_path = work / "frame_plan.txt"
+    plan_path.write_text("".join(rows))
+    plusargs = [f"+frame_plan={plan_path}", f"+input={work / 'stream.hex'}",
+                f"+exp_crc={values['crc_errors']}", f"+exp_hdr={values['header_errors']}",
+                f"+exp_lost={values['lost_lines']}", f"+exp_concealed={values['concealed_lines']}",
+                f"+exp_dec_lines={values['lines_written']}", f"+exp_near_max={values['near_max_seen']}",
+                f"+exp_dec_frames={sum(1 for frame in decoded if frame['ended'])}",
+                f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                f"+restart={entry['restart']}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    if entry.get("overlap"):
+        plusargs.append("+premise_pairs=" + ",".join(f"{older},{newer}" for older, newer in entry["overlap"]))
+    return plusargs + color_plusargs(entry["frame"], [], frames)
 
 
 COLOR_PACED = ("+period=1851", "+check_targets=1")
@@ -2066,6 +2221,8 @@ def prepare_color_segments(entry, work, frames, model):
 def prepare_color(entry, work, frames, model):
     """Files and plusargs of a color test: the model's packets and reconstruction of the three planes, and where
     the test has link faults, the model's decode of the faulty stream."""
+    if entry["kind"] == "color_destinations":
+        return prepare_color_destinations(entry, work, frames, model)
     if entry["kind"] == "mode_mix":
         return prepare_mix(entry, work, frames, model)
     if entry["kind"] == "mode_inflight":
