@@ -399,6 +399,7 @@ def test_list():
 
     tests += frame_copy_tests()
     tests += color_tests()
+    tests += frame_tag_variant_tests()
 
     # targets on full-width frames of each class, each at three memory seeds
     for suffix, offset in PERF_SEEDS:
@@ -523,10 +524,264 @@ def prepare_lost_rule(entry, work, frames, model):
     """A decode_loss test whose LOST_LINES the rules of the specification also give, counted from its stream."""
     plusargs = prepare(dict(entry, lost_rule=False), work, frames, model)
     values = dict(arg.lstrip("+").split("=", 1) for arg in plusargs if arg.startswith(("+exp_lost=", "+input=")))
-    expected = lost_by_rule(read_packets(pathlib.Path(values["input"])))
+    rule = lost_by_rule_color if entry["mode"] else lost_by_rule
+    expected = rule(read_packets(pathlib.Path(values["input"])))
     if int(values["exp_lost"]) != expected:
         raise RuntimeError(f"the model counts {values['exp_lost']} lost lines, the rules {expected}")
     return plusargs
+
+
+def lost_by_rule_color(packets):
+    """LOST_LINES of a color stream by the rules of the interface specification's "Decoder order, loss and
+    concealment": a packet of another FRAME, geometry or MODE, or of an earlier (LINE, COMP), starts a new frame,
+    whose component-lines not reached in the frame left count, and so do the component-lines skipped up to a
+    packet further on. The count takes a skip only up to a band start of component 0, which the lane decodes at
+    once."""
+    lost = 0
+    lanes_at = {}
+    for packet in packets:
+        first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
+        frame, line, stripe = (first >> 24) & 0xFFFF, (first >> 40) & 0xFFF, (first >> 52) & 0x7
+        band, comp, mode = (first >> 56) & 1, (first >> 58) & 0x3, (first >> 60) & 0x3
+        width, height, bits = second & 0x1FFF, (second >> 16) & 0xFFF, (second >> 32) & 0x1F
+        key = (frame, width, height, bits, mode)
+        position = 3 * line + comp
+        current = lanes_at.get(stripe)
+        if current is None or current["key"] != key or position < current["next"]:
+            if current is not None:
+                lost += 3 * current["height"] - current["next"]
+            current = dict(key=key, next=0, height=height)
+        if position != current["next"]:
+            if not band or comp != 0:
+                raise RuntimeError(f"the rule count takes a skip only to a band start of component 0, stripe "
+                                   f"{stripe} jumps to line {line} component {comp}")
+            lost += position - current["next"]
+        current["next"] = position + 1
+        lanes_at[stripe] = current
+    return lost
+
+
+def frame_tag_variant_tests():
+    """Frame tags, the lost-line count and a source ahead of the encoder in color and at LANES 1."""
+    tests = []
+
+    # six color frames of 4,095 lines, every lane receiving only line 0 of each: each new frame cuts the one before
+    # short by 12,282 component-lines a lane
+    tests.append(with_keys(
+        test("color_lost_lines_cut_short_l8", "decode_loss", seed=760, drawn=("color_phantom", 64, 4095, 8), mode=2,
+             restart=4, segments=[dict(frame=number, start=0, end=1) for number in range(6)],
+             plusargs=("+wait_idle",)),
+        lost_rule=True))
+    # frame 0 cut after line 0, then frame 1 from the band start at line 4,092: each lane finds 12,282
+    # component-lines of frame 0 and 12,276 of frame 1 lost with one packet, and conceals the latter as zeros
+    tests.append(with_keys(
+        test("color_lost_lines_late_band_l8", "decode_loss", seed=761, drawn=("color_phantom", 64, 4095, 8),
+             mode=1, restart=4, segments=[dict(frame=0, start=0, end=1), dict(frame=1, start=4092, end=4095)],
+             plusargs=("+wait_idle",)),
+        lost_rule=True))
+
+    # frames 0, 2, ..., 78 as in dec_frames_even_numbers, in color and at LANES 1
+    tests.append(test("color_dec_frames_even_numbers", "decode_loss", seed=762, frame="color_phantom_full_b12",
+                      mode=2, restart=4,
+                      segments=[dict(frame=number, image="frame" if number % 4 else "inverted", start=0, end=1)
+                                for number in range(0, 80, 2)],
+                      plusargs=("+lat_min=200", "+lat_max=200", "+wait_idle")))
+    tests.append(test("dec_frames_even_numbers_l1", "decode_loss", lanes=1, seed=763, drawn=("phantom", 480, 64, 12),
+                      restart=4,
+                      segments=[dict(frame=number, image="frame" if number % 4 else "inverted", start=0, end=1)
+                                for number in range(0, 80, 2)],
+                      plusargs=("+lat_min=200", "+lat_max=200", "+wait_idle")))
+
+    # three frames of 8 lines, every pulse in 24 consecutive cycles, at LANES 1 and in color
+    tests.append(test("source_ahead_three_frames_l1", "source_ahead", lanes=1, seed=764, drawn=("phantom", 64, 8, 10),
+                      frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
+    tests.append(test("color_source_ahead_m2", "source_ahead", seed=765, drawn=("color_phantom", 64, 8, 10),
+                      mode=2, frames=3, plusargs=("+early_after=0", "+tx_stall=30")))
+    # two color frames of FRAME 4 back to back, as dst_same_frame_twice_l8 sends them, each with three planes of
+    # its own
+    source = ("color_phantom", 128, 8, 8)
+    tests.append(with_keys(
+        test("color_dst_same_frame_twice_l8", "color_destinations", seed=768, drawn=source, mode=2, restart=4,
+             plusargs=AW_BURSTS,
+             segments=[dict(frame=4, source=source, start=0, end=8),
+                       dict(frame=4, source=source, image="inverted", start=0, end=8)]),
+        overlap=[(0, 1)]))
+
+    # FRAME_SIZE.HEIGHT written while frame 1 waits credited behind frame 0, before frame 2's frame start: up from
+    # 16 to 24 lines, which makes that frame start a sync error, and down from 24 to 16, which does not
+    for name, seed, heights in (("source_ahead_height_up", 766, (16, 24)), ("source_ahead_height_down", 767, (24, 16))):
+        tests.append(with_keys(
+            test(name, "source_ahead_height", seed=seed, drawn=("noise_full", 3840, max(heights), 12),
+                 restart=8, plusargs=("+tx_stall=30",)),
+            heights=heights))
+    return tests
+
+
+def prepare_source_ahead_height(entry, work, frames, model):
+    """A source_ahead_height test: frame 0 at the first of entry["heights"] and frames 1 and 2 at the second, each
+    coded by the model from the first lines of the test's frame with its own frame number."""
+    first, second = entry["heights"]
+    width, height, bits = frame_geometry(entry)
+    if max(first, second) != height:
+        raise RuntimeError(f"the frame has {height} lines, the taller HEIGHT is {max(first, second)}")
+    pixels = read_pgm(frames / f"{entry['frame']}.pgm")
+    settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
+    stream = ""
+    for number, lines in enumerate((first, second, second)):
+        raw = work / f"frame{number}.raw"
+        write_raw_frames(pixels[:width * lines], 1, raw)
+        packets, _ = model_encode(model, work, f"f{number}", entry, settings, width, lines, bits, raw, number)
+        stream += packets.read_text()
+    expected = work / "expected.hex"
+    expected.write_text(stream)
+    return [f"+expect={expected}", f"+frame={frames / (entry['frame'] + '.hex')}", f"+near={entry['near']}",
+            f"+lock={entry['lock']}", f"+restart={entry['restart']}", f"+height_a={first}",
+            f"+height_b={second}"] + [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+
+
+def decode_color_frames(model, work, entry, packets, tag):
+    """Model decode of a color packet list: its counters and its frames, each with its geometry, the state of every
+    component-line, its planes, whether it has ended and the lanes that left it."""
+    stream = work / f"stream{tag}.hex"
+    write_packets(packets, stream)
+    counters = work / f"counters{tag}.txt"
+    decoded = work / f"decoded{tag}.raw"
+    lines = work / f"lines{tag}.txt"
+    geometry = work / f"geometry{tag}.txt"
+    ends = work / f"ends{tag}.txt"
+    command = [str(model), "decode", "--in", str(stream), "--out", str(decoded), "--lanes", str(entry["lanes"]),
+               "--max-bits", str(entry["max_bits"]), "--counters", str(counters), "--lines", str(lines),
+               "--geometry", str(geometry), "--ends", str(ends), "--ctxdump", str(work / f"ctx_dec{tag}.txt"),
+               "--color", "1"]
+    if run(command, log=work / f"model_decode{tag}.log").returncode != 0:
+        raise RuntimeError("the model could not decode the color stream")
+    values = {key: int(value) for key, value in
+              (line.split() for line in counters.read_text().splitlines() if line.strip())}
+    states = [[int(field) for field in line.split()] for line in lines.read_text().splitlines() if line.strip()]
+    frame_ends = [[int(field) for field in line.split()] for line in ends.read_text().splitlines() if line.strip()]
+    data = decoded.read_bytes()
+    frames_out = []
+    at_state = 0
+    at_byte = 0
+    for line in geometry.read_text().splitlines():
+        fields = [int(field) for field in line.split()]
+        number, width, height, bits, lanes = fields[:5]
+        frame_mode = fields[5] if len(fields) > 5 else 0
+        planes = 3 if frame_mode else 1
+        status = {}
+        for record in states[at_state:at_state + height * lanes * planes]:
+            if record[0] != number or len(record) != (6 if planes == 3 else 5):
+                raise RuntimeError(f"the model's component-line states of frame {number} are out of order")
+            status[(record[1], record[2], record[5] if planes == 3 else 0)] = record[4]
+        at_state += height * lanes * planes
+        size = width * height * 2
+        if len(frame_ends) <= len(frames_out):
+            raise RuntimeError("the model's frame ends do not match its geometry file")
+        ended, evicted, left = frame_ends[len(frames_out)]
+        frames_out.append(dict(frame=number, width=width, height=height, bits=bits, mode=frame_mode, status=status,
+                               planes=[data[at_byte + k * size:at_byte + (k + 1) * size] for k in range(planes)],
+                               ended=bool(ended), evicted=bool(evicted), left={s for s in range(lanes) if left >> s & 1}))
+        at_byte += size * planes
+    if at_state != len(states) or at_byte != len(data) or len(frame_ends) != len(frames_out):
+        raise RuntimeError("the model's decoded color frames do not match its geometry file")
+    return values, frames_out
+
+
+# distance between the three destination planes of a color frame
+PLANE_SPACING = 0x0040_0000
+
+
+def prepare_color_destinations(entry, work, frames, model):
+    """A color_destinations test: the frames of a frame_destinations test in color, each with three destination
+    planes of its own, sent without waiting for their writes.
+
+    A segment gives frame, start and end, and may give starts and ends, the same per lane, source and image as for
+    prepare_frames, and mode (the test's by default). The plan holds one entry a plane, three a frame in component
+    order, each with the frame's packets. A component-line that the model conceals in a frame that its lane later
+    leaves may still be owed when the lane starts the newer frame, so it is written whole at its own plane or
+    never. entry["overlap"] pairs frames (older, newer) whose lines must still be on their way when the newer one
+    starts.
+    """
+    if entry["drop"] or entry["flip"] or entry["cut"] or entry["extend"] or entry["shorten"] or \
+            entry["stop_after"] is not None:
+        raise RuntimeError("a color_destinations test takes no link faults and no stop")
+    lanes = entry["lanes"]
+    stream = []
+    plan = []
+    for index, segment in enumerate(entry["segments"]):
+        name = segment_source(entry, segment) or entry["frame"]
+        if isinstance(segment.get("source"), tuple):
+            width, height, bits = segment["source"][1:]
+        else:
+            width, height, bits = frame_geometry(dict(frame=name))
+        planes = read_color(frames, name)
+        if segment.get("image", "frame") == "inverted":
+            planes = [[(1 << bits) - 1 - value for value in plane] for plane in planes]
+        raw = work / f"segment{index}.raw"
+        write_color_frames(planes, 1, raw)
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"],
+                        mode=segment.get("mode", entry["mode"]))
+        packets_path, _ = model_encode(model, work, f"segment{index}", entry, settings, width, height, bits, raw,
+                                       segment["frame"])
+        starts = segment.get("starts", [segment["start"]] * lanes)
+        ends = segment.get("ends", [segment["end"]] * lanes)
+        chosen = [packet for packet, header in zip(read_packets(packets_path), read_color_headers(packets_path))
+                  if starts[header["stripe"]] <= header["line"] < ends[header["stripe"]]]
+        sources = []
+        for component, plane in enumerate(planes):
+            plane_raw = work / f"segment{index}_c{component}.raw"
+            write_raw_frames(plane, 1, plane_raw)
+            sources.append(work / f"segment{index}_c{component}_source.hex")
+            raw_to_hex(plane_raw, sources[-1], width, height, bits)
+        fmt = container_of(bits)
+        plan.append(dict(first=len(stream), end=len(stream) + len(chosen), width=width, height=height, bits=bits,
+                         base=DESTINATION_BASE + index * DESTINATION_SPACING, fmt=fmt,
+                         stride=((width * CONTAINER_BITS[fmt] + 7) // 8 + 31) // 32 * 32 + 32,
+                         frame=segment["frame"] & 0xFFFF, sources=sources))
+        stream += chosen
+
+    values, decoded = decode_color_frames(model, work, entry, stream, "")
+    if len(decoded) != len(plan):
+        raise RuntimeError(f"the model decodes {len(decoded)} frames from {len(plan)} segments")
+    rows = []
+    for index, (step, result) in enumerate(zip(plan, decoded)):
+        shape = (step["frame"], step["width"], step["height"], step["bits"])
+        if (result["frame"], result["width"], result["height"], result["bits"]) != shape or not result["mode"]:
+            raise RuntimeError(f"the model's frame {index} is not segment {index}'s color frame")
+        before = dict(lines_written=0, lost_lines=0, concealed_lines=0)
+        ended = 0
+        if step["first"]:
+            before, earlier = decode_color_frames(model, work, entry, stream[:step["first"]], f"_before{index}")
+            ended = sum(1 for frame in earlier if frame["ended"])
+        for component in range(3):
+            recon_raw = work / f"recon_frame{index}_c{component}.raw"
+            recon_raw.write_bytes(result["planes"][component])
+            recon_hex = work / f"recon_frame{index}_c{component}.hex"
+            raw_to_hex(recon_raw, recon_hex, step["width"], step["height"], step["bits"])
+            states = work / f"line_state_frame{index}_c{component}.txt"
+            text = ""
+            for y in range(step["height"]):
+                for s in range(lanes):
+                    state = result["status"][(y, s, component)]
+                    text += f"{y} {s} {3 if state == 1 and s in result['left'] else state}\n"
+            states.write_text(text)
+            rows.append(f"{step['first']} {step['end']} {step['width']} {step['height']} {step['bits']} "
+                        f"{step['base'] + component * PLANE_SPACING:x} {step['stride']} {step['fmt']} "
+                        f"{step['sources'][component]} {recon_hex} {states} {before['lines_written']} "
+                        f"{before['lost_lines']} {before['concealed_lines']} {ended}\n")
+    plan_path = work / "frame_plan.txt"
+    plan_path.write_text("".join(rows))
+    plusargs = [f"+frame_plan={plan_path}", f"+input={work / 'stream.hex'}",
+                f"+exp_crc={values['crc_errors']}", f"+exp_hdr={values['header_errors']}",
+                f"+exp_lost={values['lost_lines']}", f"+exp_concealed={values['concealed_lines']}",
+                f"+exp_dec_lines={values['lines_written']}", f"+exp_near_max={values['near_max_seen']}",
+                f"+exp_dec_frames={sum(1 for frame in decoded if frame['ended'])}",
+                f"+mode={entry['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
+                f"+restart={entry['restart']}"]
+    plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
+    if entry.get("overlap"):
+        plusargs.append("+premise_pairs=" + ",".join(f"{older},{newer}" for older, newer in entry["overlap"]))
+    return plusargs + color_plusargs(entry["frame"], [], frames)
 
 
 COLOR_PACED = ("+period=1851", "+check_targets=1")
@@ -1919,16 +2174,28 @@ def tune_raw_last_code(entry, work, frames, model):
 
 def prepare_color_segments(entry, work, frames, model):
     """A color decode_loss test: the stream joins the lines [start, end) of the test's frame coded in each
-    segment's MODE, all with frame number 0, and the model's decode of that stream gives the destination. With
-    stop_after the decoder is disabled once the packets before that index have been sent."""
+    segment's MODE (the test's by default) and frame number (0 by default), "inverted" as image inverting every
+    sample, and the model's decode of that stream gives the destination. With stop_after the decoder is disabled
+    once the packets before that index have been sent."""
     width, height, bits = frame_geometry(entry)
     name = entry["frame"]
     frames_raw = work / "frames.raw"
-    write_color_frames(read_color(frames, name), 1, frames_raw)
+    planes = read_color(frames, name)
+    write_color_frames(planes, 1, frames_raw)
+    inverted_raw = None
     stream = []
     for number, segment in enumerate(entry["segments"]):
-        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=segment["mode"])
-        packets, _ = model_encode(model, work, f"s{number}", entry, settings, width, height, bits, frames_raw, 0)
+        segment_mode = segment.get("mode", entry["mode"])
+        settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"], mode=segment_mode)
+        source_raw = frames_raw
+        if segment.get("image", "frame") == "inverted":
+            if inverted_raw is None:
+                inverted_raw = work / "frames_inverted.raw"
+                write_color_frames([[(1 << bits) - 1 - value for value in plane] for plane in planes], 1,
+                                   inverted_raw)
+            source_raw = inverted_raw
+        packets, _ = model_encode(model, work, f"s{number}", entry, settings, width, height, bits, source_raw,
+                                  segment.get("frame", 0))
         headers = read_color_headers(packets)
         stream += [packet for packet, header in zip(read_packets(packets), headers)
                    if segment["start"] <= header["line"] < segment["end"]]
@@ -1944,8 +2211,8 @@ def prepare_color_segments(entry, work, frames, model):
     recon_paths, more = expected_color_destination(model, work, entry, clean, width, height, bits,
                                                    stop=stop is not None)
     # the stream as the expected packets gives the testbench the NEAR of every stripe-line for its bound check
-    plusargs += [f"+mode={entry['segments'][0]['mode']}", f"+near={entry['near']}", f"+lock={entry['lock']}",
-                 f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
+    plusargs += [f"+mode={entry['segments'][0].get('mode', entry['mode'])}", f"+near={entry['near']}",
+                 f"+lock={entry['lock']}", f"+restart={entry['restart']}", f"+input={clean}", f"+expect={clean}",
                  f"+ctx_dec={work / 'ctx_dec.txt'}", f"+ctx_lines={work / 'lines.txt'}"]
     plusargs += [f"+t{index + 1}={value}" for index, value in enumerate(entry["thresholds"])]
     return plusargs + more + color_plusargs(name, recon_paths, frames)
@@ -1954,6 +2221,8 @@ def prepare_color_segments(entry, work, frames, model):
 def prepare_color(entry, work, frames, model):
     """Files and plusargs of a color test: the model's packets and reconstruction of the three planes, and where
     the test has link faults, the model's decode of the faulty stream."""
+    if entry["kind"] == "color_destinations":
+        return prepare_color_destinations(entry, work, frames, model)
     if entry["kind"] == "mode_mix":
         return prepare_mix(entry, work, frames, model)
     if entry["kind"] == "mode_inflight":
@@ -2129,6 +2398,8 @@ def prepare(entry, work, frames, model):
         return plusargs + prepare_reenable_config(entry, work, frames, model)
     if entry["kind"] == "reenable_reads_done":
         return plusargs + prepare_reenable_reads_done(entry, work, frames, model)
+    if entry["kind"] == "source_ahead_height":
+        return plusargs + prepare_source_ahead_height(entry, work, frames, model)
     if entry["mode"] or entry["kind"] in ("mode_mix", "mode_inflight"):
         return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
