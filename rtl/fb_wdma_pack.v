@@ -37,7 +37,9 @@ module fb_wdma_pack #(
   localparam integer SPAN_POS_W = BEAT_OFFSET_W + 1;
   localparam integer BEAT_FIFO_W = AXI_DATA_W + AXI_STRB_W;
   localparam integer BEAT_DEPTH = 8;
+  localparam integer BEAT_HALF_DEPTH = BEAT_DEPTH / 2;
   localparam integer BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam integer BEAT_HALF_COUNT_W = $clog2(BEAT_HALF_DEPTH + 1);
   localparam integer FLIGHT_W = 3;
   localparam integer CREDIT_W = BEAT_COUNT_W + 1;
   localparam integer CREDIT_LIMIT_INT = BEAT_DEPTH - 2;
@@ -75,7 +77,6 @@ module fb_wdma_pack #(
   reg [CONTAINER_W-1:0] next_container_q;
   reg [BEAT_OFFSET_W-1:0] next_offset_q;
   reg running_q;
-  reg flush_q;
   reg [LANE_IDX_W-1:0] lane_q;
   reg [PAIRS_W-1:0] pairs_q;
   reg odd_q;
@@ -88,11 +89,21 @@ module fb_wdma_pack #(
 
   wire [BEAT_COUNT_W-1:0] beat_count;
   wire beat_room;
+  reg beat_wr_sel_q;
+  reg beat_rd_sel_q;
+  wire [1:0] beat_in_ready;
+  wire [1:0] beat_in_valid;
+  wire [1:0] beat_out_valid;
+  wire [BEAT_FIFO_W-1:0] beat_out_data[0:1];
+  wire [BEAT_HALF_COUNT_W-1:0] beat_half_count[0:1];
+  wire [BEAT_FIFO_W-1:0] beat_first;
+  wire [BEAT_FIFO_W-1:0] beat_second;
   wire [CREDIT_W-1:0] credit_used;
   wire fetching;
   wire request;
   wire lane_gnt;
   wire grant;
+  wire fetch_end;
   wire word_valid;
   wire [WB_WORD_W-1:0] word;
   wire last_word;
@@ -113,12 +124,12 @@ module fb_wdma_pack #(
   wire [SPAN_POS_W-1:0] span_end;
   wire beat_full;
   wire span_rest;
-  reg push;
-  reg [AXI_DATA_W-1:0] push_data;
-  reg [AXI_STRB_W-1:0] push_strb;
+  wire push_first;
+  wire push_second;
 
   // words are read up to one line ahead of packing. the beat buffer keeps room for every word in
-  // flight and for the flush beat of a line read ahead
+  // flight and for the extra beat that the last word of the line packed, and of the line read ahead,
+  // can leave
   assign credit_used = {1'b0, beat_count} + {{(CREDIT_W - FLIGHT_W) {1'b0}}, flight_q} +
                        {{(CREDIT_W - 1) {1'b0}}, next_valid_q};
   assign fetching = requested_q != fetch_pairs_q;
@@ -126,6 +137,9 @@ module fb_wdma_pack #(
   assign wdma_rd_req_o = request ? ({{(LANES - 1) {1'b0}}, 1'b1} << fetch_lane_q) : {LANES{1'b0}};
   assign wdma_rd_word_o = requested_q[WB_WORD_ADDR_W-1:0];
   assign grant = request && lane_gnt;
+
+  // the next line's reads follow the last read of a line in the next cycle
+  assign fetch_end = !fetching || (grant && ((requested_q + 1'b1) == fetch_pairs_q));
 
   // the lane index has exactly as many values as there are lanes, and one lane needs none
   generate
@@ -150,10 +164,10 @@ module fb_wdma_pack #(
   // an odd word count leaves one word in the last pair
   assign half_word = last_word && odd_q;
   assign pack_idle_o = !running_q && !fetching && !next_valid_q;
-  assign pack_free_o = !fetching && !next_valid_q;
+  assign pack_free_o = fetch_end && (!next_valid_q || load);
 
-  // a line's packing ends with its last word, or with the flush after it
-  assign line_end = flush_q || (word_valid && last_word && !(beat_full && span_rest));
+  // a line's last word can leave two beats, so the next line's first word follows it at once
+  assign line_end = word_valid && last_word;
   assign load = next_valid_q && (!running_q || line_end);
 
   // container packing, little endian
@@ -193,18 +207,10 @@ module fb_wdma_pack #(
   assign beat_full = span_end[SPAN_POS_W-1];
   assign span_rest = span_end[BEAT_OFFSET_W-1:0] != {BEAT_OFFSET_W{1'b0}};
 
-  always @* begin
-    push = 1'b0;
-    push_data = span_data[AXI_DATA_W-1:0];
-    push_strb = span_strb[AXI_STRB_W-1:0];
-    if (flush_q) begin
-      push = 1'b1;
-      push_data = acc_q;
-      push_strb = acc_strb_q;
-    end else if (word_valid) begin
-      push = beat_full || last_word;
-    end
-  end
+  assign push_first = word_valid && (beat_full || last_word);
+  assign push_second = word_valid && last_word && beat_full && span_rest;
+  assign beat_first = {span_strb[AXI_STRB_W-1:0], span_data[AXI_DATA_W-1:0]};
+  assign beat_second = {span_strb[SPAN_BYTES-1:AXI_STRB_W], span_data[8*SPAN_BYTES-1:AXI_DATA_W]};
 
   // word reads
   always @(posedge clk_i or negedge rst_ni) begin
@@ -248,19 +254,16 @@ module fb_wdma_pack #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
-      flush_q <= 1'b0;
       assembled_q <= {PAIRS_W{1'b0}};
       pos_q <= {BEAT_OFFSET_W{1'b0}};
       acc_strb_q <= {AXI_STRB_W{1'b0}};
     end else begin
       if (load) begin
         running_q <= 1'b1;
-        flush_q <= 1'b0;
         assembled_q <= {PAIRS_W{1'b0}};
         pos_q <= next_offset_q;
         acc_strb_q <= {AXI_STRB_W{1'b0}};
       end else if (line_end) begin
-        flush_q <= 1'b0;
         running_q <= 1'b0;
         acc_strb_q <= {AXI_STRB_W{1'b0}};
       end else if (word_valid) begin
@@ -270,9 +273,6 @@ module fb_wdma_pack #(
           acc_strb_q <= span_strb[SPAN_BYTES-1:AXI_STRB_W];
         end else begin
           acc_strb_q <= span_strb[AXI_STRB_W-1:0];
-        end
-        if (last_word) begin
-          flush_q <= 1'b1;
         end
       end
     end
@@ -294,20 +294,56 @@ module fb_wdma_pack #(
     end
   end
 
-  // beat buffer
+  // beat buffer: two queues taking beats in turn, so a line's last word can push two beats at once
+  assign beat_in_valid[0] = beat_wr_sel_q ? push_second : push_first;
+  assign beat_in_valid[1] = beat_wr_sel_q ? push_first : push_second;
+  assign beat_room = &beat_in_ready;
+  assign beat_count = {1'b0, beat_half_count[0]} + {1'b0, beat_half_count[1]};
+  assign beat_valid_o = beat_out_valid[beat_rd_sel_q];
+  assign {beat_strb_o, beat_data_o} = beat_out_data[beat_rd_sel_q];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_wr_sel_q <= 1'b0;
+      beat_rd_sel_q <= 1'b0;
+    end else begin
+      if (push_first && !push_second) begin
+        beat_wr_sel_q <= !beat_wr_sel_q;
+      end
+      if (beat_valid_o && beat_ready_i) begin
+        beat_rd_sel_q <= !beat_rd_sel_q;
+      end
+    end
+  end
+
   fb_fifo #(
       .WIDTH(BEAT_FIFO_W),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beats (
+      .DEPTH(BEAT_HALF_DEPTH)
+  ) u_beats_even (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(push),
-      .in_ready_o(beat_room),
-      .in_data_i({push_strb, push_data}),
-      .out_valid_o(beat_valid_o),
-      .out_ready_i(beat_ready_i),
-      .out_data_o({beat_strb_o, beat_data_o}),
-      .count_o(beat_count)
+      .in_valid_i(beat_in_valid[0]),
+      .in_ready_o(beat_in_ready[0]),
+      .in_data_i(beat_wr_sel_q ? beat_second : beat_first),
+      .out_valid_o(beat_out_valid[0]),
+      .out_ready_i(beat_ready_i && !beat_rd_sel_q),
+      .out_data_o(beat_out_data[0]),
+      .count_o(beat_half_count[0])
+  );
+
+  fb_fifo #(
+      .WIDTH(BEAT_FIFO_W),
+      .DEPTH(BEAT_HALF_DEPTH)
+  ) u_beats_odd (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(beat_in_valid[1]),
+      .in_ready_o(beat_in_ready[1]),
+      .in_data_i(beat_wr_sel_q ? beat_first : beat_second),
+      .out_valid_o(beat_out_valid[1]),
+      .out_ready_i(beat_ready_i && beat_rd_sel_q),
+      .out_data_o(beat_out_data[1]),
+      .count_o(beat_half_count[1])
   );
 
 endmodule
