@@ -256,6 +256,11 @@ module fb_linebuf #(
   wire landed_ok;
   wire [OUT_COUNT_W:0] in_flight;
   wire issue;
+  wire from_pair;
+  wire rec_issue;
+  reg s1_pair_q;
+  reg [WORD_W-1:0] pair_q;
+  wire [WORD_W-1:0] rec_pair;
   wire lane_urgent;
   wire [HALF_INDEX_W-1:0] half_first;
   wire [SLOT_ROW_W-1:0] even_row;
@@ -543,11 +548,15 @@ module fb_linebuf #(
   assign landed_ok = (DECODER != 0) || (landed_q[head_q][row_first] && landed_q[head_q][row_last]);
   assign in_flight = {1'b0, out_count_q} + {3'b000, s1_valid_q} + {3'b000, s2_valid_q};
   // the write dma goes first on a decoded line, so a lane waits at most one stripe-line write;
-  // on a concealed line, which has no deadline, it goes first only while the lane holds two words
+  // on a concealed line, which has no deadline, it goes first only while the lane holds two words.
+  // A decoder lane reads its row above in pairs of words outside the transform, and takes each odd
+  // word from the pair without the read port
   assign lane_urgent = in_flight < OUT_URGENT[OUT_COUNT_W:0];
+  assign from_pair = (DECODER != 0) && issued_q[0] && !line_shift;
   assign issue = active_q && !finish && (issued_q != words_q) && landed_ok &&
                  (in_flight < OUT_DEPTH[OUT_COUNT_W:0]) &&
-                 (!wdma_rd_req_i || (DECODER == 0) || (svc_conceal_q && lane_urgent));
+                 (!wdma_rd_req_i || (DECODER == 0) || (svc_conceal_q && lane_urgent) || from_pair);
+  assign rec_issue = issue && !from_pair;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -583,7 +592,7 @@ module fb_linebuf #(
   endgenerate
 
   // a line concealed as zeros needs no read, so it is never refused
-  assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && (svc_zero_q || !issue);
+  assign wdma_gnt = (DECODER != 0) && live_q && wdma_rd_req_i && (svc_zero_q || !rec_issue);
   assign lb_rd_gnt_o = wdma_gnt;
   assign wdma_read = wdma_gnt && !svc_zero_q;
 
@@ -615,12 +624,13 @@ module fb_linebuf #(
       .rec_ga_slot_i(ga_sel),
       .rec_xform_i(line_shift),
       .rec_svc_slot_i(svc_sel),
-      .rec_issue_i(issue),
+      .rec_issue_i(rec_issue),
       .rec_issued_i(issued_q[WORD_ADDR_W-1:0]),
       .rec_odd_i(s1_odd_q),
       .rec_data_o(rec_data),
       .rec_cur0_o(rec_cur0),
       .rec_above0_o(rec_above0),
+      .rec_pair_o(rec_pair),
       .wb_rd_en_i(wdma_read),
       .wb_rd_word_i(wdma_rd_word_i),
       .wb_data_o(wb_data)
@@ -630,14 +640,22 @@ module fb_linebuf #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s1_pair_q <= 1'b0;
       s2_valid_q <= 1'b0;
       wdma_s1_q <= 1'b0;
       lb_rd_valid_o <= 1'b0;
+      pair_q <= {WORD_W{1'b0}};
     end else begin
       s1_valid_q <= issue;
+      if (issue) begin
+        s1_pair_q <= from_pair;
+      end
       s2_valid_q <= s1_valid_q && !finish;
       wdma_s1_q <= wdma_gnt;
       lb_rd_valid_o <= wdma_s1_q;
+      if (s1_valid_q && !s1_pair_q) begin
+        pair_q <= rec_pair;
+      end
     end
   end
 
@@ -654,7 +672,7 @@ module fb_linebuf #(
       s2_offset_q <= s1_offset_q;
       s2_even_q <= even_data;
       s2_odd_q <= odd_data;
-      s2_above_q <= rec_data;
+      s2_above_q <= s1_pair_q ? pair_q : rec_data;
       s2_cur0_q <= line_shift ? rec_cur0 : {WORD_W{1'b0}};
       s2_above0_q <= line_shift ? rec_above0 : {WORD_W{1'b0}};
     end

@@ -32,6 +32,7 @@ module fb_linebuf_banks #(
     rec_data_o,
     rec_cur0_o,
     rec_above0_o,
+    rec_pair_o,
     wb_rd_en_i,
     wb_rd_word_i,
     wb_data_o
@@ -82,6 +83,7 @@ module fb_linebuf_banks #(
   output wire [WORD_W-1:0] rec_data_o;
   output wire [WORD_W-1:0] rec_cur0_o;
   output wire [WORD_W-1:0] rec_above0_o;
+  output wire [WORD_W-1:0] rec_pair_o;
 
   // write-back reads, decoder
   input wire wb_rd_en_i;
@@ -249,7 +251,8 @@ module fb_linebuf_banks #(
             .wr_addr_i(wr_row[GROUP_ADDR_W-1:0]),
             .wr_data_i(rec_wr_data_i),
             .wr_mask_i(rec_wr_mask),
-            .rd_en_i((rec_issue_i && rec_issued_i[0] && (above_here || base_here || base_above_here)) || wb_here),
+            .rd_en_i((rec_issue_i && (rec_issued_i[0] || !rec_xform_i) &&
+                      (above_here || base_here || base_above_here)) || wb_here),
             .rd_addr_i(rd_row[GROUP_ADDR_W-1:0]),
             .rd_data_o(odd_word[group])
         );
@@ -277,6 +280,7 @@ module fb_linebuf_banks #(
       assign rec_data_o = rec_odd_i ? odd_word[above_group_q] : even_word[above_group_q];
       assign rec_cur0_o = rec_odd_i ? odd_word[base_group_q] : even_word[base_group_q];
       assign rec_above0_o = rec_odd_i ? odd_word[base_above_group_q] : even_word[base_above_group_q];
+      assign rec_pair_o = odd_word[above_group_q];
       assign wb_data_o = {odd_word[svc_group_q], even_word[svc_group_q]};
       /* verilator lint_off UNUSEDSIGNAL */
       wire comp_unused;
@@ -325,12 +329,13 @@ module fb_linebuf_banks #(
           .wr_addr_i(wr_row),
           .wr_data_i(rec_wr_data_i),
           .wr_mask_i(rec_wr_mask),
-          .rd_en_i((rec_issue_i && rec_issued_i[0]) || wb_rd_en_i),
+          .rd_en_i(rec_issue_i || wb_rd_en_i),
           .rd_addr_i(rd_row),
           .rd_data_o(odd_word)
       );
 
       assign rec_data_o = rec_odd_i ? odd_word : even_word;
+      assign rec_pair_o = odd_word;
       assign wb_data_o  = {odd_word, even_word};
       assign rec_cur0_o = {WORD_W{1'b0}};
       assign rec_above0_o = {WORD_W{1'b0}};
@@ -436,6 +441,7 @@ module fb_linebuf_banks #(
                                    rec_xform_i};
       /* verilator lint_on UNUSEDSIGNAL */
       assign wb_data_o = {WB_WORD_W{1'b0}};
+      assign rec_pair_o = {WORD_W{1'b0}};
     end else begin : g_rec_single
       fb_ram_1r1w #(
           .WIDTH  (WORD_W),
@@ -460,6 +466,7 @@ module fb_linebuf_banks #(
                                    rec_g_slot_i, rec_ga_slot_i, rec_xform_i};
       /* verilator lint_on UNUSEDSIGNAL */
       assign wb_data_o = {WB_WORD_W{1'b0}};
+      assign rec_pair_o = {WORD_W{1'b0}};
       assign rec_cur0_o = {WORD_W{1'b0}};
       assign rec_above0_o = {WORD_W{1'b0}};
     end
