@@ -219,8 +219,9 @@ the row above of the next line.
 The decoder line buffer has four reconstructed slots. At any time one slot is the row above, one is being
 written, and the others are free, queued for write-back or held as a concealment copy. A line starts when a
 slot is free. A line found malformed at its end is dropped with its slot, so the row above stays the last good
-line. The even and odd words of a slot sit in two RAM banks, so fb_wdma reads 16 pixels a cycle while the lane
-reads one word of the row above.
+line. The even and odd words of a slot sit in two RAM banks, so fb_wdma reads 16 pixels a cycle. Outside the
+transform the lane reads both words of a pair of its row above and keeps the odd one in a register, so it takes
+the read port for every other word.
 
 Loss handling
 ~~~~~~~~~~~~~
@@ -262,10 +263,12 @@ are not waited for. The frame start drops the runs of its tag, and a lane still 
 
 fb_wdma collects finished stripe-lines from the lanes, packs them into the destination container and writes
 them with byte strobes, up to 8 bursts outstanding. A line's slot is freed when its last data beat has left.
-Its packer takes 16 pixels a cycle, one 32-byte beat in the 16-bit container. It reads a line's words while the
-last words of the line before are packed, so the read port idles one cycle between lines. Decoded lines take 40%
-of its cycles at 4K60 and an outage of half a frame on every lane is written within the next frame. *Frogbit-LS
-interface specification*, section "Write-back order", gives the figures.
+Its packer takes 16 pixels a cycle, one 32-byte beat in the 16-bit container. It reads the next line's words
+from the cycle after the last read of a line, while the last words of the line before are packed. The last word
+of a line can leave two beats, which the beat buffer takes in the same cycle, since it is built of two queues
+that take beats in turn. Decoded lines take 39% of its cycles at 4K60 and an outage of half a frame on every lane
+is written within a third of a frame. *Frogbit-LS interface specification*, section "Write-back order", gives
+the figures.
 
 Three-component color
 ---------------------

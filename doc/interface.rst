@@ -380,14 +380,14 @@ A decoded line therefore waits for at most one concealed line that the write mas
 decoding waits for at most one decoded line of its own, and concealed lines move whenever no decoded line
 waits.
 
-The write master reads 16 pixels a cycle from a lane, writes at most one beat a cycle and leaves one cycle
-between the reads of two lines, so a stripe-line of 480 pixels takes 31 cycles of its read port. At 3840 x 2160
-pixels, 60 frames per second and 80 MHz, decoded lines take 40% of these cycles in the 16-bit container, which
-leaves 60%. An outage of half a frame on every lane owes 8,640 stripe-lines of 259,200 beats, which take 20% of
-a frame's cycles, and about 1% more goes to the row-above reads that go before concealed lines. With a memory
-that takes a beat every cycle the owed lines are therefore written in about 35% of a frame after the loss is
-found, while decoding goes on at full rate. Lines still owed when the lane starts its next frame are dropped (see
-`Concealment`_).
+The write master reads 16 pixels a cycle from a lane and writes at most one beat a cycle. It reads the next
+line from the cycle after the last read of a line, so a stripe-line of 480 pixels takes 30 cycles of its read
+port. At 3840 x 2160 pixels, 60 frames per second and 80 MHz, decoded lines take 39% of these cycles in the
+16-bit container, which leaves 61%. An outage of half a frame on every lane owes 8,640 stripe-lines of 259,200
+beats, which take 19.4% of a frame's cycles, and about 0.5% more goes to the row-above reads that go before
+concealed lines. With a memory that takes a beat every cycle the owed lines are therefore written within a third
+of a frame after the loss is found, while decoding goes on at full rate. Lines still owed when the lane starts
+its next frame are dropped (see `Concealment`_).
 
 Destination memory
 ~~~~~~~~~~~~~~~~~~
