@@ -48,16 +48,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        row above is a constant. Two changes were tried in the reference model (other initial context values, and
        the first line coded in one dimension); each made other frames larger, so neither was adopted, and these
        figures are the best ones (*Frogbit-LS verification*, section "Cost of bands").
-   * - Outage of half a frame, a third of a frame
-     - Missed figure. The lines owed after an outage of half a frame on every lane were to be written within a
-       third of a frame after the loss is found. Scaled to a 3840 x 64 frame (``outage_half_frame``, lines 8 to
-       39 lost, the loss found at line 40), the last of the 256 owed stripe-lines is written 13,663 cycles
-       (22.1 line periods, 34.6% of a frame) after the loss is found, against 21.3 line periods for a third
-       (``make test``). Every owed line is written before the next frame, 14,714 cycles after the loss. The
-       write master's read port idles one cycle between lines and yields to the lane's own row-above reads
-       while it writes concealed lines, so *Frogbit-LS interface specification*, section "Write-back order",
-       now gives about 35% of a frame. Reaching a third would take a second line read ahead and a deeper
-       row-above buffer in every lane, which were not tried.
    * - Frame end after eight decoder frame starts
      - The write master keeps one epoch bit for each of the four decoder frame tags, so that a late write
        response of a frame whose tag has been taken again is not counted in the newer frame. A write response
