@@ -504,6 +504,18 @@ task automatic check_outage(input int first, input int end_line);
   $display("MEASURE outage_decoder_latency %0d cycles (worst decoded line, frame %0d line %0d), target %0d, make %s",
            worst, worst_frame, worst_line, LATENCY_TARGET, make_target);
   if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("outage", "decoder latency over target during the outage");
+
+  // the specification's third of a frame, from the last receive beat of line end_line
+  if ($test$plusargs("outage_third")) begin
+    longint unsigned found = arrival[0][end_line];
+    longint unsigned taken = owed_done > found ? owed_done - found : 0;
+    longint unsigned frame_cycles = longint'(height) * line_period;
+    $display("MEASURE outage_third %0d cycles from the loss found to the last owed write response, bound %0d/3 (%0d lines of %0d cycles), make %s",
+             taken, frame_cycles, height, line_period, make_target);
+    if (line_period == 0) fb_tb_pkg::fail("outage", "no line period, so no third of a frame");
+    else if (missing == 0 && 3 * taken > frame_cycles)
+      fb_tb_pkg::fail("outage", $sformatf("last owed line written %0d cycles after the loss is found, over a third of a frame (%0d/3)", taken, frame_cycles));
+  end
 endtask
 
 // a packet stream from a file with the model's decode of it: losses, a quiet link and a stop

@@ -353,7 +353,12 @@ def test_list():
         test("outage_half_frame", "decode_loss", seed=164, frame="phantom_full_b12", restart=8, frames=2,
              drop=tuple(range(8 * lane, 40 * lane)),
              plusargs=("+period=617", "+ready=100", "+outage_first=8", "+outage_end=40", "+no_rx_stall",
-                       "+check_targets=1")),
+                       "+check_targets=1", "+outage_third")),
+        # the same in the 16-bit container, for which the specification gives its figures
+        test("outage_half_frame_c16", "decode_loss", seed=164, frame="phantom_full_b12", restart=8, frames=2,
+             drop=tuple(range(8 * lane, 40 * lane)),
+             plusargs=("+period=617", "+ready=100", "+dst_fmt=3", "+outage_first=8", "+outage_end=40",
+                       "+no_rx_stall", "+check_targets=1", "+outage_third")),
     ]
 
     # a loss, a corrupted packet and a packet cut short at LANES 2, then a stop with the link quiet
