@@ -762,9 +762,9 @@ frame has started, the owed lines must also be written before the first packet o
 3840 pixels and the 4K60 pace of one line of 8 packets every 617 cycles kept, and with a memory that takes every
 beat. Lines 8 to 39 are lost on every lane and found at the band start of line 40 (RESTART_LINES 8), which
 leaves 24 line periods for 32 owed lines a lane while lines 40 to 63 are decoded. A clean frame follows. The
-loss is taken as found at the last receive beat of the last packet of line 40. The test fails when the last
-write response of the owed lines comes later than a third of the frame after the loss is found, where the frame
-is the test's height times its line period (64 x 617 / 3 = 13,162.7 cycles, 21.3 line periods). It also fails
+loss is taken as found for each lane at the last receive beat of its packet of line 40. The test fails when the
+last write response of a lane's owed lines comes later than a third of the frame after that lane found the loss,
+where the frame is the test's height times its line period (64 x 617 / 3 = 13,162.7 cycles, 21.3 line periods). It also fails
 when an owed line has no write response before every packet of the next frame's line 0 has arrived, when a
 decoded line of either frame takes longer than the decoder latency target from its last receive beat to its last
 write response, or when the receive port holds back any beat. CONCEALED_LINES and DEC_LINES equal to the model's
@@ -782,7 +782,7 @@ Test                       Container  Last owed write response       Worst decod
                                       periods, 33.2% of a frame)
 =========================  =========  =============================  ========================================
 
-In both tests the last packet of the next frame's line 0 arrives 14,714 cycles after the loss is found.
+In both tests the figure is that of lane 7, and the last packet of the next frame's line 0 arrives 14,714 cycles after the loss is found.
 ``outage_lines_4_to_23`` runs the same checks except the third of a frame, with lines 4 to 23 lost and found at
 line 24 (RESTART_LINES 4), 20 owed lines a lane in the 40 line periods left, through the memory model's default
 ready rate and latency. It is not an outage of half a frame, so the specification's figure does not apply.

@@ -430,6 +430,8 @@ task automatic check_outage(input int first, input int end_line);
   longint unsigned arrival[][];
   longint unsigned next_frame;
   longint unsigned owed_done = 0;
+  longint unsigned lane_found[] = new[LANES];
+  longint unsigned lane_done[] = new[LANES];
   longint unsigned worst = 0;
   int worst_frame = -1;
   int worst_line = -1;
@@ -445,6 +447,8 @@ task automatic check_outage(input int first, input int end_line);
     int f = index / (height * LANES);
     int y = (index / LANES) % height;
     if (f < 2 && u_source.packet_end_cycle[i] > arrival[f][y]) arrival[f][y] = u_source.packet_end_cycle[i];
+    if (f == 0 && y == end_line && u_source.packet_end_cycle[i] > lane_found[index % LANES])
+      lane_found[index % LANES] = u_source.packet_end_cycle[i];
   end
   next_frame = arrival[1][0];
   if (next_frame == 0) begin
@@ -463,6 +467,7 @@ task automatic check_outage(input int first, input int end_line);
         if (u_mem.write_log[i].cycle >= next_frame) continue;
         seen = 1'b1;
         if (u_mem.write_log[i].cycle > owed_done) owed_done = u_mem.write_log[i].cycle;
+        if (u_mem.write_log[i].cycle > lane_done[lane]) lane_done[lane] = u_mem.write_log[i].cycle;
       end
       if (!seen) begin
         missing++;
@@ -505,13 +510,21 @@ task automatic check_outage(input int first, input int end_line);
            worst, worst_frame, worst_line, LATENCY_TARGET, make_target);
   if (check_targets && worst > LATENCY_TARGET) fb_tb_pkg::fail("outage", "decoder latency over target during the outage");
 
-  // the specification's third of a frame, from the last receive beat of line end_line
+  // the specification's third of a frame, for each lane from the last receive beat of its packet of line
+  // end_line, where that lane finds the loss, to its last owed write response
   if ($test$plusargs("outage_third")) begin
-    longint unsigned found = arrival[0][end_line];
-    longint unsigned taken = owed_done > found ? owed_done - found : 0;
+    longint unsigned taken = 0;
+    int taken_lane = -1;
     longint unsigned frame_cycles = longint'(height) * line_period;
-    $display("MEASURE outage_third %0d cycles from the loss found to the last owed write response, bound %0d/3 (%0d lines of %0d cycles), make %s",
-             taken, frame_cycles, height, line_period, make_target);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_found[lane] == 0) fb_tb_pkg::fail("outage", $sformatf("lane %0d received no packet of line %0d", lane, end_line));
+      else if (lane_done[lane] > lane_found[lane] && lane_done[lane] - lane_found[lane] > taken) begin
+        taken = lane_done[lane] - lane_found[lane];
+        taken_lane = lane;
+      end
+    end
+    $display("MEASURE outage_third %0d cycles from the loss found to the last owed write response, lane %0d, bound %0d/3 (%0d lines of %0d cycles), make %s",
+             taken, taken_lane, frame_cycles, height, line_period, make_target);
     if (line_period == 0) fb_tb_pkg::fail("outage", "no line period, so no third of a frame");
     else if (missing == 0 && 3 * taken > frame_cycles)
       fb_tb_pkg::fail("outage", $sformatf("last owed line written %0d cycles after the loss is found, over a third of a frame (%0d/3)", taken, frame_cycles));
