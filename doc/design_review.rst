@@ -92,8 +92,8 @@ test or run that covers it. Tests are named as ``make test`` runs them (see *Fro
      - Reception never waits on concealment. A lane out of step releases packets as they arrive, keeps a copy of
        its last good line and writes the lines it owes from it in the background, while it decodes again from
        the band start that revealed the loss.
-     - ``outage_half_frame`` (the receive port never holds a beat back, every owed line is written before the
-       next frame, decoded lines keep their latency), ``outage_all_lanes``, ``loss_three_runs``, and
+     - ``outage_half_frame`` and ``outage_half_frame_c16`` (the receive port never holds a beat back, every
+       owed line is written within a third of a frame, decoded lines keep their latency), ``outage_all_lanes``, ``loss_three_runs``, and
        ``rx_wait_third_run`` for the one case in which reception waits, a third run of owed lines, within the
        bound that ``fb_rx_wait_chk`` asserts
    * - DR11
