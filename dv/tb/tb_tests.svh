@@ -338,6 +338,35 @@ task automatic test_decode();
   report_counters();
 endtask
 
+task automatic test_decode_toggle();
+  int every = required_plusarg("dec_toggle_every");
+  int toggles = required_plusarg("dec_toggles");
+  int packets = 0;
+  int done = 0;
+  program_decoder();
+  set_enables(1'b0, 1'b1);
+  foreach (expected_beats[i]) begin
+    u_source.push_beat(expected_beats[i], expected_last[i]);
+    if (expected_last[i]) packets++;
+    if (expected_last[i] && done < toggles && packets % every == 0) begin
+      while (u_source.pending_beats() != 0 || rx_tvalid) @(posedge clk);
+      // the packet just taken is still in a lane, so no lane can act on the stop
+      if (!dut.rxp_busy) fb_tb_pkg::fail("toggle", "receive side quiet at the toggle, premise broken");
+      set_enables(1'b0, 1'b0);
+      set_enables(1'b0, 1'b1);
+      if (!dut.rxp_busy) fb_tb_pkg::fail("toggle", "receive side quiet after the toggle, premise broken");
+      done++;
+    end
+  end
+  wait_writes_done(20000);
+  final_destination = 1'b1;
+  final_exact = 1'b1;
+  check_clean_counters();
+  check_counter(REG_DEC_LINES, frames * height * LANES * components, "DEC_LINES");
+  check_counter(REG_DEC_FRAMES, frames, "DEC_FRAMES");
+  report_counters();
+endtask
+
 task automatic add_link_faults();
   foreach (drop_list[i]) u_source.drop_packet(drop_list[i]);
   // flips come as packet, beat, bit triples, cuts and extensions as packet, beats pairs
@@ -1869,6 +1898,7 @@ task automatic run_test(input string name);
     "reg_after_reset": test_reg_after_reset();
     "encode": test_encode();
     "decode": test_decode();
+    "decode_toggle": test_decode_toggle();
     "decode_loss": test_decode_loss();
     "decode_frames": test_decode_frames();
     "frame_destinations": test_frame_destinations();

@@ -137,6 +137,14 @@ def test_list():
     for index, frame in enumerate(small):
         tests.append(test(f"encode_{frame}", "encode", seed=10 + index, frame=frame))
         tests.append(test(f"decode_{frame}", "decode", seed=40 + index, frame=frame))
+    # DEC_EN cleared and set again while a lane holds a packet, so no lane acts on the stop and every lane keeps
+    # its frame: the stream decodes exactly and DEC_FRAMES counts the one frame
+    for toggles in (1, 4):
+        tests.append(test(f"dec_en_toggle_keeps_frame_t{toggles}", "decode_toggle", seed=900 + toggles, frames=2,
+                          frame="phantom_s64_b12", plusargs=("+dec_toggle_every=40", f"+dec_toggles={toggles}")))
+    # four toggles within one frame: the fourth decoder frame start would retake the copy of the lanes' own frame
+    tests.append(test("dec_en_toggle_keeps_frame_in_frame", "decode_toggle", seed=905, frame="phantom_s64_b12",
+                      plusargs=("+dec_toggle_every=24", "+dec_toggles=4")))
 
     # directed cases named in the design review
     tests += [
