@@ -150,8 +150,8 @@ module fb_top #(
   wire [LANES*BEAT_W-1:0] rxp_rd_data;
   wire dec_frame_start;
   wire [DEC_TAG_W-1:0] dec_frame_tag;
-  wire [LANES*DEC_COPIES-1:0] lane_tag_hold;
-  reg [DEC_COPIES-1:0] dec_tag_hold;
+  wire [LANES*DEC_COPIES-1:0] dln_lane_tag_hold;
+  reg [DEC_COPIES-1:0] dln_tag_hold;
   wire evt_crc_err;
   wire evt_hdr_err;
   wire rx_near_valid;
@@ -172,10 +172,10 @@ module fb_top #(
   wire [LANES-1:0] wdma_wb_done;
   wire [LANES-1:0] wdma_wb_take;
   wire rx_quiet;
-  wire [LANES-1:0] lane_leave;
-  wire [LANES*DEC_TAG_W-1:0] lane_leave_tag;
-  wire [LANES-1:0] lane_start;
-  wire [LANES*DEC_TAG_W-1:0] lane_start_tag;
+  wire [LANES-1:0] dln_leave;
+  wire [LANES*DEC_TAG_W-1:0] dln_leave_tag;
+  wire [LANES-1:0] dln_start;
+  wire [LANES*DEC_TAG_W-1:0] dln_start_tag;
   wire evt_dec_line;
   wire evt_dec_frame;
   wire evt_wr_err;
@@ -397,7 +397,7 @@ module fb_top #(
       .rxp_rd_data_o(rxp_rd_data),
       .dec_frame_start_o(dec_frame_start),
       .dec_frame_tag_o(dec_frame_tag),
-      .dln_tag_hold_i(dec_tag_hold),
+      .dln_tag_hold_i(dln_tag_hold),
       .evt_crc_err_o(evt_crc_err),
       .evt_hdr_err_o(evt_hdr_err),
       .rx_near_valid_o(rx_near_valid),
@@ -434,11 +434,11 @@ module fb_top #(
           .rx_quiet_i(rx_quiet),
           .dec_frame_start_i(dec_frame_start),
           .dec_frame_tag_i(dec_frame_tag),
-          .lane_leave_o(lane_leave[lane]),
-          .lane_leave_tag_o(lane_leave_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
-          .lane_start_o(lane_start[lane]),
-          .lane_start_tag_o(lane_start_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
-          .lane_tag_hold_o(lane_tag_hold[lane*DEC_COPIES+:DEC_COPIES]),
+          .lane_leave_o(dln_leave[lane]),
+          .lane_leave_tag_o(dln_leave_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
+          .lane_start_o(dln_start[lane]),
+          .lane_start_tag_o(dln_start_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
+          .lane_tag_hold_o(dln_lane_tag_hold[lane*DEC_COPIES+:DEC_COPIES]),
           .evt_lost_o(evt_lost[lane]),
           .lane_busy_o(dec_lane_busy[lane])
       );
@@ -466,10 +466,10 @@ module fb_top #(
       .lb_rd_valid_i(lb_rd_valid),
       .lb_rd_data_i(lb_rd_data),
       .wdma_wb_done_o(wdma_wb_done),
-      .lane_leave_i(lane_leave),
-      .lane_leave_tag_i(lane_leave_tag),
-      .lane_start_i(lane_start),
-      .lane_start_tag_i(lane_start_tag),
+      .lane_leave_i(dln_leave),
+      .lane_leave_tag_i(dln_leave_tag),
+      .lane_start_i(dln_start),
+      .lane_start_tag_i(dln_start_tag),
       .axi_awid_o(axi_awid_o),
       .axi_awaddr_o(axi_awaddr_o),
       .axi_awlen_o(axi_awlen_o),
@@ -499,9 +499,9 @@ module fb_top #(
   integer hold_lane;
 
   always @* begin
-    dec_tag_hold = {DEC_COPIES{1'b0}};
+    dln_tag_hold = {DEC_COPIES{1'b0}};
     for (hold_lane = 0; hold_lane < LANES; hold_lane = hold_lane + 1) begin
-      dec_tag_hold = dec_tag_hold | lane_tag_hold[hold_lane*DEC_COPIES+:DEC_COPIES];
+      dln_tag_hold = dln_tag_hold | dln_lane_tag_hold[hold_lane*DEC_COPIES+:DEC_COPIES];
     end
   end
 
