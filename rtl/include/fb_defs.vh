@@ -1,5 +1,6 @@
 // every unit includes all of these, so most names are unused in any one module
 // verilator lint_off UNUSEDPARAM
+`include "fb_bus.vh"
 // frame geometry
 localparam integer SW_MAX = 480;
 localparam integer PX_PER_WORD = 8;
@@ -7,7 +8,7 @@ localparam integer WORDS_MAX = SW_MAX / PX_PER_WORD;
 localparam integer WORD_ADDR_W = 6;
 localparam integer PX_X_W = 9;
 localparam integer WIDTH_W = 13;
-localparam integer HEIGHT_W = 12;
+localparam integer HEIGHT_W = `FB_HEIGHT_W;
 localparam integer LINE_W = 12;
 localparam integer FRAME_W = 16;
 localparam integer BITS_W = 5;
