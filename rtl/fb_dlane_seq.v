@@ -170,8 +170,7 @@ module fb_dlane_seq #(
   reg [LOST_W-1:0] lost_q;
   reg lost_pulse_q;
 
-  // a lane still in the frame whose tag a decoder frame start retakes leaves it, as it would for a
-  // new frame of its own; the rx wait leaves it idle then, but for the packet that the start commits
+  // frame whose tag is retaken
   wire retire;
   wire have_frame;
 

@@ -342,15 +342,15 @@ module fb_rxparse #(
                         (lane_line_seen && ({line_q, comp_q} <= {lane_last_line, lane_last_comp}));
   wire new_frame = !frame_seen_q || new_frame_q;
 
-  always @(posedge clk_i) begin
-    if (accept && (state_q == ST_HEAD1)) begin
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_frame_q <= 1'b0;
+    end else if (accept && (state_q == ST_HEAD1)) begin
       new_frame_q <= new_frame_head;
     end
   end
 
-  // every decoder frame start takes the next of DEC_COPIES tags; a frame start that retakes the tag of
-  // the frame four starts back waits until no packet or decoded line of that frame is left, because
-  // it overwrites that frame's destination copy
+  // a start that retakes a tag overwrites that frame's destination copy, so it waits while the tag is held
   assign next_tag = tag_q + 1'b1;
   assign packet_tag = new_frame ? next_tag : tag_q;
 
