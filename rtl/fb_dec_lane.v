@@ -30,6 +30,7 @@ module fb_dec_lane #(
     lane_leave_tag_o,
     lane_start_o,
     lane_start_tag_o,
+    lane_stop_o,
     lane_tag_hold_o,
     evt_lost_o,
     lane_busy_o
@@ -69,6 +70,7 @@ module fb_dec_lane #(
   output wire [DEC_TAG_W-1:0] lane_leave_tag_o;
   output wire lane_start_o;
   output wire [DEC_TAG_W-1:0] lane_start_tag_o;
+  output wire lane_stop_o;
   output wire [DEC_COPIES-1:0] lane_tag_hold_o;
   output wire evt_lost_o;
   output wire lane_busy_o;
@@ -174,6 +176,7 @@ module fb_dec_lane #(
       .leave_tag_o(lane_leave_tag_o),
       .start_o(lane_start_o),
       .start_tag_o(lane_start_tag_o),
+      .stop_o(lane_stop_o),
       .retire_i(dec_frame_start_i),
       .retire_tag_i(dec_frame_tag_i),
       .tag_hold_o(seq_tag_hold),

@@ -52,6 +52,7 @@ module fb_dlane #(
     leave_tag_o,
     start_o,
     start_tag_o,
+    stop_o,
     retire_i,
     retire_tag_i,
     tag_hold_o,
@@ -130,6 +131,7 @@ module fb_dlane #(
   output wire [DEC_TAG_W-1:0] leave_tag_o;
   output wire start_o;
   output wire [DEC_TAG_W-1:0] start_tag_o;
+  output wire stop_o;
   input wire retire_i;
   input wire [DEC_TAG_W-1:0] retire_tag_i;
   output wire [DEC_COPIES-1:0] tag_hold_o;
@@ -193,6 +195,7 @@ module fb_dlane #(
       .leave_tag_o(leave_tag_o),
       .start_o(start_o),
       .start_tag_o(start_tag_o),
+      .stop_o(stop_o),
       .retire_i(retire_i),
       .retire_tag_i(retire_tag_i),
       .tag_hold_o(tag_hold_o),

@@ -36,6 +36,7 @@ module fb_dlane_seq #(
     leave_tag_o,
     start_o,
     start_tag_o,
+    stop_o,
     retire_i,
     retire_tag_i,
     tag_hold_o,
@@ -100,11 +101,12 @@ module fb_dlane_seq #(
   output wire owe_cancel_o;
   input wire owe_room_i;
 
-  // a frame left for a newer one before its last line, and a frame started
+  // a frame left for a newer one before its last line, a frame started, and a frame forgotten at a stop
   output wire leave_o;
   output wire [DEC_TAG_W-1:0] leave_tag_o;
   output wire start_o;
   output wire [DEC_TAG_W-1:0] start_tag_o;
+  output wire stop_o;
 
   // a decoder frame start that retakes a tag, and the tags this lane still decodes for
   input wire retire_i;
@@ -333,6 +335,7 @@ module fb_dlane_seq #(
   assign leave_tag_o = tag_q;
   assign start_o = check_go && new_frame;
   assign start_tag_o = desc_tag;
+  assign stop_o = stop_go;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

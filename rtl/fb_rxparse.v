@@ -24,10 +24,11 @@ module fb_rxparse #(
     input wire [LANES*6-1:0] dln_rd_addr_i,
     output wire [LANES*128-1:0] rxp_rd_data_o,
 
-    // decoder frame start, its tag, and the tags still held by the lanes
+    // decoder frame start and tag, the tags still held by the lanes, and their stops
     output wire dec_frame_start_o,
     output wire [`FB_DEC_TAG_W-1:0] dec_frame_tag_o,
     input wire [`FB_DEC_COPIES-1:0] dln_tag_hold_i,
+    input wire [LANES-1:0] dln_stop_i,
     output wire evt_crc_err_o,
     output wire evt_hdr_err_o,
     output wire rx_near_valid_o,
@@ -286,10 +287,9 @@ module fb_rxparse #(
     end
   endgenerate
 
-  // decoder frame start: a new frame number, geometry or mode, or a component-line at or before the
-  // last one of its lane in coding order
-  reg dec_en_q;
-  reg frame_seen_q;
+  // decoder frame start: a new frame number, geometry or mode, a component-line at or before the
+  // last one of its lane in coding order, or a lane that has forgotten its frame at a stop
+  reg [LANES-1:0] no_frame_q;
   reg [FRAME_W-1:0] last_frame_q;
   reg [WIDTH_W-1:0] last_width_q;
   reg [HEIGHT_W-1:0] last_height_q;
@@ -307,6 +307,7 @@ module fb_rxparse #(
   reg [NEAR_W-1:0] near_out_q;
 
   // the stripe index has exactly as many values as there are lanes, and one lane needs none
+  wire lane_no_frame;
   wire lane_line_seen;
   wire [LINE_W-1:0] lane_last_line;
   wire [COMP_W-1:0] lane_last_comp;
@@ -324,10 +325,12 @@ module fb_rxparse #(
 
   generate
     if (LANES > 1) begin : g_last_line
+      assign lane_no_frame = no_frame_q[stripe_q[LANE_BITS-1:0]];
       assign lane_line_seen = line_seen_q[stripe_q[LANE_BITS-1:0]];
       assign lane_last_line = last_line_q[stripe_q[LANE_BITS-1:0]*LINE_W+:LINE_W];
       assign lane_last_comp = last_comp_q[stripe_q[LANE_BITS-1:0]*COMP_W+:COMP_W];
     end else begin : g_last_line_one
+      assign lane_no_frame = no_frame_q[0];
       assign lane_line_seen = line_seen_q[0];
       assign lane_last_line = last_line_q;
       assign lane_last_comp = last_comp_q;
@@ -340,7 +343,8 @@ module fb_rxparse #(
                       (beat1_bits != last_bits_q) || (mode_q != last_mode_q);
   wire new_frame_head = (frame_q != last_frame_q) || new_geometry ||
                         (lane_line_seen && ({line_q, comp_q} <= {lane_last_line, lane_last_comp}));
-  wire new_frame = !frame_seen_q || new_frame_q;
+  wire new_frame = lane_no_frame || new_frame_q;
+  wire frame_start = commit && new_frame;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,8 +362,7 @@ module fb_rxparse #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_en_q <= 1'b0;
-      frame_seen_q <= 1'b0;
+      no_frame_q <= {LANES{1'b1}};
       last_frame_q <= {FRAME_W{1'b0}};
       last_width_q <= {WIDTH_W{1'b0}};
       last_height_q <= {HEIGHT_W{1'b0}};
@@ -376,18 +379,16 @@ module fb_rxparse #(
       near_valid_q <= 1'b0;
       near_out_q <= {NEAR_W{1'b0}};
     end else begin
-      dec_en_q <= dec_en_i;
-      frame_start_q <= commit && new_frame;
+      frame_start_q <= frame_start;
       tag_q <= commit ? packet_tag : tag_q;
       tag_hold_q <= dln_tag_hold_i;
       crc_error_q <= crc_error;
       header_error_q <= header_error;
       near_valid_q <= commit;
       near_out_q <= commit ? near_q : near_out_q;
-      if (dec_en_i && !dec_en_q) begin
-        frame_seen_q <= 1'b0;
-      end else if (commit) begin
-        frame_seen_q  <= 1'b1;
+      // a stop in the same cycle as a frame start still counts
+      no_frame_q <= (frame_start ? {LANES{1'b0}} : no_frame_q) | dln_stop_i;
+      if (commit) begin
         last_frame_q  <= frame_q;
         last_width_q  <= width_q;
         last_height_q <= height_q;

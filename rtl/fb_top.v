@@ -152,6 +152,7 @@ module fb_top #(
   wire [DEC_TAG_W-1:0] dec_frame_tag;
   wire [LANES*DEC_COPIES-1:0] dln_lane_tag_hold;
   reg [DEC_COPIES-1:0] dln_tag_hold;
+  wire [LANES-1:0] dln_stop;
   wire evt_crc_err;
   wire evt_hdr_err;
   wire rx_near_valid;
@@ -398,6 +399,7 @@ module fb_top #(
       .dec_frame_start_o(dec_frame_start),
       .dec_frame_tag_o(dec_frame_tag),
       .dln_tag_hold_i(dln_tag_hold),
+      .dln_stop_i(dln_stop),
       .evt_crc_err_o(evt_crc_err),
       .evt_hdr_err_o(evt_hdr_err),
       .rx_near_valid_o(rx_near_valid),
@@ -438,6 +440,7 @@ module fb_top #(
           .lane_leave_tag_o(dln_leave_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
           .lane_start_o(dln_start[lane]),
           .lane_start_tag_o(dln_start_tag[lane*DEC_TAG_W+:DEC_TAG_W]),
+          .lane_stop_o(dln_stop[lane]),
           .lane_tag_hold_o(dln_lane_tag_hold[lane*DEC_COPIES+:DEC_COPIES]),
           .evt_lost_o(evt_lost[lane]),
           .lane_busy_o(dec_lane_busy[lane])

@@ -20,8 +20,10 @@ module fb_rxparse_chk #(
     input logic dec_frame_start_o,
     input logic [1:0] dec_frame_tag_o,
     input logic [3:0] dln_tag_hold_i,
+    input logic [LANES-1:0] dln_stop_i,
     input logic evt_crc_err_o,
-    input logic evt_hdr_err_o
+    input logic evt_hdr_err_o,
+    input logic rxp_busy_o
 );
 
   `include "fb_defs.vh"
@@ -52,6 +54,10 @@ module fb_rxparse_chk #(
 
   a_one_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_commit));
+
+  // a lane acts on a stop only with the receive side quiet, so never as a packet is committed
+  a_stop_when_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |dln_stop_i |-> !rxp_busy_o);
 
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(evt_crc_err_o && evt_hdr_err_o));
@@ -214,6 +220,8 @@ bind fb_rxparse fb_rxparse_chk #(
     .dec_frame_start_o(dec_frame_start_o),
     .dec_frame_tag_o(dec_frame_tag_o),
     .dln_tag_hold_i(dln_tag_hold_i),
+    .dln_stop_i(dln_stop_i),
     .evt_crc_err_o(evt_crc_err_o),
-    .evt_hdr_err_o(evt_hdr_err_o)
+    .evt_hdr_err_o(evt_hdr_err_o),
+    .rxp_busy_o(rxp_busy_o)
 );

@@ -96,6 +96,7 @@ module tb_dlane_lane #(
       .leave_tag_o(),
       .start_o(),
       .start_tag_o(),
+      .stop_o(),
       .retire_i(1'b0),
       .retire_tag_i(2'd0),
       .tag_hold_o(),

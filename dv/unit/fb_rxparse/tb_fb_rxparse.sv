@@ -28,6 +28,7 @@ module tb_fb_rxparse #(
   logic frame_start;
   logic [1:0] frame_tag;
   logic [3:0] tag_hold;
+  logic [LANES-1:0] stop;
   logic crc_err;
   logic hdr_err;
   logic near_valid;
@@ -55,6 +56,7 @@ module tb_fb_rxparse #(
       .dec_frame_start_o(frame_start),
       .dec_frame_tag_o(frame_tag),
       .dln_tag_hold_i(tag_hold),
+      .dln_stop_i(stop),
       .evt_crc_err_o(crc_err),
       .evt_hdr_err_o(hdr_err),
       .rx_near_valid_o(near_valid),
@@ -407,9 +409,12 @@ module tb_fb_rxparse #(
   int near_pulses = 0;
   logic [3:0] expected_near[$];
 
-  // the decoder frame start rule: a new frame number, geometry or mode, or a component-line at or before
-  // its lane's last one in coding order (a grayscale packet is component 0 of mode 0)
-  bit frame_seen = 0;
+  // the decoder frame start rule: a new frame number, geometry or mode, a component-line at or before its
+  // lane's last one in coding order (a grayscale packet is component 0 of mode 0), or a lane that has no frame,
+  // as after reset or after it has acted on a stop
+  bit no_frame[LANES] = '{default: 1};
+  bit stopped[LANES] = '{default: 0};
+  int stop_starts = 0;
   int last_frame;
   logic [38:0] last_geometry;
   bit line_seen[LANES];
@@ -433,16 +438,21 @@ module tb_fb_rxparse #(
       color_commits++;
     end
     geometry = {mode, p.beats[1][36:32], p.beats[1][27:16], 7'd0, p.beats[1][12:0]};
-    new_frame = !frame_seen || frame != last_frame || geometry != last_geometry ||
+    new_frame = frame != last_frame || geometry != last_geometry ||
         (line_seen[p.stripe] && (line < last_line[p.stripe] ||
         (line == last_line[p.stripe] && comp <= last_comp[p.stripe])));
+    if (stopped[p.stripe] && !new_frame) stop_starts++;
+    new_frame = new_frame || no_frame[p.stripe];
     if (new_frame) begin
-      for (int l = 0; l < LANES; l++) line_seen[l] = 0;
+      for (int l = 0; l < LANES; l++) begin
+        line_seen[l] = 0;
+        no_frame[l]  = 0;
+        stopped[l]   = 0;
+      end
       tag = (tag + 1) % 4;
       expected_starts.push_back(tag);
     end
     p.desc[PD_TAG_LSB+:2] = 2'(tag);
-    frame_seen = 1;
     last_frame = frame;
     last_geometry = geometry;
     line_seen[p.stripe] = 1;
@@ -657,7 +667,10 @@ module tb_fb_rxparse #(
     tvalid = 1'b0;
     resets++;
     for (int l = 0; l < LANES; l++) expected_lane[l].delete();
-    frame_seen = 0;
+    for (int l = 0; l < LANES; l++) begin
+      no_frame[l] = 1;
+      stopped[l]  = 0;
+    end
     tag = 0;
     @(negedge clk);
     if (tready !== 1'b0 || pkt_valid !== '0 || busy !== 1'b0) fail("receive side idle in reset");
@@ -671,8 +684,21 @@ module tb_fb_rxparse #(
   task automatic toggle_enable(input bit value);
     @(negedge clk);
     dec_en = value;
-    if (value) frame_seen = 0;
     @(negedge clk);
+  endtask
+
+  // the lanes in the mask act on a stop, which they do only while the receive side is quiet
+  task automatic stop_lanes(input logic [LANES-1:0] mask);
+    while (busy) @(negedge clk);
+    stop = mask;
+    @(negedge clk);
+    stop = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (mask[l]) begin
+        no_frame[l] = 1;
+        stopped[l]  = 1;
+      end
+    end
   endtask
 
   initial begin
@@ -681,6 +707,7 @@ module tb_fb_rxparse #(
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     dec_en = 1'b0;
+    stop = '0;
     tvalid = 1'b0;
     tlast  = 1'b0;
     tdata  = '0;
@@ -711,6 +738,22 @@ module tb_fb_rxparse #(
     toggle_enable(1'b1);
     run_packets(PACKETS / 3, 10);
     drain();
+    // stops that no lane, one lane, some lanes or every lane acted on
+    for (int r = 0; r < 8; r++) begin
+      logic [LANES-1:0] mask;
+      case (r % 4)
+        0: mask = '0;
+        1: mask = LANES'(1) << $urandom_range(LANES - 1, 0);
+        2: mask = LANES'($urandom);
+        default: mask = '1;
+      endcase
+      toggle_enable(1'b0);
+      run_packets(4, 0);
+      stop_lanes(mask);
+      toggle_enable(1'b1);
+      run_packets(2 * LANES, 10);
+      drain();
+    end
     // tags held by the lanes make frame starts wait
     hold_tags = 1;
     run_packets(PACKETS / 3, 0);
@@ -739,13 +782,14 @@ module tb_fb_rxparse #(
            stall_cycles,
            reuse_stall_cycles
            ));
+    if (stop_starts == 0) fail("no frame start made by a stop alone");
     if ((COLOR != 0 && color_commits < 50) || (COLOR == 0 && (color_commits != 0 || color_refused < 50)))
       fail($sformatf(
            "too little color coverage: %0d color commits, %0d refused", color_commits, color_refused
            ));
     if (errors == 0)
       $display(
-          "PASS tb_fb_rxparse COLOR=%0d: %0d commits (%0d color), %0d CRC errors, %0d header errors (%0d color refused), %0d frame starts, %0d stall cycles, %0d of them at a frame start",
+          "PASS tb_fb_rxparse COLOR=%0d: %0d commits (%0d color), %0d CRC errors, %0d header errors (%0d color refused), %0d frame starts (%0d after a stop alone), %0d stall cycles, %0d of them at a frame start",
           COLOR,
           commits,
           color_commits,
@@ -753,6 +797,7 @@ module tb_fb_rxparse #(
           expected_header_errors,
           color_refused,
           seen_starts,
+          stop_starts,
           stall_cycles,
           reuse_stall_cycles
       );
