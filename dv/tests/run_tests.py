@@ -58,7 +58,8 @@ def test(name, kind, lanes=8, max_bits=16, seed=1, frame=None, near=0, lock=0, r
     it passes the receive checks but cannot be decoded; it is built into the stream of a decode_loss test. segments
     builds the stream of a decode_loss test from pieces of frames (see build_segments), stop_after ends its link
     before that packet index and then disables the decoder, restart_after_stop then enables it again for the whole
-    clean stream, and write_errors names destination lines [first, end) whose writes are answered with SLVERR.
+    clean stream, or with "rest" for the packets after the stop, and write_errors names destination lines
+    [first, end) whose writes are answered with SLVERR.
     owed_at_new_frame names destination lines [first, end) whose concealed lines may still be owed when their lane
     starts a new frame, so each is either written whole or never written.
     drawn gives a frame of any size as (class, width, height, bits); thresholds are the T1 to T3 registers,
@@ -138,13 +139,17 @@ def test_list():
         tests.append(test(f"encode_{frame}", "encode", seed=10 + index, frame=frame))
         tests.append(test(f"decode_{frame}", "decode", seed=40 + index, frame=frame))
     # DEC_EN cleared and set again while a lane holds a packet, so no lane acts on the stop and every lane keeps
-    # its frame: the stream decodes exactly and DEC_FRAMES counts the one frame
+    # its frame, the stream decodes exactly and DEC_FRAMES counts each frame once
     for toggles in (1, 4):
         tests.append(test(f"dec_en_toggle_keeps_frame_t{toggles}", "decode_toggle", seed=900 + toggles, frames=2,
                           frame="phantom_s64_b12", plusargs=("+dec_toggle_every=40", f"+dec_toggles={toggles}")))
-    # four toggles within one frame: the fourth decoder frame start would retake the copy of the lanes' own frame
+    # four toggles within one frame, as many as there are destination copies
     tests.append(test("dec_en_toggle_keeps_frame_in_frame", "decode_toggle", seed=905, frame="phantom_s64_b12",
                       plusargs=("+dec_toggle_every=24", "+dec_toggles=4")))
+    # every lane acts on a stop in mid-frame and the link goes on with the same frame, whose next packet is
+    # therefore a decoder frame start
+    tests.append(test("stop_and_resume", "decode_loss", seed=906, frame="phantom_s64_b12", restart=4,
+                      stop_after=5 * 8 + 3, restart_after_stop="rest"))
 
     # directed cases named in the design review
     tests += [
@@ -2207,7 +2212,11 @@ def prepare(entry, work, frames, model):
         indexed = apply_faults(packets, entry["drop"], flips, entry["cut"], entry["extend"])
         write_packets([packet for _, packet in indexed], faulty)
         runs = [(faulty, stop is not None)]
-        if entry["restart_after_stop"]:
+        if entry["restart_after_stop"] == "rest":
+            # enabled again, the link goes on where it stopped, and every lane starts a new frame in mid-frame
+            runs.append((work / "after.hex", False))
+            plusargs.append(f"+restart_input={work / 'after.hex'}")
+        elif entry["restart_after_stop"]:
             # the decoder is enabled again and the clean stream follows, which lanes without a frame take
             runs.append((expected, False))
             plusargs.append(f"+restart_input={expected}")
