@@ -418,7 +418,9 @@ each lane's current frame that have not been received are concealed, each lane f
 STATUS.DEC_BUSY falls when the last write response has returned. Each of these lines counts in LOST_LINES,
 CONCEALED_LINES and DEC_LINES, like any concealed line. The decoder therefore reaches idle even when the link
 has gone quiet in mid-frame. After DEC_EN is set again every lane that has acted on the stop starts a new frame
-with its next packet. A lane that has not acted on the stop when DEC_EN is set again keeps its frame.
+with its next packet. A lane that has not acted on the stop when DEC_EN is set again keeps its frame. The packet
+that starts a lane's new frame is a decoder frame start if no decoder frame start has come since the lane acted
+on the stop (see `Concealment`_).
 
 Rate control and NEAR
 ---------------------
