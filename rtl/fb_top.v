@@ -412,7 +412,8 @@ module fb_top #(
       fb_dec_lane #(
           .LANES(LANES),
           .MAX_BITS(MAX_BITS),
-          .LANE(lane)
+          .LANE(lane),
+          .COLOR(COLOR)
       ) u_dec_lane (
           .clk_i(clk_i),
           .rst_ni(rst_n),
