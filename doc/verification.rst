@@ -546,6 +546,13 @@ Test or group                      Purpose
                                    packets for the disabled decoder change nothing
 ``stop_and_restart``               The decoder stopped in mid-frame with a lane still owing lines, then
                                    enabled again for a whole frame, which every lane takes as new
+``stop_and_resume``                Every lane acts on a stop in mid-frame, and the link then goes on with
+                                   the same frame, whose next packet is a decoder frame start
+``dec_en_toggle_keeps_frame_t1``   DEC_EN cleared and set again while the lanes hold their frame, once
+                                   in a run of two frames (``_t4`` four times), and four times within
+                                   one frame (``dec_en_toggle_keeps_frame_in_frame``). Every lane keeps
+                                   its frame, the pixels equal the model's, and DEC_FRAMES counts the
+                                   frames sent
 ``loss_three_runs``                Three separate losses on one lane with everything queued at once and
                                    write backpressure, so that three runs of owed lines meet
 ``rx_wait_third_run``              The longest receive wait: every lane owes lines 1 to 39 of a 3840 x 64
