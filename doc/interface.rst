@@ -662,6 +662,10 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
        frame number 0
      - ``encoder_reenable``, ``encoder_reenable_reads_done_*``, ``rate_reenable_*``, unit tests ``csr`` and
        ``rdma``
+   * - CTRL.DEC_EN cleared and set again while lanes still hold their frame
+     - A lane that has not acted on the stop keeps its frame, and no decoder frame start is made for it. The
+       next packet of a lane that has acted on the stop is a decoder frame start if none has come since
+     - ``dec_en_toggle_keeps_frame_*``, ``stop_and_resume``, unit test ``rxparse``
    * - Several lanes finish lines in the same cycle
      - The order of their writes to memory is free, and each line is complete when its last write response
        returns
