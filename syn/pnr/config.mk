@@ -1,5 +1,7 @@
-# layout of one unit of the block, named by DESIGN_NAME, from its synthesized netlist (SYNTH_NETLIST_FILES)
+# layout of one unit of the block, named by DESIGN_NICKNAME, whose top module is DESIGN_NAME, from its
+# synthesized netlist (SYNTH_NETLIST_FILES)
 PNR_HOME := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PNR_UNIT := $(or $(DESIGN_NICKNAME),$(DESIGN_NAME))
 
 export PLATFORM = ihp-sg13g2
 export DESIGN_NAME ?= fb_txmux
@@ -21,11 +23,11 @@ export PDN_TCL = $(PNR_HOME)/pdn.tcl
 
 # floorplan
 # fb_txmux has 1,192 port bits on 1,152 cells, so its pins and not its cells set the die
-PNR_MACRO_UNITS := fb_pack fb_linebuf fb_rxparse
-ifneq ($(filter $(DESIGN_NAME),$(PNR_MACRO_UNITS)),)
+PNR_MACRO_UNITS := fb_pack fb_linebuf fb_linebuf_dec fb_rxparse
+ifneq ($(filter $(PNR_UNIT),$(PNR_MACRO_UNITS)),)
 export CORE_UTILIZATION ?= 30
 export MACRO_PLACE_HALO ?= 20 20
-else ifeq ($(DESIGN_NAME),fb_txmux)
+else ifeq ($(PNR_UNIT),fb_txmux)
 export CORE_UTILIZATION ?= 15
 else
 export CORE_UTILIZATION ?= 45

@@ -67,7 +67,7 @@ def unit_line(unit_dir):
 
     minutes = (runtime["synthesis_s"] + runtime["layout_s"]) / 60
     line = (
-        f"{unit:<11} cells {int(figures['cells']):>7} macros {int(figures['macros']):>2}"
+        f"{unit:<14} cells {int(figures['cells']):>7} macros {int(figures['macros']):>2}"
         f" area_mm2 {figures['area_um2'] / 1e6:6.3f} util_pct {figures['utilization_pct']:4.1f}"
         + "".join(f" {name} {figures[name]:6.3f}" for name in SLACKS)
         + f" reset_pins {int(figures['reset_pins'])}"
@@ -92,7 +92,7 @@ def main():
         try:
             line, unmet = unit_line(unit_dir)
         except (OSError, ValueError) as error:
-            line, unmet = f"{unit_dir.name:<11} not measured", [str(error)]
+            line, unmet = f"{unit_dir.name:<14} not measured", [str(error)]
         if unmet:
             failed = True
             line += " unmet: " + "; ".join(unmet)
