@@ -12,9 +12,13 @@ PARAMS ?=
 EQ_PNR ?= build/pnr
 EQ_NETLIST = $(or $(NETLIST),$(EQ_PNR)/$(UNIT)/final.v)
 EQ_STAGES = $(or $(STAGES),$(EQ_PNR)/$(UNIT)/stages)
-EQ_UNITS ?= fb_csr fb_rdma fb_linebuf fb_ctx fb_run fb_genc fb_pack fb_rate fb_txmux fb_rxparse fb_dlane fb_wdma
+EQ_UNITS ?= fb_csr fb_rdma fb_linebuf fb_ctx fb_run fb_genc fb_pack fb_rate fb_txmux fb_rxparse fb_dlane fb_wdma \
+    fb_linebuf_dec fb_dlane_owe
 EQ_OUT = $(BUILD)/eq/$(UNIT)$(EQ_TAG)
 EQ_TAG ?=
+# a unit of the layout at other parameters than its module's defaults is proved at those (pnr.mk)
+EQ_MODULE = $(call pnr_module,$(UNIT))
+EQ_PARAMS = $(or $(PARAMS),$(call pnr_params,$(UNIT)))
 
 .PHONY: eq eq-all eq-syn
 
@@ -34,7 +38,8 @@ ifneq ($(filter $(UNIT),$(PNR_PARTS_UNITS)),)
 	@$(EQ_ENV) EQ_PARTS="$(call pnr_parts,$(UNIT))" \
 	    tools/eqparts.sh $(UNIT) $(EQ_NETLIST) $(EQ_SYNTH) $(EQ_STAGES) $(EQ_OUT) 2>&1 | tee $(EQ_OUT).log
 else
-	@$(EQ_ENV) tools/eq.sh $(UNIT) $(EQ_NETLIST) $(EQ_STAGES) $(EQ_OUT) $(PARAMS) 2>&1 | tee $(EQ_OUT).log
+	@$(EQ_ENV) EQ_LABEL=$(UNIT) tools/eq.sh $(EQ_MODULE) $(EQ_NETLIST) $(EQ_STAGES) $(EQ_OUT) $(EQ_PARAMS) 2>&1 \
+	    | tee $(EQ_OUT).log
 endif
 
 # the routed netlist of every unit, one after the other; a unit without one fails
@@ -58,10 +63,10 @@ ifneq ($(filter $(UNIT),$(PNR_PARTS_UNITS)),)
 	@$(call pnr_synthesize,$(EQ_SYN_OUT)) > $(EQ_SYN_OUT)/synth.log 2>&1 || { tail -40 $(EQ_SYN_OUT)/synth.log; exit 1; }
 	@cat $(EQ_SYN_OUT)/synth.log
 else
-	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/eqsyn.tcl $(UNIT) rtl/$(UNIT).v $(EQ_SYN_OUT) $(SYN_SDC) \
-	    $(EQ_SYN_OUT)/stages $(or $(PARAMS),-) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(EQ_SYN_OUT)/synth.log 2>&1 \
+	@PDK_ROOT=$(PDK_ROOT) $(SYN_TOOL) tools/eqsyn.tcl $(EQ_MODULE) rtl/$(EQ_MODULE).v $(EQ_SYN_OUT) $(SYN_SDC) \
+	    $(EQ_SYN_OUT)/stages $(or $(EQ_PARAMS),-) $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(EQ_SYN_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(EQ_SYN_OUT)/synth.log; exit 1; }
 	@$(call syn_sdc_check,$(EQ_SYN_OUT)/synth.log,eq-syn)
 	@grep -E '^(cells|registers|area) ' $(EQ_SYN_OUT)/synth.log
-	@echo "eq-syn: $(EQ_SYN_OUT)/$(UNIT).v and $(EQ_SYN_OUT)/stages"
+	@echo "eq-syn: $(EQ_SYN_OUT)/$(EQ_MODULE).v and $(EQ_SYN_OUT)/stages"
 endif

@@ -1,7 +1,8 @@
 # layout of every unit: gatesyn, then the stock OpenROAD-flow-scripts with laypnr as its OpenROAD
 PDK_ROOT ?= /opt/pdk
 FLOW_HOME ?= /opt/orfs/flow
-PNR_UNITS := fb_txmux fb_rate fb_genc fb_csr fb_rdma fb_wdma fb_pack fb_linebuf fb_rxparse fb_run fb_ctx fb_dlane
+PNR_UNITS := fb_txmux fb_rate fb_genc fb_csr fb_rdma fb_wdma fb_pack fb_linebuf fb_rxparse fb_run fb_ctx fb_dlane \
+    fb_linebuf_dec fb_dlane_owe
 PNR_OUT := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_ROUTER := /usr/local/bin/laypnr
@@ -11,6 +12,16 @@ PNR_FLOW_DIR = $(PNR_UNIT_DIR)/flow
 PNR_RESULTS = $(PNR_FLOW_DIR)/results/ihp-sg13g2/$(UNIT)/base
 PNR_KIT := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 PNR_SDC := syn/fb.sdc
+
+# units built at the parameters of their instance in the default build, where these are not the module's
+# defaults: the module (the unit's own name if none is given) and its parameters
+PNR_MODULE_fb_linebuf_dec := fb_linebuf
+PNR_PARAMS_fb_linebuf_dec := LANES=8,MAX_BITS=16,DECODER=1,COLOR=1
+PNR_PARAMS_fb_dlane_owe := COLOR=1,SLOT_W=4
+pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
+pnr_params = $(PNR_PARAMS_$(1))
+PNR_MODULE = $(call pnr_module,$(UNIT))
+PNR_PARAM_FLAGS = $(addprefix -G ,$(subst $(syn_comma), ,$(call pnr_params,$(UNIT))))
 
 # the lane units keep their registers as written and skip the rewrites hardest to prove, since eqcheck gave
 # no answer in about 50 minutes on their routed netlists built with free registers
@@ -31,7 +42,7 @@ PNR_SYN_COMMON = -I rtl/include -y rtl +libext+.v \
     --sdc $(PNR_SDC) --same-polarity \
     --dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
     --threads $(PNR_CORES) $(if $(filter $(UNIT),$(PNR_PROVABLE_UNITS)),--registers keep --provable)
-PNR_SYN_FLAGS = --top $(UNIT) rtl/$(UNIT).v $(PNR_SYN_COMMON) \
+PNR_SYN_FLAGS = --top $(PNR_MODULE) rtl/$(PNR_MODULE).v $(PNR_PARAM_FLAGS) $(PNR_SYN_COMMON) \
     --stages $(PNR_UNIT_DIR)/stages --stat $(PNR_UNIT_DIR)/synth_stat.txt
 
 # synthesis of UNIT into folder $(1): synth.v, synth_stat.txt and stages, with one stages folder a module for
@@ -66,9 +77,10 @@ pnr-unit:
 	echo "synthesis_s $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/runtime.txt
 	@echo "pnr: $(UNIT) layout"
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(UNIT) \
-	    WORK_HOME=$(PNR_FLOW_DIR) FLOW_HOME=$(FLOW_HOME) PDK_ROOT=$(PDK_ROOT) OPENROAD_EXE=$(PNR_ROUTER) \
-	    SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/synth.v NUM_CORES=$(PNR_CORES) > $(PNR_UNIT_DIR)/flow.log 2>&1; \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_MODULE) \
+	    DESIGN_NICKNAME=$(UNIT) WORK_HOME=$(PNR_FLOW_DIR) FLOW_HOME=$(FLOW_HOME) PDK_ROOT=$(PDK_ROOT) \
+	    OPENROAD_EXE=$(PNR_ROUTER) SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/synth.v NUM_CORES=$(PNR_CORES) \
+	    > $(PNR_UNIT_DIR)/flow.log 2>&1; \
 	status=$$?; echo "layout_s $$(( $$(date +%s) - start ))" >> $(PNR_UNIT_DIR)/runtime.txt; \
 	test $$status -eq 0 || { tail -20 $(PNR_UNIT_DIR)/flow.log; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_UNIT_DIR)/final.v

@@ -11,14 +11,15 @@ SYN_SDC ?= syn/fb.sdc
 syn_sdc_check = for log in $(1); do test -s $$log || { echo "$(2): no log $$log"; exit 1; }; done; \
     ! grep -H 'SDC-002' $(1) || { echo "$(2): a line of the constraints was not applied"; exit 1; }
 
-# one unit alone at the slow corner, top file found in rtl/; SYN_SDC and SYN_UNIT_OUT select a probe's
-# constraints and folder
+# one unit alone at the slow corner, top file found in rtl/, at the parameters that the layout builds it with;
+# SYN_SDC and SYN_UNIT_OUT select a probe's constraints and folder
 SYN_UNIT_OUT ?= build/syn/$(UNIT)
 
 syn-unit:
 	@test -n "$(UNIT)" || { echo "syn-unit: UNIT is not set"; exit 1; }
 	@mkdir -p $(SYN_UNIT_OUT)
-	@PDK_ROOT=$(PDK_ROOT) SYNTH_KEEP= $(SYN_TOOL) tools/synth.tcl $(UNIT) rtl/$(UNIT).v $(SYN_UNIT_OUT) $(SYN_SDC) \
+	@PDK_ROOT=$(PDK_ROOT) SYNTH_KEEP= SYNTH_PARAMS=$(call pnr_params,$(UNIT)) $(SYN_TOOL) tools/synth.tcl \
+	    $(call pnr_module,$(UNIT)) rtl/$(call pnr_module,$(UNIT)).v $(SYN_UNIT_OUT) $(SYN_SDC) \
 	    $(SYN_SLOW_LIB) $(SYN_SRAM_SLOW_LIBS) > $(SYN_UNIT_OUT)/synth.log 2>&1 \
 	    || { tail -40 $(SYN_UNIT_OUT)/synth.log; exit 1; }
 	@$(call syn_sdc_check,$(SYN_UNIT_OUT)/synth.log,syn-unit)
@@ -41,9 +42,8 @@ elab:
 	    grep -E 'Warning' $(BUILD)/elab_$${lanes}_$${bits}.log || true; \
 	    $(call syn_elab_sdc,fb_top,$(RTL_F),LANES=$$lanes$(syn_comma)MAX_BITS=$$bits,top_$${lanes}_$${bits}); \
 	done
-	@set -e; for unit in $(PNR_UNITS) $(foreach unit,$(PNR_PARTS_UNITS),$(call pnr_parts,$(unit))); do \
-	    $(call syn_elab_sdc,$$unit,rtl/$$unit.v,-,$$unit); \
-	done
+	@set -e; $(foreach unit,$(PNR_UNITS) $(foreach lane,$(PNR_PARTS_UNITS),$(call pnr_parts,$(lane))), \
+	    $(call syn_unit_sdc,$(unit));)
 
 syn_comma := ,
 
@@ -52,6 +52,10 @@ syn_elab_sdc = $(SYN_TOOL) tools/sdc_check.tcl $(1) $(2) $(SYN_SDC) $(3) $(SYN_S
 	    > $(BUILD)/elab_sdc_$(4).log 2>&1 || { cat $(BUILD)/elab_sdc_$(4).log; exit 1; }; \
 	grep '^sdc_check ' $(BUILD)/elab_sdc_$(4).log || { cat $(BUILD)/elab_sdc_$(4).log; exit 1; }; \
 	$(call syn_sdc_check,$(BUILD)/elab_sdc_$(4).log,elab)
+
+# the same against one unit of the layout, at the parameters that it is built with
+syn_unit_sdc = $(call syn_elab_sdc,$(call pnr_module,$(1)),rtl/$(call pnr_module,$(1)).v, \
+    $(or $(call pnr_params,$(1)),-),$(1))
 
 # the whole block at its default parameters (LANES 8, MAX_BITS 16), slow corner. SYNTH_MODE=kept builds each
 # unit of the layout once, as a module of its own, and times the whole across them; SYNTH_MODE=flat builds

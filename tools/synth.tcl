@@ -17,6 +17,13 @@ set seed 0
 if {[info exists ::env(SYNTH_SEED)] && $::env(SYNTH_SEED) ne ""} {
     set seed $::env(SYNTH_SEED)
 }
+# SYNTH_PARAMS in the environment gives parameters of the top, name=value,...
+set overrides {}
+if {[info exists ::env(SYNTH_PARAMS)] && $::env(SYNTH_PARAMS) ne ""} {
+    foreach pair [split $::env(SYNTH_PARAMS) ","] {
+        lappend overrides -parameter $pair
+    }
+}
 
 file mkdir $out
 foreach lib $libs {
@@ -51,7 +58,7 @@ close $fh
 if {[llength $keep] > 0} {
     set_keep_hierarchy -ports {*}$keep
 }
-read_rtl -top $top -include rtl/include -library_dir rtl {*}$files
+read_rtl -top $top -include rtl/include -library_dir rtl {*}$overrides {*}$files
 set_design_rules -same_polarity
 set_thread_count 8
 read_sdc $sdc
