@@ -626,10 +626,12 @@ Layout
 ------
 
 Each unit is laid out alone by ``make pnr UNIT=name``, and ``make pnr`` lays out every unit in turn.
-Synthesis builds the unit at its default parameters against the slow-corner library and ``syn/fb.sdc``, and
-the stock OpenROAD flow scripts of the IHP SG13G2 platform take that netlist through floorplan, placement,
-clock tree, routing and fill to GDS, with the settings of ``syn/pnr/config.mk``. The tools that run each step,
-and the netlists and logs that every unit leaves in ``build/pnr``, are listed in ``tools/README.rst``.
+Synthesis builds the unit at its default parameters, or at those of its instance in the default build for the
+two units of the decoder lane that no other unit holds (see `Layout with the reset and port constraints`_),
+against the slow-corner library and ``syn/fb.sdc``, and the stock OpenROAD flow scripts of the IHP SG13G2
+platform take that netlist through floorplan, placement, clock tree, routing and fill to GDS, with the settings
+of ``syn/pnr/config.mk``. The tools that run each step, and the netlists and logs that every unit leaves in
+``build/pnr``, are listed in ``tools/README.rst``.
 
 The constraints are those of synthesis (see `Constraints`_), with nothing added for layout. Timing is checked
 at two corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C for the cells and -55 C for the SRAM macros,
@@ -769,42 +771,54 @@ Both pass. fb_dlane keeps 0.368 ns of setup slack at the slow corner, where it k
 Layout with the reset and port constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit was laid out again by ``make pnr UNIT=name`` with the constraints of `Constraints`_, at full size and at
-its default parameters, with the flow and settings of `Layout`_. fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx were
-laid out on commit 6641f0c, fb_rate, fb_csr, fb_rdma, fb_wdma, fb_linebuf and fb_rxparse on commit 76c25ef, and
-fb_dlane on commit f1260eb. Their RTL is that of commit 98d7482, which changed no RTL file after commit 76c25ef,
-and fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx read the same RTL files on both commits, with include files that
-gained names they do not use. ``make eq`` proves each routed netlist equal to the RTL of commit 98d7482 (see
-`Equivalence`_). The constraints of commit f1260eb leave out ``rst_ni`` where a part of a lane unit has no such
-port, which the constraints of the earlier commits named and so failed on fb_dlane_line. For every unit and part
-with ``rst_ni`` they are the same. The setup and hold figures include the recovery and removal checks, which are
-also given alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with a recovery and
-removal check at both corners. The other columns are those of the tables above.
+The twelve units of the earlier tables were laid out again by ``make pnr UNIT=name`` with the constraints of
+`Constraints`_, at full size and at their default parameters, with the flow and settings of `Layout`_. fb_txmux,
+fb_genc, fb_run, fb_pack and fb_ctx were laid out on commit 6641f0c, fb_rate, fb_csr, fb_rdma, fb_wdma, fb_linebuf
+and fb_rxparse on commit 76c25ef, and fb_dlane on commit f1260eb. Their RTL is that of commit 98d7482, which changed
+no RTL file after commit 76c25ef, and fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx read the same RTL files on both
+commits, with include files that gained names they do not use. ``make eq`` proves each routed netlist equal to the
+RTL of commit 98d7482 (see `Equivalence`_). The constraints of commit f1260eb leave out ``rst_ni`` where a part of a
+lane unit has no such port, which the constraints of the earlier commits named and so failed on fb_dlane_line. For
+every unit and part with ``rst_ni`` they are the same. The setup and hold figures include the recovery and removal
+checks, which are also given alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with
+a recovery and removal check at both corners. The other columns are those of the tables above.
 
-==========  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
-Unit        Synthesis  Cells    Macros  Area   Util.  Setup  Hold   Recov.  Remov.  Setup  Hold   Recov.  Remov.  Reset  DRC  Time
-            cells                       (mm2)  (%)    slow   slow   slow    slow    fast   fast   fast    fast    pins        (min)
-==========  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
-fb_txmux        1,146    2,666       0  0.029   25.7  5.707  0.302   5.707   0.769  6.292  0.201   6.292   0.284      9    0    1.1
-fb_rate         3,572    4,491       0  0.053   54.5  2.507  0.293   4.584   0.652  5.849  0.200   5.849   0.213    232    0    0.7
-fb_genc         2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    1.2
-fb_csr          7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    0.8
-fb_rdma         7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    0.8
-fb_wdma        21,579   33,479       0  0.444   61.7  3.561  0.363   4.026   0.749  5.611  0.179   5.611   0.248    262    0    1.8
-fb_pack        12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    1.5
-fb_linebuf     18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    7.7
-fb_rxparse     21,111   47,270      32  3.681   32.3  0.565  0.589   0.565   2.130  4.279  0.119   4.279   0.770  2,636    0    5.9
-fb_run          9,012   11,531       0  0.122   55.1  0.963  0.314   4.616   0.789  4.659  0.169   5.863   0.277     55    0    1.5
-fb_ctx        156,648  218,172       0  3.096   57.4  0.203  0.439   1.084   1.136  4.414  0.151   4.414   0.392    661    0    6.7
-fb_dlane      213,755  282,147       0  3.794   57.5  0.642  0.786   0.642   1.880  4.208  0.164   4.208   0.688  1,216    0    4.7
-==========  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
+The decoder lane's line buffer (fb_linebuf with DECODER 1) and owed-line unit (fb_dlane_owe) lie in no unit of the
+earlier tables, so they are laid out as units of their own, fb_linebuf_dec and fb_dlane_owe, at the parameters of
+their instance in the default build: LANES 8, MAX_BITS 16, DECODER 1 and COLOR 1 for the line buffer, and COLOR 1
+and SLOT_W 4 for fb_dlane_owe. Both were laid out on commit 95517a7, whose RTL is that of commit 16be770. Outside
+the fourteen units the default build holds no macro, only the reset synchronizer (two registers) and the gates of
+fb_top and the lane wrappers fb_enc_lane and fb_dec_lane that join the lanes' busy, leave and tag-hold flags.
+The fb_pack and fb_dlane of lanes 1 to 7 differ from the laid-out ones in LANE alone, which fb_pack puts into its
+packet header as the stripe number and fb_dlane does not read.
+
+==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
+Unit            Synthesis  Cells    Macros  Area   Util.  Setup  Hold   Recov.  Remov.  Setup  Hold   Recov.  Remov.  Reset  DRC  Time
+                cells                       (mm2)  (%)    slow   slow   slow    slow    fast   fast   fast    fast    pins        (min)
+==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
+fb_txmux            1,146    2,666       0  0.029   25.7  5.707  0.302   5.707   0.769  6.292  0.201   6.292   0.284      9    0    1.1
+fb_rate             3,572    4,491       0  0.053   54.5  2.507  0.293   4.584   0.652  5.849  0.200   5.849   0.213    232    0    0.7
+fb_genc             2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    1.2
+fb_csr              7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    0.8
+fb_rdma             7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    0.8
+fb_wdma            21,579   33,479       0  0.444   61.7  3.561  0.363   4.026   0.749  5.611  0.179   5.611   0.248    262    0    1.8
+fb_pack            12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    1.5
+fb_linebuf         18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    7.7
+fb_rxparse         21,111   47,270      32  3.681   32.3  0.565  0.589   0.565   2.130  4.279  0.119   4.279   0.770  2,636    0    5.9
+fb_run              9,012   11,531       0  0.122   55.1  0.963  0.314   4.616   0.789  4.659  0.169   5.863   0.277     55    0    1.5
+fb_ctx            156,648  218,172       0  3.096   57.4  0.203  0.439   1.084   1.136  4.414  0.151   4.414   0.392    661    0    6.7
+fb_dlane          213,755  282,147       0  3.794   57.5  0.642  0.786   0.642   1.880  4.208  0.164   4.208   0.688  1,216    0    4.7
+fb_linebuf_dec     22,446   49,087      32  3.737   32.5  0.822  0.449   0.849   2.116  4.265  0.064   4.265   0.799    240    0    2.7
+fb_dlane_owe        1,132    1,607       0  0.022   60.0  4.837  0.318   5.896   0.711  6.373  0.195   6.373   0.260      2    0    0.8
+==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
 
 Every unit passes, with no router DRC violation and no negative slack of any kind at either corner. The least
 setup slack at the slow corner is that of fb_ctx, 0.203 ns. In fb_rxparse and fb_dlane the worst check at the
 slow corner is a recovery check at the end of the reset tree (0.565 and 0.642 ns), and in fb_linebuf,
-fb_pack and fb_txmux too, with more slack. The least hold slack is that of fb_linebuf at the fast corner,
-0.067 ns. The times are wall times of synthesis and layout together, with test runs
-sharing the machine.
+fb_pack and fb_txmux too, with more slack. The least hold slack is that of fb_linebuf_dec at the fast corner,
+0.064 ns, and then that of fb_linebuf, 0.067 ns. The routed fb_linebuf_dec met hold before fill with 0.058 ns,
+so the repair on the routed layout changed nothing. The times are wall times of synthesis and layout together,
+with test runs sharing the machine.
 
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
@@ -833,17 +847,17 @@ versions and the settings of each run are listed in ``tools/README.rst``.
 Equivalence
 ~~~~~~~~~~~
 
-``make eq UNIT=name`` proves a unit's netlist equal to the RTL of the same unit at its default parameters. The
-netlist defaults to the routed netlist of ``make pnr`` (``build/pnr/UNIT/final.v``), with the stages that its
-synthesis kept, and ``make eq-all`` runs every unit in turn. Registers are matched freely, so synthesis may
-merge, copy or recode them. The SRAM macros are black boxes whose pins are compared. The reference of fb_ctx,
-fb_dlane, fb_linebuf, fb_pack, fb_rdma, fb_rxparse and fb_wdma holds unknown values, all of them the value
-that a case statement gives when none of its arms matches (2 to 8 such statements a unit). The check lets the
-netlist put any value there, so it says nothing of what the netlist does when no arm of such a case matches.
-The block has one clock, ``clk_i``, and every register and macro of the reference is checked to be clocked by
-it. An undecided proof, a proof that runs out of its budget of 3,600 s, or a job that the tool refuses fails
-the check. The lane units fb_ctx and fb_dlane are proved from a reset by default (``EQ_RESET=rst_ni=0``), the
-other units from any power-up state.
+``make eq UNIT=name`` proves a unit's netlist equal to the RTL of the same unit at the parameters that it is laid
+out with (see `Layout`_). The netlist defaults to the routed netlist of ``make pnr`` (``build/pnr/UNIT/final.v``),
+with the stages that its synthesis kept, and ``make eq-all`` runs every unit in turn. Registers are matched freely,
+so synthesis may merge, copy or recode them. The SRAM macros are black boxes whose pins are compared. The reference
+of fb_ctx, fb_dlane, fb_linebuf, fb_pack, fb_rdma, fb_rxparse and fb_wdma holds unknown values, all of them the
+value that a case statement gives when none of its arms matches (2 to 8 such statements a unit). The check lets the
+netlist put any value there, so it says nothing of what the netlist does when no arm of such a case matches. The
+block has one clock, ``clk_i``, and every register and macro of the reference is checked to be clocked by it. An
+undecided proof, a proof that runs out of its budget of 3,600 s, or a job that the tool refuses fails the check. The
+lane units fb_ctx and fb_dlane are proved from a reset by default (``EQ_RESET=rst_ni=0``), the other units from any
+power-up state.
 
 Until the layout flow had written its netlists, the check was run on netlists that ``make eq-syn`` writes
 with the same script, libraries and constraints as ``make syn-unit``. Each row below is one run of
@@ -927,6 +941,19 @@ RTL of commit 98d7482, which proved all twelve routed units equal to that RTL in
 test suite. Every proof read its stages, or was decided by the search where its stages left points open. The
 proofs of fb_dlane took 795 s, 750 s of them for fb_dlane_loop, those of fb_ctx 47 s, and those of each other
 unit 1 to 18 s.
+
+The two units of the decoder lane that were added there, fb_linebuf_dec and fb_dlane_owe, were each checked by
+one run of ``make eq UNIT=name`` on their routed netlists on commit 95517a7, at the parameters of their layout,
+and both are equivalent. Each proof read its stages, and the search decided the points that the stages left open.
+The reference of fb_linebuf_dec holds an unknown value at three selects, those of the next ``line_xform_q``,
+``wbq_count_q`` and ``out_count_q``, so the check lets the netlist put any value where one of them is chosen.
+
+==============  =======  ============================  ===========  ==========  ========  ==========
+Unit              Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
+==============  =======  ============================  ===========  ==========  ========  ==========
+fb_linebuf_dec   49,087  32 x 2P_256x32                        864       9,856         4  equivalent
+fb_dlane_owe      1,607  none                                   68           0         1  equivalent
+==============  =======  ============================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists were
 not proved from a reset (``EQ_RESET=rst_ni=0``) within a budget of 3,000 s. fb_ctx ended with 60 output bits open,
