@@ -371,11 +371,9 @@ module fb_wdma #(
   assign bq_concealed = bq_head[LANE_IDX_W+DEC_TAG_W+2];
   assign bq_line_end = bq_head[BQ_W-1];
 
-  // frame ends: one lane mask a decoder frame tag. A lane has finished a frame when its last line's
-  // write has returned, when it has left the frame without writing that line, or when it has started a
-  // newer frame without having joined this one. A frame start clears its tag's mask, and ends the
-  // frame that held the tag before if that has not ended; the epoch of a tag flips with it, so a last
-  // line of the old frame that returns later is not taken for the new one.
+  // frame ends, one lane mask a tag
+  // a tag's epoch flips at its frame start, so a late last response of the tag's older frame is not
+  // counted in the new one
   reg [DEC_TAG_W-1:0] newest_q;
   reg [DEC_COPIES-1:0] live_q;
   reg [LANES-1:0] done_q[0:DEC_COPIES-1];
