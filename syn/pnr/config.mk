@@ -37,6 +37,11 @@ export PLACE_DENSITY ?= 0.60
 
 # timing repair
 export HOLD_SLACK_MARGIN ?= 0.2
+# the decoder loop runs between the parts of fb_dlane with little margin, so its repair aims at 0.1 ns of
+# setup slack that routing can then take
+ifeq ($(PNR_UNIT),fb_dlane)
+export SETUP_SLACK_MARGIN ?= 0.1
+endif
 export TNS_END_PERCENT ?= 100
 
 # fill cells only, because decaps break rule M1.b
