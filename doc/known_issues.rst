@@ -98,8 +98,8 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        equivalence front end eqy compares without a reset and reports the register as different. Mutant 37
        (a value of the component register in the write master's line setup that selects the same base) is
        proved equivalent by the same method. eqy was not run on it. Mutant 20 is waived, because no test can
-       observe it and no proof was made. The reason is in ``dv/mutants/waivers.txt``. Mutant 11 is caught by the cycle watchdog of
-       ``conceal_meets_decode``, not by a data check.
+       observe it and no proof was made. The reason is in ``dv/mutants/waivers.txt``. Mutant 11 is caught by the receive wait bound in
+       ``outage_half_frame``, where the write master stops, not by a data check.
    * - Time of the decoder loop part's proof
      - ``make eq-all`` proves every routed unit, the lane units by parts, each part with the stages of its
        own synthesis. The proof of ``fb_dlane_loop`` took 750 to 1,672 s of its budget of 3,600 s in the runs

@@ -1425,8 +1425,7 @@ control row went to the run unit.
 Row 21, a fault in the context walker's left neighbour above, left the table when the color transform rewrote
 its line, and row 5, a fault in the read master's credit of the next frame, when the credits of frames ahead
 replaced that line. Every row names the current number of its line, since a line whose text is not unique in
-its file cannot be found by its text (row 8, whose text the receive parser now holds twice). A runner reports
-such a row as gone and fails.
+its file cannot be found by its text. A runner reports such a row as gone and fails.
 Each mutant's copy is removed once its outcome is known, and its log keeps its first and last 2,000 lines,
 because a caught mutant can print an error every cycle.
 
@@ -1448,12 +1447,12 @@ Id    Unit     Line                      Kind     Test                          
 ====  =======  ========================  =======  ===============================  ===========================  ========
 31    ctx      ``fb_ctx_seq.v`` 231      control  ``ctx_color0``                   Caught                       19.3
 32    run      ``fb_run.v`` 463          control  ``ctx_color_m2``                 Caught                       8.5
-33    dlane    ``fb_dlane_seq.v`` 299    control  ``top:color_malformed_payload``  Caught                       25.5
+33    dlane    ``fb_dlane_seq.v`` 323    control  ``top:color_malformed_payload``  Caught                       25.5
 34    dlane    ``fb_dlane_rec.v`` 102    data     ``dlane_color_loss``             Caught                       7.9
-35    linebuf  ``fb_linebuf.v`` 402      data     ``linebuf_rows``                 Caught                       1.4
+35    linebuf  ``fb_linebuf.v`` 407      data     ``linebuf_rows``                 Caught                       1.4
 36    rdma     ``fb_rdma_burst.v`` 206   control  ``rdma_color0``                  Caught                       6.6
-37    wdma     ``fb_wdma_setup.v`` 259   data     ``wdma``                         Survives, proved equivalent  14.5
-38    rxparse  ``fb_rxparse.v`` 122      data     ``rxparse_color0``               Caught                       1.5
+37    wdma     ``fb_wdma_setup.v`` 272   data     ``wdma``                         Survives, proved equivalent  14.5
+38    rxparse  ``fb_rxparse.v`` 131      data     ``rxparse_color0``               Caught                       1.5
 ====  =======  ========================  =======  ===============================  ===========================  ========
 
 Row 33's test is a top-level test written for its case, because ``dlane_color_loss`` does not catch it.
