@@ -350,11 +350,18 @@ task automatic test_decode_toggle();
     if (expected_last[i]) packets++;
     if (expected_last[i] && done < toggles && packets % every == 0) begin
       while (u_source.pending_beats() != 0 || rx_tvalid) @(posedge clk);
-      // the packet just taken is still in a lane, so no lane can act on the stop
+      // the packet just taken is still in a lane, so no lane can act on the stop; a netlist has no
+      // receive side busy flag to show it
+`ifdef NETLIST_LANES
+      fb_tb_pkg::fail("toggle", "the premise needs the receive side's busy flag, which a netlist does not have");
+      set_enables(1'b0, 1'b0);
+      set_enables(1'b0, 1'b1);
+`else
       if (!dut.rxp_busy) fb_tb_pkg::fail("toggle", "receive side quiet at the toggle, premise broken");
       set_enables(1'b0, 1'b0);
       set_enables(1'b0, 1'b1);
       if (!dut.rxp_busy) fb_tb_pkg::fail("toggle", "receive side quiet after the toggle, premise broken");
+`endif
       done++;
     end
   end
