@@ -771,53 +771,51 @@ Both pass. fb_dlane keeps 0.368 ns of setup slack at the slow corner, where it k
 Layout with the reset and port constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The twelve units of the earlier tables were laid out again by ``make pnr UNIT=name`` with the constraints of
-`Constraints`_, at full size and at their default parameters, with the flow and settings of `Layout`_. fb_txmux,
-fb_genc, fb_run, fb_pack and fb_ctx were laid out on commit 6641f0c, fb_rate, fb_csr, fb_rdma, fb_wdma, fb_linebuf
-and fb_rxparse on commit 76c25ef, and fb_dlane on commit f1260eb. Their RTL is that of commit 98d7482, which changed
-no RTL file after commit 76c25ef, and fb_txmux, fb_genc, fb_run, fb_pack and fb_ctx read the same RTL files on both
-commits, with include files that gained names they do not use. ``make eq`` proves each routed netlist equal to the
-RTL of commit 98d7482 (see `Equivalence`_). The constraints of commit f1260eb leave out ``rst_ni`` where a part of a
-lane unit has no such port, which the constraints of the earlier commits named and so failed on fb_dlane_line. For
-every unit and part with ``rst_ni`` they are the same. The setup and hold figures include the recovery and removal
-checks, which are also given alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with
-a recovery and removal check at both corners. The other columns are those of the tables above.
+Every unit was laid out by one run of ``make pnr`` on commit d9e122c, whose RTL is that of release 1.2, with the
+constraints of `Constraints`_, at full size and at its default parameters, and with the flow and settings of
+`Layout`_. That run left fb_dlane 0.044 ns short of the clock at the slow corner, on the decoder loop from the k
+store's read (``u_fwd/u_kmem``) into Ra (``u_ctl/ra_q``), a path between two of its parts. fb_dlane was then laid
+out again on commit fa0a51a, whose only change is a setup margin of 0.1 ns for the repair of that unit
+(``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), and that layout is the one in the table. The other units of the
+run use no setup margin. The setup and hold figures include the recovery and removal checks, which are also given
+alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with a recovery and removal
+check at both corners. The other columns are those of the tables above.
 
 The decoder lane's line buffer (fb_linebuf with DECODER 1) and owed-line unit (fb_dlane_owe) lie in no unit of the
 earlier tables, so they are laid out as units of their own, fb_linebuf_dec and fb_dlane_owe, at the parameters of
 their instance in the default build: LANES 8, MAX_BITS 16, DECODER 1 and COLOR 1 for the line buffer, and COLOR 1
-and SLOT_W 4 for fb_dlane_owe. Both were laid out on commit 95517a7, whose RTL is that of commit 16be770. Outside
-the fourteen units the default build holds no macro, only the reset synchronizer (two registers) and the gates of
-fb_top and the lane wrappers fb_enc_lane and fb_dec_lane that join the lanes' busy, leave and tag-hold flags.
-The fb_pack and fb_dlane of lanes 1 to 7 differ from the laid-out ones in LANE alone, which fb_pack puts into its
-packet header as the stripe number and fb_dlane does not read.
+and SLOT_W 4 for fb_dlane_owe. Outside the fourteen units the default build holds no macro, only the reset
+synchronizer (two registers) and the gates of fb_top and the lane wrappers fb_enc_lane and fb_dec_lane that join
+the lanes' busy, leave, stop and tag-hold flags. The fb_pack and fb_dlane of lanes 1 to 7 differ from the laid-out
+ones in LANE alone, which fb_pack puts into its packet header as the stripe number and fb_dlane does not read.
 
 ==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
 Unit            Synthesis  Cells    Macros  Area   Util.  Setup  Hold   Recov.  Remov.  Setup  Hold   Recov.  Remov.  Reset  DRC  Time
                 cells                       (mm2)  (%)    slow   slow   slow    slow    fast   fast   fast    fast    pins        (min)
 ==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
-fb_txmux            1,146    2,666       0  0.029   25.7  5.707  0.302   5.707   0.769  6.292  0.201   6.292   0.284      9    0    1.1
-fb_rate             3,572    4,491       0  0.053   54.5  2.507  0.293   4.584   0.652  5.849  0.200   5.849   0.213    232    0    0.7
-fb_genc             2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    1.2
-fb_csr              7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    0.8
-fb_rdma             7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    0.8
-fb_wdma            21,579   33,479       0  0.444   61.7  3.561  0.363   4.026   0.749  5.611  0.179   5.611   0.248    262    0    1.8
-fb_pack            12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    1.5
-fb_linebuf         18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    7.7
-fb_rxparse         21,111   47,270      32  3.681   32.3  0.565  0.589   0.565   2.130  4.279  0.119   4.279   0.770  2,636    0    5.9
-fb_run              9,012   11,531       0  0.122   55.1  0.963  0.314   4.616   0.789  4.659  0.169   5.863   0.277     55    0    1.5
-fb_ctx            156,648  218,172       0  3.096   57.4  0.203  0.439   1.084   1.136  4.414  0.151   4.414   0.392    661    0    6.7
-fb_dlane          213,755  282,147       0  3.794   57.5  0.642  0.786   0.642   1.880  4.208  0.164   4.208   0.688  1,216    0    4.7
-fb_linebuf_dec     22,446   49,087      32  3.737   32.5  0.822  0.449   0.849   2.116  4.265  0.064   4.265   0.799    240    0    2.7
+fb_txmux            1,146    2,666       0  0.029   25.7  5.707  0.302   5.707   0.769  6.292  0.201   6.292   0.284      9    0    1.7
+fb_rate             3,572    4,491       0  0.053   54.5  2.507  0.293   4.584   0.652  5.849  0.200   5.849   0.213    232    0    1.6
+fb_genc             2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    1.6
+fb_csr              7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    1.0
+fb_rdma             7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    1.4
+fb_wdma            22,472   33,889       0  0.459   62.2  2.939  0.400   3.265   1.011  5.290  0.187   5.290   0.369    267    0    2.0
+fb_pack            12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    2.4
+fb_linebuf         18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    3.0
+fb_rxparse         21,148   47,769      32  3.704   32.5  0.439  0.139   0.439   1.915  4.081  0.102   4.081   0.679  2,643    0    7.2
+fb_run              9,012   11,531       0  0.122   55.1  0.963  0.314   4.616   0.789  4.659  0.169   5.863   0.277     55    0    1.2
+fb_ctx            156,648  218,172       0  3.096   57.4  0.203  0.439   1.084   1.136  4.414  0.151   4.414   0.392    661    0    5.7
+fb_dlane          213,765  284,224       0  3.784   57.4  0.013  0.793   0.450   1.699  4.198  0.149   4.198   0.583  1,216    0    3.9
+fb_linebuf_dec     22,446   49,087      32  3.737   32.5  0.822  0.449   0.849   2.116  4.265  0.064   4.265   0.799    240    0    2.8
 fb_dlane_owe        1,132    1,607       0  0.022   60.0  4.837  0.318   5.896   0.711  6.373  0.195   6.373   0.260      2    0    0.8
 ==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
 
 Every unit passes, with no router DRC violation and no negative slack of any kind at either corner. The least
-setup slack at the slow corner is that of fb_ctx, 0.203 ns. In fb_rxparse and fb_dlane the worst check at the
-slow corner is a recovery check at the end of the reset tree (0.565 and 0.642 ns), and in fb_linebuf,
-fb_pack and fb_txmux too, with more slack. The least hold slack is that of fb_linebuf_dec at the fast corner,
-0.064 ns, and then that of fb_linebuf, 0.067 ns. The routed fb_linebuf_dec met hold before fill with 0.058 ns,
-so the repair on the routed layout changed nothing. The times are wall times of synthesis and layout together,
+setup slack at the slow corner is that of fb_dlane, 0.013 ns, from the loop's reconstructed pixel
+(``u_loop/d_row_q``) to the line control's pixel write (``u_ctl/wr_pixel_q``), and then that of fb_ctx,
+0.203 ns. In fb_rxparse the worst check at the slow corner is a recovery check at the end of the reset tree
+(0.439 ns), and in fb_linebuf, fb_pack and fb_txmux too, with more slack. The least hold slack is that of
+fb_linebuf_dec at the fast corner, 0.064 ns, and then that of fb_linebuf, 0.067 ns. The routed fb_linebuf_dec
+met hold before fill with 0.058 ns, so the repair on the routed layout changed nothing. The times are wall times of synthesis and layout together,
 with test runs sharing the machine.
 
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
@@ -936,23 +934,20 @@ fb_ctx       183,245  none                                 351           0      
 fb_dlane     271,279  none                                 294           0       934  equivalent
 ===========  =======  ===========================  ===========  ==========  ========  ==========
 
-The layouts of `Layout with the reset and port constraints`_ were checked by one run of ``make eq-all`` on the
-RTL of commit 98d7482, which proved all twelve routed units equal to that RTL in 859 s, beside a run of the
-test suite. Every proof read its stages, or was decided by the search where its stages left points open. The
-proofs of fb_dlane took 795 s, 750 s of them for fb_dlane_loop, those of fb_ctx 47 s, and those of each other
-unit 1 to 18 s.
-
-The two units of the decoder lane that were added there, fb_linebuf_dec and fb_dlane_owe, were each checked by
-one run of ``make eq UNIT=name`` on their routed netlists on commit 95517a7, at the parameters of their layout,
-and both are equivalent. Each proof read its stages, and the search decided the points that the stages left open.
-The reference of fb_linebuf_dec holds an unknown value at three selects, those of the next ``line_xform_q``,
-``wbq_count_q`` and ``out_count_q``, so the check lets the netlist put any value where one of them is chosen.
+The layouts of `Layout with the reset and port constraints`_ were checked by one run of ``make eq-all`` on
+commit d9e122c, which proved all fourteen routed units equal to the RTL of release 1.2 in 360 s, beside a run of
+the test suite. Every proof read its stages, or was decided by the search where its stages left points open. The
+proofs of the parts of fb_dlane took 309 s, 275 s of them for fb_dlane_loop, those of fb_ctx 33 s, and those of each other
+unit 0 to 16 s. The layout of fb_dlane in the table, made on commit fa0a51a, was proved again by ``make eq
+UNIT=fb_dlane``, with fb_dlane_loop in 460 s beside a synthesis of the whole block. The reference of
+fb_linebuf_dec holds an unknown value at three selects, those of the next ``line_xform_q``, ``wbq_count_q`` and
+``out_count_q``, so the check lets the netlist put any value where one of them is chosen.
 
 ==============  =======  ============================  ===========  ==========  ========  ==========
 Unit              Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
 ==============  =======  ============================  ===========  ==========  ========  ==========
-fb_linebuf_dec   49,087  32 x 2P_256x32                        864       9,856         4  equivalent
-fb_dlane_owe      1,607  none                                   68           0         1  equivalent
+fb_linebuf_dec   49,087  32 x 2P_256x32                        864       9,856         3  equivalent
+fb_dlane_owe      1,607  none                                   68           0         0  equivalent
 ==============  =======  ============================  ===========  ==========  ========  ==========
 
 The lane units were first laid out with the default synthesis, on commit cc62718, and their routed netlists were
