@@ -285,6 +285,32 @@ clocks is 8.83 ns, from the synchronizer to a register of the read DMA, over 476
 The three runs spread over 0.08 ns, inside the spread of runs L, M and N, so neither loop has margin in the
 whole block.
 
+Runs T and U read the RTL of release 1.2 (commit d9e122c), which adds to that of run Q the write master's read
+of the next line without a cycle between lines, the decoder line buffer's row above read in pairs of words, and
+the decoder frame start after a stop taken from the lanes' stops. No RTL of either loop changed after run P.
+
+* Run T: the default draw and effort.
+* Run U: run T with another draw (``make synth SYNTH_SEED=1``).
+
+=====================================  =========  =========
+Figure                                 Run T      Run U
+=====================================  =========  =========
+Cells                                  3,553,819  3,552,541
+Registers                              477,485    477,485
+Area, cells and macros (mm\ :sup:`2`)  98.33      98.32
+Slack, estimate of the layout (ns)     0.003      -0.04
+Worst slack, ideal clocks, unrepaired  -3.78      -4.30
+Processor time (minutes)               18         21
+Wall time (minutes)                    13         7
+Peak memory (GB)                       11.0       11.3
+=====================================  =========  =========
+
+Run T meets the clock with 0.003 ns to spare, so ``make synth`` passes on the RTL of release 1.2. Its latest path
+is the decoder loop of lane 2 from Ra into the reconstructed pixel (``u_ctl.ra_q`` to ``u_ctl.wr_pixel_q``). Run U
+misses by 0.04 ns on the decoder loop of lane 2, from the NEAR of the code stage into the same pixel. Both ran
+beside a run of the test suite, which is why their wall times differ. The worst recovery check with ideal clocks
+is 8.83 ns, as in runs Q to S, over 477,485 asynchronous reset pins.
+
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
 ``fb_pack``, ``fb_ctx`` and ``fb_dlane``) stay modules of their own. Nothing is moved across their borders,

@@ -19,15 +19,18 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - 36 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and row
        5 when the credits of frames ahead rewrote its line in the read master. No row was drawn in their place.
    * - Whole-block timing
-     - On the RTL of commit 98d7482 ``make synth`` misses 80 MHz at the slow corner by 0.07 ns with the default
-       draw of synthesis (run Q of *Frogbit-LS implementation*, section "Full design"), on the decoder loop,
-       and by 0.01 ns at effort 3 (run R), on the encoder's context walker. ``make synth SYNTH_SEED=1`` meets
-       with 0.008 ns to spare (run S). Neither loop's RTL changed since run P, which met by 0.07 ns, and runs
-       of one RTL have spread over 0.56 ns by the draw alone, so the loops have no margin in the whole block.
-       Synthesis spends time it does not need on area, so no slack of these runs measures the margin. Every
-       unit meets when laid out (``make pnr``). The build that keeps the layout's units apart
-       (``SYNTH_MODE=kept``) was run only on an RTL older than release 1.0, where it missed by 2.12 ns inside
-       ``fb_ctx``.
+     - On the RTL of release 1.2 ``make synth`` meets 80 MHz at the slow corner with 0.003 ns to spare with the
+       default draw of synthesis (run T of *Frogbit-LS implementation*, section "Full design") and misses by
+       0.04 ns with ``SYNTH_SEED=1`` (run U), both on the decoder loop. On the RTL before it the default draw
+       missed by 0.07 ns (run Q). Neither loop's RTL changed since run P, which met by 0.07 ns, and runs of one
+       RTL have spread over 0.56 ns by the draw alone, so the loops have no margin in the whole block.
+       Synthesis spends time it does not need on area, so no slack of these runs measures the margin. The
+       build that keeps the layout's units apart (``SYNTH_MODE=kept``) was run only on an RTL older than
+       release 1.0, where it missed by 2.12 ns inside ``fb_ctx``.
+   * - Layout of the decoder lane
+     - ``make pnr`` left fb_dlane 0.044 ns short of the clock at the slow corner on the RTL of release 1.2,
+       on the decoder loop between two of its parts. With a setup margin of 0.1 ns for that unit's repair it
+       meets with 0.013 ns to spare, the least setup slack of every layout.
    * - Margin of the loops
      - At a 10.5 ns probe of ``make syn-unit`` the decoder lane meets with 0.12 ns to spare, short of the
        0.3 ns aimed at, with three groups of paths within 0.04 ns of each other, and the encoder lane misses by
@@ -102,7 +105,7 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        ``outage_half_frame``, where the write master stops, not by a data check.
    * - Time of the decoder loop part's proof
      - ``make eq-all`` proves every routed unit, the lane units by parts, each part with the stages of its
-       own synthesis. The proof of ``fb_dlane_loop`` took 750 to 1,672 s of its budget of 3,600 s in the runs
+       own synthesis. The proof of ``fb_dlane_loop`` took 275 to 1,672 s of its budget of 3,600 s in the runs
        made, where it took 92 s while the part was kept in place in a synthesis of the whole unit. Synthesized
        alone, this part misses the clock on the estimate of synthesis by 2.07 ns, on a path from
        ``forward_hit_i`` to ``rx_o`` without a register, which meets once the unit is laid out
