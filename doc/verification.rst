@@ -1559,18 +1559,16 @@ finding.
 ===============  ==============  ==============  ===========
 Measure          Hit             Total           Coverage
 ===============  ==============  ==============  ===========
-Lines            3,640           3,663           99.4%
-Branches         2,125           2,145           99.1%
-Cover points     32              33              the other is waived
+Lines            3,694           3,715           99.4%
+Branches         2,155           2,172           99.2%
+Cover points     35              36              the other is waived
 Covergroup bins  47              47              all
 ===============  ==============  ==============  ===========
 
-These figures are from the run of ``make coverage`` on commit d54bd5b, the RTL with the color modes enabled,
-run after ``make mutants`` in the clone where ``.ci/run`` had stopped at the mutant table. Every color cover
-point was reached, and the four color waivers of the earlier release are gone. The run lists the lines still
-missed in ``missed_lines.txt`` of its build folder: 9 in ``fb_dlane_ctl``, 7 in ``fb_rdma_seq``, 2 each in
-``fb_rate``, ``fb_ctx_seq`` and ``fb_dlane_loop``, and 1 in ``fb_ctxmem``. The run before color was enabled
-traced the misses of the same units to the decoder lane's exits on a run or an interruption error out of
-range, an encoder start while the read sequencer is busy and a path of its configuration error, the virtual
-buffer's saturation at its top, a read of the context store in the cycle of a reset, and the default arms of
-state registers. The misses of this run were not traced again.
+These figures are from the run of ``make coverage`` in ``.ci/run`` on commit ffd3c17, whose RTL is that of
+release 1.2. The run lists the lines still missed in ``missed_lines.txt`` of its build folder: 9 in
+``fb_dlane_ctl``, 7 in ``fb_rdma_seq``, 2 each in ``fb_rate`` and ``fb_ctx_seq``, and 1 in ``fb_ctxmem``. The run
+before color was enabled traced the misses of the same units to the decoder lane's exits on a run or an
+interruption error out of range, an encoder start while the read sequencer is busy and a path of its
+configuration error, the virtual buffer's saturation at its top, a read of the context store in the cycle of a
+reset, and the default arms of state registers. The misses of this run were not traced again.
