@@ -1197,8 +1197,9 @@ netlist of run K (3,560,736 cells, 477,914 registers, commit 07a976b), and then 
 477,915 registers, commit 314c391), and on that of run P (3,550,567 cells, 478,139 registers, commit 32a6db3),
 whose RTL is release 1.1's, each in one run of ``make netsim NETLIST=build/synth/fb_top.v``. On the run-P netlist
 the reset check found the 12 control outputs idle at each of 9 edges in reset and known at each of 64 edges after
-it. The same run passed on the netlist of run S (3,548,414 cells, 476,439 registers, commit 98d7482), with the same
-reset figures, in 4.6 minutes.
+it. The same run passed on the netlist of run S (3,548,414 cells, 476,439 registers, commit 98d7482), and on that of
+run T (3,553,819 cells, 477,485 registers), whose RTL is release 1.2's, with the same reset figures. The run on
+the netlist of run T used the testbench of commit e509242, which a netlist build compiles.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result
