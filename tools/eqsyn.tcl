@@ -1,6 +1,7 @@
 # synthesis at the slow corner with the inner stages kept for the equivalence check
 # arguments: top, file list or one .v file, output folder, sdc, stages folder, parameters (name=value,...
 # or -), then liberty files (macros last)
+source tools/rtl_files.tcl
 lassign $argv top flist out sdc stages params
 set libs [lrange $argv 6 end]
 set kit $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -16,28 +17,8 @@ if {[llength $sram_lef] > 0} {
     read_lef -library $sram_lef
 }
 
-set files {}
-if {[string match "*.v" $flist]} {
-    lappend files $flist
-} else {
-    set fh [open $flist]
-    foreach line [split [read $fh] "\n"] {
-        set line [string trim $line]
-        if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]
-            || [string match "+incdir+*" $line]} {
-            continue
-        }
-        lappend files $line
-    }
-    close $fh
-}
-
-set overrides {}
-if {$params ne "-"} {
-    foreach pair [split $params ","] {
-        lappend overrides -parameter $pair
-    }
-}
+set files [rtl_files $flist]
+set overrides [rtl_param_options $params]
 
 read_rtl -top $top -include rtl/include -library_dir rtl {*}$overrides {*}$files
 set_design_rules -same_polarity

@@ -1,6 +1,7 @@
 # synthesis of one module at the slow corner
 # arguments: top, file list, output folder, sdc, then liberty files (macros last)
 # SYNTH_KEEP in the environment names modules that are kept and built once each, as the layout builds them
+source tools/rtl_files.tcl
 lassign $argv top flist out sdc
 set libs [lrange $argv 4 end]
 set kit $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -19,10 +20,8 @@ if {[info exists ::env(SYNTH_SEED)] && $::env(SYNTH_SEED) ne ""} {
 }
 # SYNTH_PARAMS in the environment gives parameters of the top, name=value,...
 set overrides {}
-if {[info exists ::env(SYNTH_PARAMS)] && $::env(SYNTH_PARAMS) ne ""} {
-    foreach pair [split $::env(SYNTH_PARAMS) ","] {
-        lappend overrides -parameter $pair
-    }
+if {[info exists ::env(SYNTH_PARAMS)]} {
+    set overrides [rtl_param_options $::env(SYNTH_PARAMS)]
 }
 
 file mkdir $out
@@ -36,24 +35,7 @@ if {[llength $sram_lef] > 0} {
     read_lef -library $sram_lef
 }
 
-set files {}
-if {[string match "*.v" $flist]} {
-    set files [list $flist]
-    set fh [open /dev/null]
-} else {
-    set fh [open $flist]
-}
-foreach line [split [read $fh] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-        continue
-    }
-    if {[string match "+incdir+*" $line]} {
-        continue
-    }
-    lappend files $line
-}
-close $fh
+set files [rtl_files $flist]
 
 if {[llength $keep] > 0} {
     set_keep_hierarchy -ports {*}$keep
