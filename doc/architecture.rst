@@ -251,8 +251,10 @@ frame, and fb_wdma counts it as finished with the frame, as if that line's write
 reports the tag of each frame it starts. fb_wdma keeps one lane mask a tag and notes which lanes have joined
 each frame. A lane that starts a frame is finished with every older frame that it never joined, so lanes can
 be any number of frames apart. A frame start clears the mask of its tag and ends the frame that held the tag
-before, if that frame has not ended. A late write response of that older frame is told apart by an epoch bit
-that flips with each frame start of the tag and travels with the line through the write master.
+before, if that frame has not ended. The write master counts, for each tag, the frames' last lines between
+their setup and their write response. A frame start of the tag marks every such line of the tag as belonging
+to an older frame, and because write responses return in order, that many of the tag's last-line responses
+end no frame, however late they come.
 
 A frame start that retakes a tag rewrites that tag's copy, so it must not come while a line of the older frame
 can still read it. fb_rxparse holds the frame start's packet at its last beat while any lane reports the tag

@@ -51,12 +51,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        row above is a constant. Two changes were tried in the reference model (other initial context values, and
        the first line coded in one dimension); each made other frames larger, so neither was adopted, and these
        figures are the best ones (*Frogbit-LS verification*, section "Cost of bands").
-   * - Frame end after eight decoder frame starts
-     - The write master keeps one epoch bit for each of the four decoder frame tags, so that a late write
-       response of a frame whose tag has been taken again is not counted in the newer frame. A write response
-       held back by the memory while eight decoder frame starts pass would count in the wrong frame, and
-       DEC_FRAME and DEC_FRAMES would then be early or late for it. No data is written to a wrong place. No
-       test holds a response that long.
    * - Enable from idle
      - An enable is from idle when STATUS.ENC_BUSY is clear in the cycle of the write. The rule takes it that
        ENC_BUSY never falls for a cycle while a line is still passing between the read master, the lanes and

@@ -68,7 +68,9 @@ module fb_wdma #(
   localparam integer QUEUE_DEPTH = 8;
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam integer WQ_W = BURST_BEAT_W + LANE_IDX_W + 1;
-  localparam integer BQ_W = LANE_IDX_W + DEC_TAG_W + 4;
+  localparam integer BQ_W = LANE_IDX_W + DEC_TAG_W + 3;
+  // response queue, address stage and setup
+  localparam integer END_COUNT_W = $clog2(QUEUE_DEPTH + 3);
   localparam integer ENDS_W = 3;
   localparam [3:0] AXI_CACHE_NORMAL = 4'b0011;
 
@@ -131,9 +133,10 @@ module fb_wdma #(
   wire [WORDS_W-1:0] job_words;
   wire [CONTAINER_W-1:0] job_container;
   wire [DEC_TAG_W-1:0] job_tag;
-  wire job_epoch;
   wire job_concealed;
   wire job_frame_end;
+  wire end_line;
+  wire [DEC_TAG_W-1:0] end_line_tag;
   wire setup_busy;
   wire pack_idle;
   wire pack_free;
@@ -144,13 +147,11 @@ module fb_wdma #(
   reg [BEAT_ADDR_W-1:0] aw_beat_q;
   reg [LANE_IDX_W-1:0] aw_lane_q;
   reg [DEC_TAG_W-1:0] aw_tag_q;
-  reg aw_epoch_q;
   reg aw_concealed_q;
   reg aw_frame_end_q;
   reg [OUTSTANDING_W-1:0] outstanding_q;
   reg [BURST_BEAT_W-1:0] w_count_q;
   reg bready_q;
-  reg [DEC_COPIES-1:0] epoch_q;
 
   wire [PAGE_LEFT_W-1:0] page_left;
   reg [BURST_W-1:0] burst_beats;
@@ -174,11 +175,11 @@ module fb_wdma #(
   wire [BQ_W-1:0] bq_head;
   wire [LANE_IDX_W-1:0] bq_lane;
   wire [DEC_TAG_W-1:0] bq_tag;
-  wire bq_epoch;
   wire bq_line_end;
   wire bq_concealed;
   wire bq_frame_end;
   wire b_beat;
+  integer t;
 
   assign axi_awid_o = {AXI_ID_W{1'b0}};
   assign axi_awsize_o = AXI_SIZE_32B;
@@ -197,7 +198,6 @@ module fb_wdma #(
       .rst_ni(rst_ni),
       .dec_cfg_i(dec_cfg_i),
       .dec_frame_start_i(dec_frame_start_i),
-      .tag_epoch_i(epoch_q),
       .lb_wb_valid_i(lb_wb_valid_i),
       .lb_wb_desc_i(lb_wb_desc_i),
       .lb_wb_height_i(lb_wb_height_i),
@@ -212,9 +212,10 @@ module fb_wdma #(
       .job_words_o(job_words),
       .job_container_o(job_container),
       .job_tag_o(job_tag),
-      .job_epoch_o(job_epoch),
       .job_concealed_o(job_concealed),
       .job_frame_end_o(job_frame_end),
+      .end_line_o(end_line),
+      .end_line_tag_o(end_line_tag),
       .setup_busy_o(setup_busy)
   );
 
@@ -296,7 +297,6 @@ module fb_wdma #(
     if (job_take) begin
       aw_lane_q <= job_lane;
       aw_tag_q <= job_tag;
-      aw_epoch_q <= job_epoch;
       aw_concealed_q <= job_concealed;
       aw_frame_end_q <= job_frame_end;
     end
@@ -326,7 +326,7 @@ module fb_wdma #(
       .rst_ni(rst_ni),
       .in_valid_i(aw_issue),
       .in_ready_o(bq_ready),
-      .in_data_i({aw_last, aw_concealed_q, aw_frame_end_q, aw_epoch_q, aw_tag_q, aw_lane_q}),
+      .in_data_i({aw_last, aw_concealed_q, aw_frame_end_q, aw_tag_q, aw_lane_q}),
       .out_valid_o(bq_valid),
       .out_ready_i(b_beat),
       .out_data_o(bq_head),
@@ -366,14 +366,51 @@ module fb_wdma #(
   assign b_beat = axi_bvalid_i && bready_q;
   assign bq_lane = bq_head[LANE_IDX_W-1:0];
   assign bq_tag = bq_head[LANE_IDX_W+:DEC_TAG_W];
-  assign bq_epoch = bq_head[LANE_IDX_W+DEC_TAG_W];
-  assign bq_frame_end = bq_head[LANE_IDX_W+DEC_TAG_W+1];
-  assign bq_concealed = bq_head[LANE_IDX_W+DEC_TAG_W+2];
+  assign bq_frame_end = bq_head[LANE_IDX_W+DEC_TAG_W];
+  assign bq_concealed = bq_head[LANE_IDX_W+DEC_TAG_W+1];
   assign bq_line_end = bq_head[BQ_W-1];
 
+  // last lines in flight from setup to their response, a count a tag; the lines in flight at a frame start of
+  // their tag belong to an older frame, and since responses return in order, that many responses of the tag
+  // end nothing
+  reg [END_COUNT_W-1:0] end_lines_q[0:DEC_COPIES-1];
+  reg [END_COUNT_W-1:0] stale_ends_q[0:DEC_COPIES-1];
+  reg [END_COUNT_W-1:0] end_lines_d[0:DEC_COPIES-1];
+  wire b_end_line;
+
+  assign b_end_line = b_beat && bq_valid && bq_line_end && bq_frame_end;
+
+  always @* begin
+    for (t = 0; t < DEC_COPIES; t = t + 1) begin
+      end_lines_d[t] = end_lines_q[t];
+      if (end_line && (end_line_tag == t[DEC_TAG_W-1:0])) begin
+        end_lines_d[t] = end_lines_d[t] + 1'b1;
+      end
+      if (b_end_line && (bq_tag == t[DEC_TAG_W-1:0])) begin
+        end_lines_d[t] = end_lines_d[t] - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (t = 0; t < DEC_COPIES; t = t + 1) begin
+        end_lines_q[t]  <= {END_COUNT_W{1'b0}};
+        stale_ends_q[t] <= {END_COUNT_W{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < DEC_COPIES; t = t + 1) begin
+        end_lines_q[t] <= end_lines_d[t];
+        if (dec_frame_start_i && (dec_frame_tag_i == t[DEC_TAG_W-1:0])) begin
+          stale_ends_q[t] <= end_lines_d[t];
+        end else if (b_end_line && (bq_tag == t[DEC_TAG_W-1:0]) && (stale_ends_q[t] != {END_COUNT_W{1'b0}})) begin
+          stale_ends_q[t] <= stale_ends_q[t] - 1'b1;
+        end
+      end
+    end
+  end
+
   // frame ends, one lane mask a tag
-  // a tag's epoch flips at its frame start, so a late last response of the tag's older frame is not
-  // counted in the new one
   reg [DEC_TAG_W-1:0] newest_q;
   reg [DEC_COPIES-1:0] live_q;
   reg [LANES-1:0] done_q[0:DEC_COPIES-1];
@@ -390,9 +427,8 @@ module fb_wdma #(
   reg [LANES-1:0] join_bits;
   wire b_frame_end;
   integer k;
-  integer t;
 
-  assign b_frame_end = b_beat && bq_valid && bq_line_end && bq_frame_end && (bq_epoch == epoch_q[bq_tag]);
+  assign b_frame_end = b_end_line && (stale_ends_q[bq_tag] == {END_COUNT_W{1'b0}});
 
   always @* begin
     ends_now = {ENDS_W{1'b0}};
@@ -445,7 +481,6 @@ module fb_wdma #(
       evt_conceal_o <= 1'b0;
       newest_q <= {DEC_TAG_W{1'b0}};
       live_q <= {DEC_COPIES{1'b0}};
-      epoch_q <= {DEC_COPIES{1'b0}};
       ends_q <= {ENDS_W{1'b0}};
       for (t = 0; t < DEC_COPIES; t = t + 1) begin
         done_q[t]   <= {LANES{1'b0}};
@@ -465,7 +500,6 @@ module fb_wdma #(
       end
       if (dec_frame_start_i) begin
         newest_q <= dec_frame_tag_i;
-        epoch_q[dec_frame_tag_i] <= !epoch_q[dec_frame_tag_i];
       end
       live_q <= live_d;
       for (t = 0; t < DEC_COPIES; t = t + 1) begin

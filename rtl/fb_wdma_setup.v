@@ -8,7 +8,6 @@ module fb_wdma_setup #(
     rst_ni,
     dec_cfg_i,
     dec_frame_start_i,
-    tag_epoch_i,
     lb_wb_valid_i,
     lb_wb_desc_i,
     lb_wb_height_i,
@@ -23,9 +22,10 @@ module fb_wdma_setup #(
     job_words_o,
     job_container_o,
     job_tag_o,
-    job_epoch_o,
     job_concealed_o,
     job_frame_end_o,
+    end_line_o,
+    end_line_tag_o,
     setup_busy_o
 );
 
@@ -59,7 +59,6 @@ module fb_wdma_setup #(
   input wire rst_ni;
   input wire [DEC_COPIES*DEC_CFG_W-1:0] dec_cfg_i;
   input wire dec_frame_start_i;
-  input wire [DEC_COPIES-1:0] tag_epoch_i;
   input wire [LANES-1:0] lb_wb_valid_i;
   input wire [LANES*DLINE_W-1:0] lb_wb_desc_i;
   input wire [LANES*HEIGHT_W-1:0] lb_wb_height_i;
@@ -74,9 +73,10 @@ module fb_wdma_setup #(
   output reg [WORDS_W-1:0] job_words_o;
   output reg [CONTAINER_W-1:0] job_container_o;
   output reg [DEC_TAG_W-1:0] job_tag_o;
-  output reg job_epoch_o;
   output reg job_concealed_o;
   output reg job_frame_end_o;
+  output wire end_line_o;
+  output wire [DEC_TAG_W-1:0] end_line_tag_o;
   output wire setup_busy_o;
 
   integer i;
@@ -88,7 +88,6 @@ module fb_wdma_setup #(
   reg [LANE_IDX_W-1:0] lane_q;
   reg [DESC_CONCEALED_BIT:0] desc_q;
   reg frame_end_q;
-  reg epoch_q;
   wire [DEC_TAG_W-1:0] copy;
   reg [CONTAINER_W-1:0] container_q;
   reg [STRIDE_W-1:0] stride_q;
@@ -144,6 +143,10 @@ module fb_wdma_setup #(
   wire [ADDR_W+PRODUCT_W-1:0] product_low_wide;
   wire [ADDR_W+PRODUCT_W+LINE_HALF_W-1:0] product_high_wide;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // a frame's last line, in its fields step
+  assign end_line_o = (step_q == STEP_FIELDS) && frame_end_q;
+  assign end_line_tag_o = copy;
 
   assign waiting = lb_wb_valid_i & ~in_service_q;
   assign setup_busy_o = (step_q != STEP_IDLE) || (|in_service_q);
@@ -274,7 +277,6 @@ module fb_wdma_setup #(
     end
     if (step_q == STEP_FIELDS) begin
       container_q <= dec_cfg_i[copy*DEC_CFG_W+DC_CONTAINER_LSB+:CONTAINER_W];
-      epoch_q <= tag_epoch_i[copy];
       stride_q <= {
         dec_cfg_i[copy*DEC_CFG_W+DC_STRIDE_LSB+BEAT_OFFSET_W+:STRIDE_W-BEAT_OFFSET_W],
         {BEAT_OFFSET_W{1'b0}}
@@ -300,7 +302,6 @@ module fb_wdma_setup #(
       job_words_o <= words_q;
       job_container_o <= container_q;
       job_tag_o <= copy;
-      job_epoch_o <= epoch_q;
       job_concealed_o <= desc_q[DESC_CONCEALED_BIT];
       job_frame_end_o <= frame_end_q;
     end
