@@ -1,6 +1,8 @@
 module fb_wdma_chk #(
     parameter int LANES  = 8,
-    parameter int ADDR_W = 32
+    parameter int ADDR_W = 32,
+    parameter int COPIES = 4,
+    parameter int END_COUNT_W = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,7 +28,9 @@ module fb_wdma_chk #(
     input logic evt_dec_frame_o,
     input logic evt_wr_err_o,
     input logic evt_conceal_o,
-    input logic dec_frame_start_i
+    input logic dec_frame_start_i,
+    input logic [END_COUNT_W-1:0] end_lines_q[COPIES],
+    input logic [END_COUNT_W-1:0] stale_ends_q[COPIES]
 );
 
   localparam int BURSTS_MAX = 8;
@@ -180,6 +184,18 @@ module fb_wdma_chk #(
   a_frame_ends_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_ends <= frame_starts);
 
+  // last lines in flight: at most the response queue, the address stage and setup hold them, and the lines
+  // of older frames are among them
+  localparam int END_LINES_MAX = BURSTS_MAX + 2;
+
+  for (genvar t = 0; t < COPIES; t++) begin : g_tag
+    a_end_lines_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) end_lines_q[t] <= END_LINES_MAX);
+
+    a_stale_within_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stale_ends_q[t] <= end_lines_q[t]);
+  end
+
   // no line is taken in the cycle of a frame start, whose copy its fields step would read
   a_no_take_at_frame_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_frame_start_i |-> wdma_wb_take_o == '0);
@@ -188,7 +204,9 @@ endmodule
 
 bind fb_wdma fb_wdma_chk #(
     .LANES (LANES),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .COPIES(DEC_COPIES),
+    .END_COUNT_W(END_COUNT_W)
 ) u_wdma_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -214,5 +232,7 @@ bind fb_wdma fb_wdma_chk #(
     .evt_dec_frame_o(evt_dec_frame_o),
     .evt_wr_err_o(evt_wr_err_o),
     .evt_conceal_o(evt_conceal_o),
-    .dec_frame_start_i(dec_frame_start_i)
+    .dec_frame_start_i(dec_frame_start_i),
+    .end_lines_q(end_lines_q),
+    .stale_ends_q(stale_ends_q)
 );
