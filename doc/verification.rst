@@ -1451,7 +1451,7 @@ Id    Unit     Line                      Kind     Test                          
 34    dlane    ``fb_dlane_rec.v`` 102    data     ``dlane_color_loss``             Caught                       7.9
 35    linebuf  ``fb_linebuf.v`` 407      data     ``linebuf_rows``                 Caught                       1.4
 36    rdma     ``fb_rdma_burst.v`` 206   control  ``rdma_color0``                  Caught                       6.6
-37    wdma     ``fb_wdma_setup.v`` 272   data     ``wdma``                         Survives, proved equivalent  14.5
+37    wdma     ``fb_wdma_setup.v`` 275   data     ``wdma``                         Survives, proved equivalent  14.5
 38    rxparse  ``fb_rxparse.v`` 131      data     ``rxparse_color0``               Caught                       1.5
 ====  =======  ========================  =======  ===============================  ===========================  ========
 
