@@ -803,7 +803,10 @@ constraints of `Constraints`_, at full size and at its default parameters, and w
 store's read (``u_fwd/u_kmem``) into Ra (``u_ctl/ra_q``), a path between two of its parts. fb_dlane was then laid
 out again on commit fa0a51a, whose only change is a setup margin of 0.1 ns for the repair of that unit
 (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), and that layout is the one in the table. The other units of the
-run use no setup margin. The setup and hold figures include the recovery and removal checks, which are also given
+run use no setup margin. Release 1.3 changes the RTL of fb_wdma alone (fb_wdma and fb_wdma_setup, the counts of
+last lines in flight that replace the epoch bit), so fb_wdma was laid out again by ``make pnr UNIT=fb_wdma`` on
+commit 2bb71fd, whose RTL is that of release 1.3, and its row is that layout. Every other row holds for release 1.3
+as well, because no other unit's RTL or constraints changed. The setup and hold figures include the recovery and removal checks, which are also given
 alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with a recovery and removal
 check at both corners. The other columns are those of the tables above.
 
@@ -824,7 +827,7 @@ fb_rate             3,572    4,491       0  0.053   54.5  2.507  0.293   4.584  
 fb_genc             2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    1.6
 fb_csr              7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    1.0
 fb_rdma             7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    1.4
-fb_wdma            22,472   33,889       0  0.459   62.2  2.939  0.400   3.265   1.011  5.290  0.187   5.290   0.369    267    0    2.0
+fb_wdma            22,631   34,000       0  0.462   62.5  3.006  0.364   3.623   0.752  5.444  0.192   5.444   0.245    296    0    0.8
 fb_pack            12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    2.4
 fb_linebuf         18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    3.0
 fb_rxparse         21,148   47,769      32  3.704   32.5  0.439  0.139   0.439   1.915  4.081  0.102   4.081   0.679  2,643    0    7.2
@@ -968,6 +971,12 @@ unit 0 to 16 s. The layout of fb_dlane in the table, made on commit fa0a51a, was
 UNIT=fb_dlane``, with fb_dlane_loop in 460 s beside a synthesis of the whole block. The reference of
 fb_linebuf_dec holds an unknown value at three selects, those of the next ``line_xform_q``, ``wbq_count_q`` and
 ``out_count_q``, so the check lets the netlist put any value where one of them is chosen.
+
+The layout of fb_wdma on commit 2bb71fd (34,000 cells, 382 output bits) was proved equal to the RTL of release
+1.3 by ``make eq UNIT=fb_wdma`` in 10 s. Its ladder over the synthesis stages ran out of its budget with 2,623
+compare points open, and the verdict came from the proof without the stages, which passed with exit 0, as for
+fb_rdma on release 1.1. With the other thirteen units proved on commit d9e122c, whose RTL of them is the same,
+the routed netlists of all fourteen units are equal to the RTL of release 1.3.
 
 ==============  =======  ============================  ===========  ==========  ========  ==========
 Unit              Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
