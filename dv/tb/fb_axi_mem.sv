@@ -145,6 +145,18 @@ module fb_axi_mem #(
   bit trace_writes = 1'b0;
   trace_t write_trace[$];
 
+  // write responses held back (BVALID low) until released, a response already presented stays until taken
+  bit hold_responses = 1'b0;
+
+  function automatic void hold_write_responses(input bit hold);
+    hold_responses = hold;
+  endfunction
+
+  // bursts whose last data beat has been taken and whose response has not
+  function automatic int unsigned responses_owed();
+    return write_resp_queue.size();
+  endfunction
+
   function automatic void set_aw_bursts(input int unsigned high_min, input int unsigned high_max,
                                         input int unsigned low_min, input int unsigned low_max);
     aw_high_min = high_min;
@@ -463,7 +475,7 @@ module fb_axi_mem #(
         void'(write_resp_queue.pop_front());
       end
       if (!(bvalid_o && !bready_i)) begin
-        if (write_resp_queue.size() != 0 && write_resp_queue[0].due <= cycle) begin
+        if (write_resp_queue.size() != 0 && write_resp_queue[0].due <= cycle && !hold_responses) begin
           bvalid_o <= 1'b1;
           bid_o <= write_resp_queue[0].id;
           bresp_o <= write_resp_queue[0].resp;
