@@ -1870,6 +1870,215 @@ task automatic test_color_destinations();
   report_counters();
 endtask
 
+// frames sent while the memory holds every write response back, so that the responses of the first frame's
+// lines return only after newer frames have taken over its destination copy. Each frame's destination is
+// written once the receive port has taken the frame before, grayscale frames with one plan entry each and color
+// frames with three. Before packet release_packet the link is idle with the first frame's bursts unanswered:
+// DEC_FRAMES is read, DEC_FRAME is cleared and the responses are let go. Once they have returned, and again
+// with the writes settled before packet settle_packet where the test names one, DEC_FRAMES must give the
+// model's count for the packets sent so far, and DEC_FRAME must be set only if that count has grown since the
+// release
+localparam int WRITE_BURSTS_OUTSTANDING = 8;
+
+// the receive port has taken every packet sent, false when it still holds some after limit cycles
+task automatic wait_link_idle(input int unsigned limit, output bit idle);
+  idle = 1'b0;
+  for (int unsigned cycles = 0; cycles < limit; cycles++) begin
+    if (u_source.pending_beats() == 0 && !rx_tvalid) begin
+      idle = 1'b1;
+      break;
+    end
+    @(posedge clk);
+  end
+  repeat (4) @(posedge clk);
+endtask
+
+task automatic wait_bursts_held(input int unsigned bursts, input int unsigned limit);
+  for (int unsigned cycles = 0; cycles < limit; cycles++) begin
+    if (u_mem.responses_owed() >= bursts) return;
+    @(posedge clk);
+  end
+  fb_tb_pkg::fail("frames", $sformatf("case not reached: %0d write bursts wait for their responses, %0d needed",
+                                      u_mem.responses_owed(), bursts));
+endtask
+
+task automatic check_late_frames(input int expected, input int at_release, input string when);
+  logic [31:0] value;
+  reg_read(REG_DEC_FRAMES, value);
+  fb_tb_pkg::note("frames", $sformatf("DEC_FRAMES %0d %s, the model gives %0d", value, when, expected));
+  if (value != expected)
+    fb_tb_pkg::fail("counters", $sformatf("DEC_FRAMES is %0d %s, the model gives %0d", value, when, expected));
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_DEC_FRAME_BIT] != (expected != at_release)) begin
+    fb_tb_pkg::fail("irq", $sformatf("DEC_FRAME is %0b %s, with %0d frames ended since the release in the model",
+                                     value[IRQ_DEC_FRAME_BIT], when, expected - at_release));
+  end
+endtask
+
+// false when the case was not reached
+task automatic release_late_responses(input int per_frame, input int expected, output bit reached);
+  longint unsigned first_write[];
+  logic [31:0] value;
+  int unsigned decoded = 0;
+  int unsigned unwritten = 0;
+  bit idle;
+  reached = 1'b0;
+
+  // every packet taken, and time for the lanes to act on the last of them
+  wait_link_idle(20000, idle);
+  if (!idle) begin
+    fb_tb_pkg::fail("frames", "case not reached: the receive port holds packets back with the write responses held");
+    return;
+  end
+  repeat (400) @(posedge clk);
+  if (u_mem.write_log.size() != 0 || u_mem.responses_owed() != WRITE_BURSTS_OUTSTANDING) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: %0d write responses returned and %0d held before the release, 0 and %0d needed",
+                                        u_mem.write_log.size(), u_mem.responses_owed(), WRITE_BURSTS_OUTSTANDING));
+    return;
+  end
+  // the first frame's decoded last lines are in memory, so their responses are among those held
+  dest_first_writes(per_frame - 1, first_write);
+  for (int s = 0; s < LANES; s++) begin
+    int position = (frame_plan[0].height - 1) * LANES + s;
+    if (dest_state[per_frame-1][position] != 0) continue;
+    decoded++;
+    if (first_write[position] == 0) unwritten++;
+  end
+  if (decoded == 0 || unwritten != 0) begin
+    fb_tb_pkg::fail("frames", $sformatf("case not reached: the first frame's last line decoded on %0d lanes, %0d of them not written before the release",
+                                        decoded, unwritten));
+    return;
+  end
+  reached = 1'b1;
+
+  reg_read(REG_DEC_FRAMES, value);
+  fb_tb_pkg::note("frames", $sformatf("DEC_FRAMES %0d with %0d write responses held, the model gives %0d", value,
+                                      u_mem.responses_owed(), expected));
+  if (value != expected) begin
+    fb_tb_pkg::fail("counters", $sformatf("DEC_FRAMES is %0d with the write responses held, the model gives %0d",
+                                          value, expected));
+  end
+  reg_write(REG_IRQ_STATUS, 32'd1 << IRQ_DEC_FRAME_BIT);
+  u_mem.hold_write_responses(1'b0);
+  wait_writes_done(2000);
+  if (!u_mem.idle()) fb_tb_pkg::fail("frames", "write transfers still outstanding after the release");
+  check_late_frames(expected, expected, $sformatf("once %0d held write responses have returned", u_mem.write_log.size()));
+endtask
+
+task automatic test_late_responses();
+  string plan_path;
+  string input_path;
+  logic [127:0] beats[$];
+  bit lasts[$];
+  int packet_start[$];
+  longint unsigned last_write[][];
+  int release_packet = required_plusarg("release_packet");
+  int release_frames = required_plusarg("release_frames");
+  int settle_packet = plusarg_int("settle_packet", -1);
+  int per_frame = components;
+  int frame_count;
+  int unsigned dropped = 0;
+  int unsigned outside;
+  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen;
+  int exp_lines = required_plusarg("exp_dec_lines");
+  int exp_concealed = required_plusarg("exp_concealed");
+  int exp_dec_frames = required_plusarg("exp_dec_frames");
+  if (!$value$plusargs("frame_plan=%s", plan_path) || !$value$plusargs("input=%s", input_path)) begin
+    fb_tb_pkg::fail("top", "+frame_plan= and +input= are needed by this test");
+    return;
+  end
+  load_frame_plan(plan_path);
+  if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
+  if (frame_plan.size() == 0 || frame_plan.size() % per_frame != 0) begin
+    fb_tb_pkg::fail("top", "the plan does not hold one entry a plane of every frame");
+    return;
+  end
+  frame_count = frame_plan.size() / per_frame;
+  packet_start.push_back(0);
+  foreach (lasts[i]) if (lasts[i]) packet_start.push_back(i + 1);
+  if (frame_plan[$].end_packet != packet_start.size() - 1) fb_tb_pkg::fail("top", "the plan leaves packets out");
+  if (release_packet <= frame_plan[per_frame].first_packet || release_packet >= packet_start.size() - 1 ||
+      (settle_packet >= 0 && (settle_packet <= release_packet || settle_packet >= packet_start.size() - 1))) begin
+    fb_tb_pkg::fail("top", "+release_packet= must come after the second frame starts, +settle_packet= after it");
+    return;
+  end
+  dest_recon = new[frame_plan.size()];
+  dest_state = new[frame_plan.size()];
+  foreach (frame_plan[k]) begin
+    select_planned_frame(k);
+    dest_recon[k] = recon_pixels;
+    dest_state[k] = line_state;
+  end
+  if (plusarg_int("aw_high_max", 0) != 0) begin
+    u_mem.set_aw_bursts(plusarg_int("aw_high_min", 1), plusarg_int("aw_high_max", 0), plusarg_int("aw_low_min", 0),
+                        plusarg_int("aw_low_max", 0));
+  end
+  u_mem.trace_writes = 1'b1;
+  u_mem.hold_write_responses(1'b1);
+
+  for (int f = 0; f < frame_count; f++) begin
+    int k = per_frame * f;
+    for (int p = frame_plan[k].first_packet; p < frame_plan[k].end_packet; p++) begin
+      if (f == 1 && p == frame_plan[k].first_packet) wait_bursts_held(WRITE_BURSTS_OUTSTANDING, 20000);
+      if (p == release_packet) begin
+        bit reached;
+        release_late_responses(per_frame, release_frames, reached);
+        if (!reached) begin
+          u_mem.hold_write_responses(1'b0);
+          return;
+        end
+      end
+      if (p == settle_packet) begin
+        wait_writes_done(2000);
+        check_late_frames(required_plusarg("settle_frames"), release_frames, "with the writes settled");
+      end
+      if (f != 0 && p == frame_plan[k].first_packet) begin
+        bit idle;
+        wait_link_idle(20000, idle);
+        if (!idle) begin
+          fb_tb_pkg::fail("frames", $sformatf("case not reached: the receive port holds frame %0d back with the write responses held",
+                                              f - 1));
+          u_mem.hold_write_responses(1'b0);
+          return;
+        end
+      end
+      if (p == frame_plan[k].first_packet) begin
+        take_planned_destination(k);
+        for (int plane = 0; plane < per_frame; plane++) plane_dst_base[plane] = frame_plan[k+plane].dst_base;
+        program_decoder();
+        if (f == 0) set_enables(1'b0, 1'b1);
+      end
+      for (int i = packet_start[p]; i < packet_start[p+1]; i++) u_source.push_beat(beats[i], lasts[i]);
+    end
+  end
+  wait_writes_done(20000);
+
+  foreach (frame_plan[k]) begin
+    check_planned_frame(k, beats, lasts, packet_start, $sformatf("(frame %0d plane %0d) at the end", k / per_frame,
+                                                                 k % per_frame));
+    dropped += owed_lines_dropped();
+  end
+  check_dest_trace(last_write);
+  outside = writes_outside_plan();
+  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines of every frame", outside));
+
+  // owed lines that a lane left unwritten at its new frame are taken off the model's counts
+  fb_tb_pkg::note("counters", $sformatf("%0d owed lines left unwritten at a new frame", dropped));
+  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
+  if (lines_done != exp_lines - dropped)
+    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines - dropped));
+  if (concealed_lines != exp_concealed - dropped) begin
+    fb_tb_pkg::fail("counters", $sformatf("CONCEALED_LINES is %0d, the model gives %0d", concealed_lines,
+                                          exp_concealed - dropped));
+  end
+  check_counter(REG_LOST_LINES, required_plusarg("exp_lost"), "LOST_LINES");
+  check_late_frames(exp_dec_frames, release_frames, "at the end");
+  check_counter(REG_CRC_ERRORS, required_plusarg("exp_crc"), "CRC_ERRORS");
+  check_counter(REG_HDR_ERRORS, required_plusarg("exp_hdr"), "HDR_ERRORS");
+  check_counter(REG_WR_ERRORS, 0, "WR_ERRORS");
+  report_counters();
+endtask
+
 // encoder frames around a re-enable, and a source ahead of the encoder
 
 // times source line y has been requested whole: the fewest, over the line's beats, of its requests divided by
@@ -2116,6 +2325,7 @@ task automatic run_test(input string name);
     "mode_inflight": test_mode_inflight();
     "source_ahead_height": test_source_ahead_height();
     "color_destinations": test_color_destinations();
+    "late_responses": test_late_responses();
     default: fb_tb_pkg::fail("top", {"unknown test ", name});
   endcase
 endtask

@@ -418,6 +418,7 @@ def test_list():
     tests += frame_copy_tests()
     tests += color_tests()
     tests += frame_tag_variant_tests()
+    tests += late_response_tests()
 
     # targets on full-width frames of each class, each at three memory seeds
     for suffix, offset in PERF_SEEDS:
@@ -635,6 +636,117 @@ def frame_tag_variant_tests():
     return tests
 
 
+def late_response_tests():
+    """DEC_FRAMES while the write responses of an old frame return after newer frames have started."""
+    tests = []
+
+    # frame 20 brings only line 7, the band start of RESTART_LINES 7 and its last line, so each lane decodes it and
+    # owes lines 0 to 6. The memory takes every write at once and holds the responses, so eight bursts of frame
+    # 20 wait. Frames 21 to 28 then bring only line 3, no band start, each packet a decoder frame start at which
+    # the lane leaves the frame before and owes lines 0 to 3. The responses are let go once the link is idle:
+    # frames 20 to 27 have ended and frame 28, which holds frame 20's destination copy, has not. Frame 29 follows
+    # whole, so the lanes leave frame 28
+    def segments(source):
+        return ([dict(frame=20, source=source, start=7, end=8)] +
+                [dict(frame=20 + number, source=source, start=3, end=4) for number in range(1, 9)] +
+                [dict(frame=29, source=source, image="inverted", start=0, end=8)])
+
+    held = ("+ready=100", "+lat_min=4", "+lat_max=8")
+    source = ("phantom", 32, 8, 8)
+    tests.append(with_keys(
+        test("late_write_responses_l1", "late_responses", lanes=1, max_bits=8, seed=771, drawn=source,
+             restart=7, plusargs=held, segments=segments(source)),
+        release_at=9))
+    # at LANES 8 lane 7 alone receives line 7 of frame 20, so that its eight bursts are those held, and every
+    # lane receives line 3 of frames 21 to 28. After the release lanes 0 to 6 receive line 7 of frame 28 and
+    # finish it, and the counters are read with the writes settled: lane 7 has neither written its last line of
+    # frame 28 nor left it, so frame 28 has not ended
+    source = ("phantom", 64, 8, 8)
+    eight = segments(source)
+    eight[0]["starts"] = [8] * 7 + [7]
+    eight.insert(9, dict(frame=28, source=source, start=7, end=8, ends=[8] * 7 + [7], more=True))
+    tests.append(with_keys(
+        test("late_write_responses_l8", "late_responses", seed=778, drawn=source, restart=7, plusargs=held,
+             segments=eight),
+        release_at=9, settle_at=10))
+    # the same in MODE 2 at LANES 1, where a lane finishes a frame with component 2 of its last line. Write
+    # addresses are taken one in 200 to 300 cycles, so that the three decoded component-lines of line 7 are among
+    # the eight bursts held: with every address taken at once, owed component-lines fill them while component 1
+    # decodes, and the lane cannot pass on its decoded lines until the release
+    source = ("color_phantom", 32, 8, 8)
+    tests.append(with_keys(
+        test("color_late_write_responses_l1", "late_responses", lanes=1, max_bits=8, seed=779, drawn=source,
+             mode=2, restart=7, segments=segments(source),
+             plusargs=held + ("+aw_high_min=1", "+aw_high_max=1", "+aw_low_min=200", "+aw_low_max=300")),
+        release_at=9))
+    return tests
+
+
+def ended_by_rule(packets, lanes):
+    """Decoder frames ended by the rules of the interface specification's "Interrupt" and "Concealment", for a
+    stream that brings each frame once: a frame ends when every lane has received its last component-line or a
+    packet of a newer frame, or at the decoder frame start four starts after its own."""
+    starts = []
+    finished = []
+    reached = {}
+    for packet in packets:
+        first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
+        frame, line, stripe = (first >> 24) & 0xFFFF, (first >> 40) & 0xFFF, (first >> 52) & 0x7
+        comp, mode = (first >> 58) & 0x3, (first >> 60) & 0x3
+        width, height, bits = second & 0x1FFF, (second >> 16) & 0xFFF, (second >> 32) & 0x1F
+        key = (frame, width, height, bits, mode)
+        planes = 3 if mode else 1
+        position = planes * line + comp
+        if key not in starts:
+            starts.append(key)
+            finished.append(set())
+        index = starts.index(key)
+        if reached.get((index, stripe), -1) >= position or any(reached.get((later, stripe), -1) >= 0
+                                                                for later in range(index + 1, len(starts))):
+            raise RuntimeError(f"the rule count takes each frame once, stripe {stripe} comes back to frame {frame}")
+        reached[(index, stripe)] = position
+        for older in range(index):
+            finished[older].add(stripe)
+        if position == planes * height - 1:
+            finished[index].add(stripe)
+    return sum(1 for index in range(len(starts)) if index + 4 < len(starts) or len(finished[index]) == lanes)
+
+
+def prepare_late_responses(entry, work, frames, model):
+    """A late_responses test: the frames of a frame_destinations test, or of a color_destinations test in color,
+    sent while the memory holds every write response until the link is idle before segment entry["release_at"],
+    and with the writes settled before segment entry["settle_at"] where the entry names one. The model decodes
+    the packets before each of these points for the DEC_FRAMES expected there, and its counts there and over the
+    whole stream must equal the counts by the rules."""
+    if entry["mode"]:
+        plusargs = prepare_color_destinations(entry, work, frames, model)
+    else:
+        plusargs = prepare_destinations(entry, work, frames, model)
+    segment_starts = [int(line) for line in (work / "segment_starts.txt").read_text().split()]
+    stream = read_packets(work / "stream.hex")
+    total = next(int(arg.split("=", 1)[1]) for arg in plusargs if arg.startswith("+exp_dec_frames="))
+    points = [("release", entry["release_at"])]
+    if entry.get("settle_at") is not None:
+        points.append(("settle", entry["settle_at"]))
+    checks = [(stream, total, "in the whole stream")]
+    for name, segment in points:
+        if not 2 <= segment < len(segment_starts):
+            raise RuntimeError(f"the {name} point names segment {segment}, not a segment after the second")
+        first = segment_starts[segment]
+        if entry["mode"]:
+            _, decoded = decode_color_frames(model, work, entry, stream[:first], f"_{name}")
+        else:
+            _, decoded = decode_frames(model, work, entry, stream[:first], f"_{name}")
+        counted = sum(1 for frame in decoded if frame["ended"])
+        checks.append((stream[:first], counted, f"before segment {segment}"))
+        plusargs += [f"+{name}_packet={first}", f"+{name}_frames={counted}"]
+    for packets, counted, when in checks:
+        expected = ended_by_rule(packets, entry["lanes"])
+        if counted != expected:
+            raise RuntimeError(f"the model ends {counted} frames {when}, the rules {expected}")
+    return plusargs
+
+
 def prepare_source_ahead_height(entry, work, frames, model):
     """A source_ahead_height test: frame 0 at the first of entry["heights"] and frames 1 and 2 at the second, each
     coded by the model from the first lines of the test's frame with its own frame number."""
@@ -726,6 +838,7 @@ def prepare_color_destinations(entry, work, frames, model):
     lanes = entry["lanes"]
     stream = []
     plan = []
+    segment_starts = []
     for index, segment in enumerate(entry["segments"]):
         name = segment_source(entry, segment) or entry["frame"]
         if isinstance(segment.get("source"), tuple):
@@ -745,6 +858,7 @@ def prepare_color_destinations(entry, work, frames, model):
         ends = segment.get("ends", [segment["end"]] * lanes)
         chosen = [packet for packet, header in zip(read_packets(packets_path), read_color_headers(packets_path))
                   if starts[header["stripe"]] <= header["line"] < ends[header["stripe"]]]
+        segment_starts.append(len(stream))
         sources = []
         for component, plane in enumerate(planes):
             plane_raw = work / f"segment{index}_c{component}.raw"
@@ -758,6 +872,7 @@ def prepare_color_destinations(entry, work, frames, model):
                          frame=segment["frame"] & 0xFFFF, sources=sources))
         stream += chosen
 
+    (work / "segment_starts.txt").write_text("".join(f"{start}\n" for start in segment_starts))
     values, decoded = decode_color_frames(model, work, entry, stream, "")
     if len(decoded) != len(plan):
         raise RuntimeError(f"the model decodes {len(decoded)} frames from {len(plan)} segments")
@@ -1611,6 +1726,7 @@ def prepare_frames(entry, work, frames, model):
     settings = dict(near=entry["near"], lock=entry["lock"], restart=entry["restart"])
     stream = []
     plan = []
+    segment_starts = []
     for index, segment in enumerate(entry["segments"]):
         name = segment_source(entry, segment) or entry["frame"]
         if isinstance(segment.get("source"), tuple):
@@ -1635,6 +1751,7 @@ def prepare_frames(entry, work, frames, model):
         chosen = [packet for number, packet in enumerate(read_packets(packets_path))
                   if starts[number % lanes] <= number // lanes < ends[number % lanes] and
                   (number // lanes, number % lanes) not in skipped]
+        segment_starts.append(len(stream))
         if segment.get("more"):
             # more packets of the frame before, sent after it: the same frame, destination and plan entry
             if not plan or (plan[-1]["frame"], plan[-1]["width"], plan[-1]["height"], plan[-1]["bits"]) != \
@@ -1654,6 +1771,7 @@ def prepare_frames(entry, work, frames, model):
                          base=base, stride=stride, fmt=fmt, frame=segment["frame"] & 0xFFFF, source=source_hex))
         stream += chosen
 
+    (work / "segment_starts.txt").write_text("".join(f"{start}\n" for start in segment_starts))
     values, decoded = decode_frames(model, work, entry, stream, "")
     if len(decoded) != len(plan):
         raise RuntimeError(f"the model decodes {len(decoded)} frames from {len(plan)} segments")
@@ -2418,6 +2536,8 @@ def prepare(entry, work, frames, model):
         return plusargs + prepare_reenable_reads_done(entry, work, frames, model)
     if entry["kind"] == "source_ahead_height":
         return plusargs + prepare_source_ahead_height(entry, work, frames, model)
+    if entry["kind"] == "late_responses":
+        return plusargs + prepare_late_responses(entry, work, frames, model)
     if entry["mode"] or entry["kind"] in ("mode_mix", "mode_inflight"):
         return plusargs + prepare_color(entry, work, frames, model)
     if entry["frame"] is None:
