@@ -31,7 +31,8 @@ fb_axi_mem           Sparse memory behind one AXI4 read slave and one write slav
                      SLVERR or DECERR on request. It checks that no burst crosses 4 KB, that bursts are
                      INCR of 32-byte beats at aligned addresses, that WLAST marks the last beat, and that
                      every request is held stable until it is taken. It logs every write response for
-                     the latency measurements.
+                     the latency measurements. A test can hold every write response back until it lets
+                     them go.
 fb_lines_pacer       ``lines_ready`` pulses with ``frame_start`` on line 0, every line at once or one line
                      every N cycles. A pulse can be left out.
 fb_stream_sink       Takes transmit beats into packets with random TREADY stalls, checks that TDATA and
@@ -521,6 +522,25 @@ Test or group                      Purpose
                                    model's decode
 ``dec_frames_even_numbers_l1``     The same frames at LANES 1 and 480 x 64
 ``color_dec_frames_even_numbers``  The same frames in MODE 2 at 3840 x 64
+``late_write_responses_l1``        Frame 20 at 32 x 8 (LANES 1, 8 bits, RESTART_LINES 7) brings only
+                                   line 7, frames 21 to 28 only line 3 each and frame 29 every line,
+                                   each frame with its own destination. The memory takes every write at
+                                   once and holds every write response until the link is idle before
+                                   frame 29, so frame 20's last line and seven owed lines wait for their
+                                   responses while frame 28 takes frame 20's destination copy. Once the
+                                   responses have returned, DEC_FRAMES must give the model's count
+                                   (frames 20 to 27, frame 28 not ended) and DEC_FRAME must not have
+                                   been set again. The script checks the model's counts against a count
+                                   by the rules of "Interrupt". The test fails as not reached unless
+                                   eight bursts, frame 20's last line among them, wait at the release
+``late_write_responses_l8``        The same at 64 x 8 and LANES 8, lane 7 alone receiving line 7 of
+                                   frame 20. After the release lanes 0 to 6 receive line 7 of frame 28,
+                                   and DEC_FRAMES and DEC_FRAME are read again with the writes settled.
+                                   Frame 28 has not ended, since lane 7 has neither written its last
+                                   line of it nor left it
+``color_late_write_responses_l1``  The same as ``late_write_responses_l1`` in MODE 2, with write
+                                   addresses taken one every 200 to 300 cycles, so that the three
+                                   decoded component-lines of line 7 are among the eight bursts held
 ``lost_lines_cut_short_l8``,       Six frames of WIDTH 8 x LANES and HEIGHT 4,095 with consecutive
 ``_l1``                            numbers, every lane receiving only line 0 of each, back to back.
                                    LOST_LINES against the model, whose count the script also checks
