@@ -311,6 +311,33 @@ misses by 0.04 ns on the decoder loop of lane 2, from the NEAR of the code stage
 beside a run of the test suite, which is why their wall times differ. The worst recovery check with ideal clocks
 is 8.83 ns, as in runs Q to S, over 477,485 asynchronous reset pins.
 
+Runs V and W read the RTL of release 1.3 (commit 8c1a90d), which differs from that of run T in the write master
+alone, where counts of last lines in flight replace the epoch bit of each decoder frame tag.
+
+* Run V: the default draw and effort.
+* Run W: run V with another draw (``make synth SYNTH_SEED=1``).
+
+=====================================  =========  =========
+Figure                                 Run V      Run W
+=====================================  =========  =========
+Cells                                  3,554,178  3,565,279
+Registers                              477,502    477,502
+Area, cells and macros (mm\ :sup:`2`)  98.24      98.36
+Slack, estimate of the layout (ns)     -0.05      0.27
+Worst slack, ideal clocks, unrepaired  -4.37      -3.94
+Processor time (minutes)               16         15
+Wall time (minutes)                    4          4
+Peak memory (GB)                       11.6       10.9
+=====================================  =========  =========
+
+Run V misses the clock by 0.05 ns on the decoder loop of lane 7 from Ra into the reconstructed pixel
+(``u_ctl.ra_q`` to ``u_ctl.wr_pixel_q``), the path on which run T met by 0.003 ns, so ``make synth`` fails on the
+RTL of release 1.3 with the default draw. Run W meets with 0.27 ns to spare, so ``make synth SYNTH_SEED=1``
+passes. Its latest path is the decoder loop of lane 5 from the bit fetch's tail (``u_fetch.tail_o``) into Ra. The
+write master's change is outside both loops, so the spread of runs T to W is that of the draw. The worst recovery
+check with ideal clocks is 8.83 ns, over 477,502 asynchronous reset pins. Both ran on a machine with 8 cores and no
+other heavy job.
+
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
 ``fb_pack``, ``fb_ctx`` and ``fb_dlane``) stay modules of their own. Nothing is moved across their borders,
@@ -1208,7 +1235,10 @@ whose RTL is release 1.1's, each in one run of ``make netsim NETLIST=build/synth
 the reset check found the 12 control outputs idle at each of 9 edges in reset and known at each of 64 edges after
 it. The same run passed on the netlist of run S (3,548,414 cells, 476,439 registers, commit 98d7482), and on that of
 run T (3,553,819 cells, 477,485 registers), whose RTL is release 1.2's, with the same reset figures. The run on
-the netlist of run T used the testbench of commit e509242, which a netlist build compiles.
+the netlist of run T used the testbench of commit e509242, which a netlist build compiles. On the RTL of release
+1.3 the reset check and both loopback tests passed on the netlist of run V (3,554,178 cells, 477,502 registers) in
+2.5 minutes and 5.1 GB, and on that of run W (3,565,279 cells), each with the same reset figures, in one run of
+``make netsim`` each.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result

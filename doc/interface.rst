@@ -670,6 +670,11 @@ Each case names the test that shows its outcome, as *Frogbit-LS verification* li
      - The order of their writes to memory is free, and each line is complete when its last write response
        returns
      - ``decode_*``, every line checked pixel by pixel
+   * - The write response of a frame's last line returns after that frame has ended at a later decoder frame
+       start, however many decoder frame starts have passed
+     - The response ends no frame. DEC_FRAMES and DEC_FRAME count the old frame once, at the frame start that
+       ended it, and a newer frame ends only by its own lanes
+     - ``late_write_responses_*``, ``color_late_write_responses_l1``
    * - Encoder and decoder access the same memory
      - The block does not order reads against writes, so software keeps source and destination frames apart
      - ``loopback_*``, which keep them apart

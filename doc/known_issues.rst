@@ -19,11 +19,12 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - 36 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and row
        5 when the credits of frames ahead rewrote its line in the read master. No row was drawn in their place.
    * - Whole-block timing
-     - On the RTL of release 1.2 ``make synth`` meets 80 MHz at the slow corner with 0.003 ns to spare with the
-       default draw of synthesis (run T of *Frogbit-LS implementation*, section "Full design") and misses by
-       0.04 ns with ``SYNTH_SEED=1`` (run U), both on the decoder loop. On the RTL before it the default draw
-       missed by 0.07 ns (run Q). Neither loop's RTL changed since run P, which met by 0.07 ns, and runs of one
-       RTL have spread over 0.56 ns by the draw alone, so the loops have no margin in the whole block.
+     - On the RTL of release 1.3 ``make synth`` misses 80 MHz at the slow corner by 0.05 ns with the default draw
+       of synthesis (run V of *Frogbit-LS implementation*, section "Full design"), on the decoder loop, and meets
+       with 0.27 ns to spare with ``SYNTH_SEED=1`` (run W). On the RTL of release 1.2, whose loops are the same,
+       the default draw met by 0.003 ns (run T) and ``SYNTH_SEED=1`` missed by 0.04 ns (run U). Neither loop's RTL
+       changed since run P, which met by 0.07 ns, and runs of one RTL have spread over 0.56 ns by the draw alone,
+       so the loops have no margin in the whole block.
        Synthesis spends time it does not need on area, so no slack of these runs measures the margin. The
        build that keeps the layout's units apart (``SYNTH_MODE=kept``) was run only on an RTL older than
        release 1.0, where it missed by 2.12 ns inside ``fb_ctx``.
