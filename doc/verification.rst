@@ -1579,14 +1579,14 @@ finding.
 ===============  ==============  ==============  ===========
 Measure          Hit             Total           Coverage
 ===============  ==============  ==============  ===========
-Lines            3,694           3,715           99.4%
-Branches         2,155           2,172           99.2%
+Lines            3,708           3,729           99.4%
+Branches         2,164           2,181           99.2%
 Cover points     35              36              the other is waived
 Covergroup bins  47              47              all
 ===============  ==============  ==============  ===========
 
-These figures are from the run of ``make coverage`` in ``.ci/run`` on commit ffd3c17, whose RTL is that of
-release 1.2. The run lists the lines still missed in ``missed_lines.txt`` of its build folder: 9 in
+These figures are from the run of ``make coverage`` in ``.ci/run`` on commit 1c20d58, whose RTL is that of
+release 1.3. The run lists the lines still missed in ``missed_lines.txt`` of its build folder: 9 in
 ``fb_dlane_ctl``, 7 in ``fb_rdma_seq``, 2 each in ``fb_rate`` and ``fb_ctx_seq``, and 1 in ``fb_ctxmem``. The run
 before color was enabled traced the misses of the same units to the decoder lane's exits on a run or an
 interruption error out of range, an encoder start while the read sequencer is busy and a path of its
