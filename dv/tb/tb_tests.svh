@@ -1661,31 +1661,23 @@ task automatic wait_dest_first_line(input int k);
   fb_tb_pkg::fail("frames", $sformatf("no line of frame %0d reached memory", k));
 endtask
 
-task automatic test_frame_destinations();
+// the plan of a destinations test, per_frame entries a frame, its stream's beats with each packet's first beat,
+// and the model's lines of each entry; loaded is false when the test cannot go on
+task automatic load_destinations(input int per_frame, ref logic [127:0] beats[$], ref bit lasts[$],
+                                 ref int packet_start[$], output bit loaded);
   string plan_path;
   string input_path;
-  string text;
-  logic [127:0] beats[$];
-  bit lasts[$];
-  int packet_start[$];
-  int premise_pairs[$];
-  int settle_before[$];
-  longint unsigned last_write[][];
-  int pause_at = plusarg_int("pause_at", -1);
-  int unsigned dropped = 0;
-  int unsigned outside;
-  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen;
-  int exp_lines = required_plusarg("exp_dec_lines");
-  int exp_concealed = required_plusarg("exp_concealed");
+  loaded = 1'b0;
   if (!$value$plusargs("frame_plan=%s", plan_path) || !$value$plusargs("input=%s", input_path)) begin
     fb_tb_pkg::fail("top", "+frame_plan= and +input= are needed by this test");
     return;
   end
-  if ($value$plusargs("premise_pairs=%s", text)) parse_list(text, premise_pairs);
-  if ($value$plusargs("settle_before=%s", text)) parse_list(text, settle_before);
   load_frame_plan(plan_path);
   if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
-  if (frame_plan.size() == 0) return;
+  if (frame_plan.size() == 0 || frame_plan.size() % per_frame != 0) begin
+    fb_tb_pkg::fail("top", $sformatf("the plan does not hold %0d entries for every frame", per_frame));
+    return;
+  end
   packet_start.push_back(0);
   foreach (lasts[i]) if (lasts[i]) packet_start.push_back(i + 1);
   if (frame_plan[$].end_packet != packet_start.size() - 1) fb_tb_pkg::fail("top", "the plan leaves packets out");
@@ -1701,6 +1693,61 @@ task automatic test_frame_destinations();
                         plusarg_int("aw_low_max", 0));
   end
   u_mem.trace_writes = 1'b1;
+  loaded = 1'b1;
+endtask
+
+// every entry's lines in memory against the model, and the write trace; dropped counts the owed lines that a lane
+// left unwritten at its new frame
+task automatic check_destinations(input int per_frame, ref logic [127:0] beats[$], ref bit lasts[$],
+                                  ref int packet_start[$], output longint unsigned last_write[][],
+                                  output int unsigned dropped);
+  int unsigned outside;
+  dropped = 0;
+  foreach (frame_plan[k]) begin
+    check_planned_frame(k, beats, lasts, packet_start, (per_frame == 1) ? "at the end" :
+                        $sformatf("(frame %0d component %0d) at the end", k / per_frame, k % per_frame));
+    dropped += owed_lines_dropped();
+  end
+  check_dest_trace(last_write);
+  outside = writes_outside_plan();
+  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines of every frame", outside));
+endtask
+
+// the counters at the end of a destinations test, DEC_FRAMES apart, with the owed lines left unwritten at a new
+// frame taken off the model's counts
+task automatic check_destination_counters(input int unsigned dropped);
+  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen;
+  int exp_lines = required_plusarg("exp_dec_lines");
+  int exp_concealed = required_plusarg("exp_concealed");
+  fb_tb_pkg::note("counters", $sformatf("%0d owed lines left unwritten at a new frame", dropped));
+  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
+  if (lines_done != exp_lines - dropped)
+    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines - dropped));
+  if (concealed_lines != exp_concealed - dropped) begin
+    fb_tb_pkg::fail("counters", $sformatf("CONCEALED_LINES is %0d, the model gives %0d", concealed_lines,
+                                          exp_concealed - dropped));
+  end
+  check_counter(REG_LOST_LINES, required_plusarg("exp_lost"), "LOST_LINES");
+  check_counter(REG_CRC_ERRORS, required_plusarg("exp_crc"), "CRC_ERRORS");
+  check_counter(REG_HDR_ERRORS, required_plusarg("exp_hdr"), "HDR_ERRORS");
+  check_counter(REG_WR_ERRORS, 0, "WR_ERRORS");
+endtask
+
+task automatic test_frame_destinations();
+  string text;
+  logic [127:0] beats[$];
+  bit lasts[$];
+  int packet_start[$];
+  int premise_pairs[$];
+  int settle_before[$];
+  longint unsigned last_write[][];
+  int pause_at = plusarg_int("pause_at", -1);
+  int unsigned dropped;
+  bit loaded;
+  if ($value$plusargs("premise_pairs=%s", text)) parse_list(text, premise_pairs);
+  if ($value$plusargs("settle_before=%s", text)) parse_list(text, settle_before);
+  load_destinations(1, beats, lasts, packet_start, loaded);
+  if (!loaded) return;
 
   take_planned_destination(0);
   program_decoder();
@@ -1732,31 +1779,12 @@ task automatic test_frame_destinations();
   end
   wait_writes_done(20000);
 
-  foreach (frame_plan[k]) begin
-    check_planned_frame(k, beats, lasts, packet_start, "at the end");
-    dropped += owed_lines_dropped();
-  end
-  check_dest_trace(last_write);
+  check_destinations(1, beats, lasts, packet_start, last_write, dropped);
   for (int i = 0; i + 1 < premise_pairs.size(); i += 2) check_dest_premise(premise_pairs[i], premise_pairs[i+1], last_write);
   if (plusarg_int("wait_at", -1) >= 0) check_reuse_wait(plusarg_int("wait_at", -1));
   if (plusarg_int("drop_at", -1) >= 0) check_reuse_drop(plusarg_int("drop_at", -1));
-  outside = writes_outside_plan();
-  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines of every frame", outside));
-
-  // owed lines that a lane left unwritten at its new frame are taken off the model's counts
-  fb_tb_pkg::note("counters", $sformatf("%0d owed stripe-lines left unwritten at a new frame", dropped));
-  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
-  if (lines_done != exp_lines - dropped)
-    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines - dropped));
-  if (concealed_lines != exp_concealed - dropped) begin
-    fb_tb_pkg::fail("counters", $sformatf("CONCEALED_LINES is %0d, the model gives %0d", concealed_lines,
-                                          exp_concealed - dropped));
-  end
-  check_counter(REG_LOST_LINES, required_plusarg("exp_lost"), "LOST_LINES");
+  check_destination_counters(dropped);
   check_counter(REG_DEC_FRAMES, required_plusarg("exp_dec_frames"), "DEC_FRAMES");
-  check_counter(REG_CRC_ERRORS, required_plusarg("exp_crc"), "CRC_ERRORS");
-  check_counter(REG_HDR_ERRORS, required_plusarg("exp_hdr"), "HDR_ERRORS");
-  check_counter(REG_WR_ERRORS, 0, "WR_ERRORS");
   report_counters();
 endtask
 
@@ -1788,50 +1816,20 @@ task automatic check_color_dest_premise(input int older, input int newer, input 
 endtask
 
 task automatic test_color_destinations();
-  string plan_path;
-  string input_path;
   string text;
   logic [127:0] beats[$];
   bit lasts[$];
   int packet_start[$];
   int premise_pairs[$];
   longint unsigned last_write[][];
-  int unsigned dropped = 0;
-  int unsigned outside;
-  int color_frames;
-  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen;
-  int exp_lines = required_plusarg("exp_dec_lines");
-  int exp_concealed = required_plusarg("exp_concealed");
-  if (!$value$plusargs("frame_plan=%s", plan_path) || !$value$plusargs("input=%s", input_path)) begin
-    fb_tb_pkg::fail("top", "+frame_plan= and +input= are needed by this test");
-    return;
-  end
+  int unsigned dropped;
+  bit loaded;
   if (components != 3) fb_tb_pkg::fail("top", "a color_destinations test needs +mode= 1 or 2");
   if ($value$plusargs("premise_pairs=%s", text)) parse_list(text, premise_pairs);
-  load_frame_plan(plan_path);
-  if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
-  if (frame_plan.size() == 0 || frame_plan.size() % 3 != 0) begin
-    fb_tb_pkg::fail("top", "the plan of a color_destinations test holds three entries a frame");
-    return;
-  end
-  color_frames = frame_plan.size() / 3;
-  packet_start.push_back(0);
-  foreach (lasts[i]) if (lasts[i]) packet_start.push_back(i + 1);
-  if (frame_plan[$].end_packet != packet_start.size() - 1) fb_tb_pkg::fail("top", "the plan leaves packets out");
-  dest_recon = new[frame_plan.size()];
-  dest_state = new[frame_plan.size()];
-  foreach (frame_plan[k]) begin
-    select_planned_frame(k);
-    dest_recon[k] = recon_pixels;
-    dest_state[k] = line_state;
-  end
-  if (plusarg_int("aw_high_max", 0) != 0) begin
-    u_mem.set_aw_bursts(plusarg_int("aw_high_min", 1), plusarg_int("aw_high_max", 0), plusarg_int("aw_low_min", 0),
-                        plusarg_int("aw_low_max", 0));
-  end
-  u_mem.trace_writes = 1'b1;
+  load_destinations(3, beats, lasts, packet_start, loaded);
+  if (!loaded) return;
 
-  for (int f = 0; f < color_frames; f++) begin
+  for (int f = 0; f < frame_plan.size() / 3; f++) begin
     if (f != 0) wait_dest_first_line(3 * (f - 1));
     take_planned_destination(3 * f);
     for (int k = 0; k < 3; k++) plane_dst_base[k] = frame_plan[3*f+k].dst_base;
@@ -1842,31 +1840,11 @@ task automatic test_color_destinations();
   end
   wait_writes_done(20000);
 
-  foreach (frame_plan[k]) begin
-    check_planned_frame(k, beats, lasts, packet_start, $sformatf("(color frame %0d component %0d) at the end", k / 3,
-                                                                 k % 3));
-    dropped += owed_lines_dropped();
-  end
-  check_dest_trace(last_write);
+  check_destinations(3, beats, lasts, packet_start, last_write, dropped);
   for (int i = 0; i + 1 < premise_pairs.size(); i += 2)
     check_color_dest_premise(premise_pairs[i], premise_pairs[i+1], last_write);
-  outside = writes_outside_plan();
-  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the planes of every frame", outside));
-
-  // owed component-lines that a lane left unwritten at its new frame are taken off the model's counts
-  fb_tb_pkg::note("counters", $sformatf("%0d owed component-lines left unwritten at a new frame", dropped));
-  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
-  if (lines_done != exp_lines - dropped)
-    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines - dropped));
-  if (concealed_lines != exp_concealed - dropped) begin
-    fb_tb_pkg::fail("counters", $sformatf("CONCEALED_LINES is %0d, the model gives %0d", concealed_lines,
-                                          exp_concealed - dropped));
-  end
-  check_counter(REG_LOST_LINES, required_plusarg("exp_lost"), "LOST_LINES");
+  check_destination_counters(dropped);
   check_counter(REG_DEC_FRAMES, required_plusarg("exp_dec_frames"), "DEC_FRAMES");
-  check_counter(REG_CRC_ERRORS, required_plusarg("exp_crc"), "CRC_ERRORS");
-  check_counter(REG_HDR_ERRORS, required_plusarg("exp_hdr"), "HDR_ERRORS");
-  check_counter(REG_WR_ERRORS, 0, "WR_ERRORS");
   report_counters();
 endtask
 
@@ -1966,8 +1944,6 @@ task automatic release_late_responses(input int per_frame, input int expected, o
 endtask
 
 task automatic test_late_responses();
-  string plan_path;
-  string input_path;
   logic [127:0] beats[$];
   bit lasts[$];
   int packet_start[$];
@@ -1976,47 +1952,19 @@ task automatic test_late_responses();
   int release_frames = required_plusarg("release_frames");
   int settle_packet = plusarg_int("settle_packet", -1);
   int per_frame = components;
-  int frame_count;
-  int unsigned dropped = 0;
-  int unsigned outside;
-  logic [31:0] lines_done, crc_errors, concealed_lines, near_max_seen;
-  int exp_lines = required_plusarg("exp_dec_lines");
-  int exp_concealed = required_plusarg("exp_concealed");
+  int unsigned dropped;
+  bit loaded;
   int exp_dec_frames = required_plusarg("exp_dec_frames");
-  if (!$value$plusargs("frame_plan=%s", plan_path) || !$value$plusargs("input=%s", input_path)) begin
-    fb_tb_pkg::fail("top", "+frame_plan= and +input= are needed by this test");
-    return;
-  end
-  load_frame_plan(plan_path);
-  if (fb_tb_pkg::load_beats(input_path, beats, lasts) <= 0) fb_tb_pkg::fail("top", {"no beats in ", input_path});
-  if (frame_plan.size() == 0 || frame_plan.size() % per_frame != 0) begin
-    fb_tb_pkg::fail("top", "the plan does not hold one entry a plane of every frame");
-    return;
-  end
-  frame_count = frame_plan.size() / per_frame;
-  packet_start.push_back(0);
-  foreach (lasts[i]) if (lasts[i]) packet_start.push_back(i + 1);
-  if (frame_plan[$].end_packet != packet_start.size() - 1) fb_tb_pkg::fail("top", "the plan leaves packets out");
+  load_destinations(per_frame, beats, lasts, packet_start, loaded);
+  if (!loaded) return;
   if (release_packet <= frame_plan[per_frame].first_packet || release_packet >= packet_start.size() - 1 ||
       (settle_packet >= 0 && (settle_packet <= release_packet || settle_packet >= packet_start.size() - 1))) begin
     fb_tb_pkg::fail("top", "+release_packet= must come after the second frame starts, +settle_packet= after it");
     return;
   end
-  dest_recon = new[frame_plan.size()];
-  dest_state = new[frame_plan.size()];
-  foreach (frame_plan[k]) begin
-    select_planned_frame(k);
-    dest_recon[k] = recon_pixels;
-    dest_state[k] = line_state;
-  end
-  if (plusarg_int("aw_high_max", 0) != 0) begin
-    u_mem.set_aw_bursts(plusarg_int("aw_high_min", 1), plusarg_int("aw_high_max", 0), plusarg_int("aw_low_min", 0),
-                        plusarg_int("aw_low_max", 0));
-  end
-  u_mem.trace_writes = 1'b1;
   u_mem.hold_write_responses(1'b1);
 
-  for (int f = 0; f < frame_count; f++) begin
+  for (int f = 0; f < frame_plan.size() / per_frame; f++) begin
     int k = per_frame * f;
     for (int p = frame_plan[k].first_packet; p < frame_plan[k].end_packet; p++) begin
       if (f == 1 && p == frame_plan[k].first_packet) wait_bursts_held(WRITE_BURSTS_OUTSTANDING, 20000);
@@ -2053,29 +2001,9 @@ task automatic test_late_responses();
   end
   wait_writes_done(20000);
 
-  foreach (frame_plan[k]) begin
-    check_planned_frame(k, beats, lasts, packet_start, $sformatf("(frame %0d plane %0d) at the end", k / per_frame,
-                                                                 k % per_frame));
-    dropped += owed_lines_dropped();
-  end
-  check_dest_trace(last_write);
-  outside = writes_outside_plan();
-  if (outside != 0) fb_tb_pkg::fail("decode", $sformatf("%0d bytes written outside the lines of every frame", outside));
-
-  // owed lines that a lane left unwritten at its new frame are taken off the model's counts
-  fb_tb_pkg::note("counters", $sformatf("%0d owed lines left unwritten at a new frame", dropped));
-  monitor_status(lines_done, crc_errors, concealed_lines, near_max_seen);
-  if (lines_done != exp_lines - dropped)
-    fb_tb_pkg::fail("counters", $sformatf("DEC_LINES is %0d, the model gives %0d", lines_done, exp_lines - dropped));
-  if (concealed_lines != exp_concealed - dropped) begin
-    fb_tb_pkg::fail("counters", $sformatf("CONCEALED_LINES is %0d, the model gives %0d", concealed_lines,
-                                          exp_concealed - dropped));
-  end
-  check_counter(REG_LOST_LINES, required_plusarg("exp_lost"), "LOST_LINES");
+  check_destinations(per_frame, beats, lasts, packet_start, last_write, dropped);
+  check_destination_counters(dropped);
   check_late_frames(exp_dec_frames, release_frames, "at the end");
-  check_counter(REG_CRC_ERRORS, required_plusarg("exp_crc"), "CRC_ERRORS");
-  check_counter(REG_HDR_ERRORS, required_plusarg("exp_hdr"), "HDR_ERRORS");
-  check_counter(REG_WR_ERRORS, 0, "WR_ERRORS");
   report_counters();
 endtask
 
