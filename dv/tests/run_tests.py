@@ -550,6 +550,17 @@ def prepare_lost_rule(entry, work, frames, model):
     return plusargs
 
 
+PacketFields = collections.namedtuple("PacketFields", "frame line stripe band comp mode width height bits")
+
+
+def packet_fields(packet):
+    """The header fields that the rule counts read, from the first two beats of a packet."""
+    first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
+    return PacketFields(frame=(first >> 24) & 0xFFFF, line=(first >> 40) & 0xFFF, stripe=(first >> 52) & 0x7,
+                        band=(first >> 56) & 1, comp=(first >> 58) & 0x3, mode=(first >> 60) & 0x3,
+                        width=second & 0x1FFF, height=(second >> 16) & 0xFFF, bits=(second >> 32) & 0x1F)
+
+
 def lost_by_rule_color(packets):
     """LOST_LINES of a color stream by the rules of the interface specification's "Decoder order, loss and
     concealment": a packet of another FRAME, geometry or MODE, or of an earlier (LINE, COMP), starts a new frame,
@@ -559,10 +570,7 @@ def lost_by_rule_color(packets):
     lost = 0
     lanes_at = {}
     for packet in packets:
-        first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
-        frame, line, stripe = (first >> 24) & 0xFFFF, (first >> 40) & 0xFFF, (first >> 52) & 0x7
-        band, comp, mode = (first >> 56) & 1, (first >> 58) & 0x3, (first >> 60) & 0x3
-        width, height, bits = second & 0x1FFF, (second >> 16) & 0xFFF, (second >> 32) & 0x1F
+        frame, line, stripe, band, comp, mode, width, height, bits = packet_fields(packet)
         key = (frame, width, height, bits, mode)
         position = 3 * line + comp
         current = lanes_at.get(stripe)
@@ -690,10 +698,7 @@ def ended_by_rule(packets, lanes):
     finished = []
     reached = {}
     for packet in packets:
-        first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
-        frame, line, stripe = (first >> 24) & 0xFFFF, (first >> 40) & 0xFFF, (first >> 52) & 0x7
-        comp, mode = (first >> 58) & 0x3, (first >> 60) & 0x3
-        width, height, bits = second & 0x1FFF, (second >> 16) & 0xFFF, (second >> 32) & 0x1F
+        frame, line, stripe, _, comp, mode, width, height, bits = packet_fields(packet)
         key = (frame, width, height, bits, mode)
         planes = 3 if mode else 1
         position = planes * line + comp
@@ -1861,9 +1866,7 @@ def lost_by_rule(packets):
     lost = 0
     lanes_at = {}
     for packet in packets:
-        first, second = int(packet[0][1:], 16), int(packet[1][1:], 16)
-        frame, line, stripe = (first >> 24) & 0xFFFF, (first >> 40) & 0xFFF, (first >> 52) & 0x7
-        width, height, bits = second & 0x1FFF, (second >> 16) & 0xFFF, (second >> 32) & 0x1F
+        frame, line, stripe, _, _, _, width, height, bits = packet_fields(packet)
         key = (frame, width, height, bits)
         current = lanes_at.get(stripe)
         if current is None or current["key"] != key or line < current["next"]:
