@@ -29,6 +29,10 @@ export CORE_UTILIZATION ?= 30
 export MACRO_PLACE_HALO ?= 20 20
 else ifeq ($(PNR_UNIT),fb_txmux)
 export CORE_UTILIZATION ?= 15
+else ifeq ($(PNR_UNIT),fb_rst_sync)
+# the reset synchronizer is three cells, so its die is fixed at the least core that the power ring takes
+export DIE_AREA ?= 0 0 140 140
+export CORE_AREA ?= 20 20 120 120
 else
 export CORE_UTILIZATION ?= 45
 endif
