@@ -12,8 +12,7 @@ PARAMS ?=
 EQ_PNR ?= build/pnr
 EQ_NETLIST = $(or $(NETLIST),$(EQ_PNR)/$(UNIT)/final.v)
 EQ_STAGES = $(or $(STAGES),$(EQ_PNR)/$(UNIT)/stages)
-EQ_UNITS ?= fb_csr fb_rdma fb_linebuf fb_ctx fb_run fb_genc fb_pack fb_rate fb_txmux fb_rxparse fb_dlane fb_wdma \
-    fb_linebuf_dec fb_dlane_owe
+EQ_UNITS ?= $(PNR_UNITS)
 EQ_OUT = $(BUILD)/eq/$(UNIT)$(EQ_TAG)
 EQ_TAG ?=
 # a unit of the layout at other parameters than its module's defaults is proved at those (pnr.mk)

@@ -1,8 +1,8 @@
 # layout of every unit: gatesyn, then the stock OpenROAD-flow-scripts with laypnr as its OpenROAD
 PDK_ROOT ?= /opt/pdk
 FLOW_HOME ?= /opt/orfs/flow
-PNR_UNITS := fb_txmux fb_rate fb_genc fb_csr fb_rdma fb_wdma fb_pack fb_linebuf fb_rxparse fb_run fb_ctx fb_dlane \
-    fb_linebuf_dec fb_dlane_owe
+PNR_UNITS := fb_rst_sync fb_txmux fb_rate fb_genc fb_csr fb_rdma fb_wdma fb_pack fb_linebuf fb_rxparse fb_run fb_ctx \
+    fb_dlane fb_linebuf_dec fb_dlane_owe
 PNR_OUT := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_ROUTER := /usr/local/bin/laypnr
@@ -56,15 +56,35 @@ endif
 
 .PHONY: pnr pnr-unit
 
-# UNIT=name lays out one unit, else all in turn; a unit that fails does not stop the others
+# the netlist of make synth at the default build, simulated after the layouts and proofs of every unit
+PNR_NETSIM_NETLIST = $(SYNTH_OUT_flat)/fb_top.v
+PNR_NETSIM_FLAGS = NETLIST=$(PNR_NETSIM_NETLIST) NETSIM_LANES=8 NETSIM_MAX_BITS=16 NETSIM_COLOR=1
+PNR_NETSIM_MISSING = echo "pnr: no netlist $(PNR_NETSIM_NETLIST) to simulate, run make synth first"
+pnr_netsim = if test -s $(PNR_NETSIM_NETLIST); then \
+	    $(MAKE) --no-print-directory netsim-reset $(PNR_NETSIM_FLAGS) || failed="$$failed netsim-reset"; \
+	    $(MAKE) --no-print-directory netsim-test $(PNR_NETSIM_FLAGS) || failed="$$failed netsim-test"; \
+	else \
+	    $(PNR_NETSIM_MISSING); failed="$$failed netsim-reset netsim-test"; \
+	fi;
+PNR_RUN_UNITS = $(or $(UNIT),$(PNR_UNITS))
+
+# UNIT=name lays out and proves one unit; without it every unit is laid out and proved, and then the netlist
+# of make synth is simulated. A part that fails does not stop the others, and each one is named at the end.
 pnr:
+	@$(if $(UNIT),,test -s $(PNR_NETSIM_NETLIST) || $(PNR_NETSIM_MISSING);)
 	@mkdir -p $(PNR_OUT); failed=""; \
-	for unit in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
-	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	for unit in $(PNR_RUN_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed layout:$$unit"; \
 	done; \
-	python3 syn/pnr/results.py --out $(PNR_OUT)/results.txt $(addprefix $(PNR_OUT)/,$(if $(UNIT),$(UNIT),$(PNR_UNITS))) \
+	python3 syn/pnr/results.py --out $(PNR_OUT)/results.txt $(addprefix $(PNR_OUT)/,$(PNR_RUN_UNITS)) \
 	    || failed="$$failed results"; \
+	for unit in $(PNR_RUN_UNITS); do \
+	    $(MAKE) --no-print-directory eq UNIT=$$unit EQ_PNR=$(PNR_OUT) NETLIST= STAGES= SYNTH= PARAMS= \
+	        || failed="$$failed eq:$$unit"; \
+	done; \
+	$(if $(UNIT),,$(pnr_netsim)) \
 	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
+	@echo "pnr: $(if $(UNIT),$(UNIT) laid out and proved,every unit laid out and proved and the block's netlist simulated)"
 
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: UNIT is not set"; exit 1; }
