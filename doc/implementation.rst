@@ -678,12 +678,15 @@ the period, and sit near zero because synthesis spends the spare time on area (s
 Layout
 ------
 
-Each unit is laid out alone by ``make pnr UNIT=name``, and ``make pnr`` lays out every unit in turn.
-Synthesis builds the unit at its default parameters, or at those of its instance in the default build for the
-two units of the decoder lane that no other unit holds (see `Layout with the reset and port constraints`_),
-against the slow-corner library and ``syn/fb.sdc``, and the stock OpenROAD flow scripts of the IHP SG13G2
-platform take that netlist through floorplan, placement, clock tree, routing and fill to GDS, with the settings
-of ``syn/pnr/config.mk``. The tools that run each step, and the netlists and logs that every unit leaves in
+Each unit is laid out alone by ``make pnr UNIT=name``, which then proves its routed netlist equal to its RTL
+(see `Equivalence`_). ``make pnr`` lays out the fifteen units in turn, checks the results of all of them,
+proves every routed netlist, and then runs the checks of `Netlist simulation`_ on the whole-block netlist of
+``make synth`` at the default parameters, so it fails where ``make synth`` has not run. A part that fails does
+not stop the others, and the target names each failed part and fails. Synthesis builds the unit at its default
+parameters, or at those of its instance in the default build for the two units of the decoder lane that no
+other unit holds (see `Layout with the reset and port constraints`_), against the slow-corner library and
+``syn/fb.sdc``, and the stock OpenROAD flow scripts of the IHP SG13G2 platform take that netlist through
+floorplan, placement, clock tree, routing and fill to GDS, with the settings of ``syn/pnr/config.mk``. The tools that run each step, and the netlists and logs that every unit leaves in
 ``build/pnr``, are listed in ``tools/README.rst``.
 
 The constraints are those of synthesis (see `Constraints`_), with nothing added for layout. Timing is checked
@@ -702,12 +705,17 @@ Floorplans are sized by utilization: 45% of the core for the units of standard c
 SRAM macros, and 15% for fb_txmux, whose 1,192 port bits and not its 1,146 cells set its die. The flow's macro
 placer places the macros with a halo of 20 um. Their VDD!, VDDARRAY! and VSS! pins on Metal4 are joined by
 Metal5 stripes (2 um wide, every 20 um) to the TopMetal1 stripes of the core grid. Only fill cells are
-inserted, because the kit's decap cells break its rule M1.b.
+inserted, because the kit's decap cells break its rule M1.b. The reset synchronizer fb_rst_sync has three
+cells, which would leave a core too small for the platform's power ring, so its die is fixed at 140 um square
+with a core of 100 um, 20 um inside the die.
 
 A unit passes when every signal net with two or more pins is routed, the router reports no DRC violation,
 no setup, hold, recovery or removal slack is negative at either corner, and every asynchronous reset pin that
 ``rst_ni`` reaches has a timed recovery and removal check at both corners (registers without a reset have
-that pin tied off). The setup and hold figures are the worst of
+that pin tied off). The ``rst_ni`` of fb_rst_sync is the block's asynchronous reset, a false path in
+``fb_top``. Laid out alone, the synchronizer holds no ``u_rst_sync``, so the constraints give that pin the
+input delay of a unit's reset release, and its two registers are held to recovery and removal against a
+clocked release, which is more than the block needs. The setup and hold figures are the worst of
 all checks of their kind, so they include recovery and removal. ``syn/pnr/results.py`` checks this on the
 reports of each unit, writes one line a unit to ``build/pnr/results.txt``, and fails on a report that is
 missing, lacks a figure or has a line that it cannot read.
