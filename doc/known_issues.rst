@@ -60,12 +60,21 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - *Frogbit-LS interface specification*, section "Destination memory", writes the bits above BITS as zero
        in every container. The testbench checks them in the 16-bit container only, and leaves them unchecked
        in the packed containers.
-   * - Paths through a unit between two others
-     - The constraints take every port of a unit as registered on the other side. A lane's report that it
-       leaves a frame depends in the same cycle on the write master's take of its owed line, and feeds the
-       write master's frame-end masks, so that path runs from the write master through the lane and back.
-       Only ``make synth`` times it whole. The layouts of the units alone each time their own share of it
-       against the port delays, which do not add up to the path.
+   * - Paths between units
+     - The constraints take every port of a unit as registered on the other side, with 2.5 ns of the period
+       outside the unit. Each unit was synthesized alone with ``syn/fb.sdc`` and every port timed with ideal
+       clocks before repair. 23 nets between units have more than 2.5 ns of logic on both sides, and some paths
+       pass through a unit. Most lie in the decoder lane: the owed-line requests and counts from fb_dlane to
+       fb_dlane_owe, the write master's take of an owed line through fb_linebuf_dec into fb_dlane_owe and back
+       to fb_wdma as the lane's leave report, the line buffer's write-back descriptor and valid flag, the read
+       request and grant between fb_wdma and fb_linebuf_dec, the line start, lane start and leave reports, and
+       the words of the row above. The others are the encoder line buffer's words into fb_ctx, the packer's
+       flags into the rate control and the coder, the parser's busy flag into the decoder lane, the register
+       block's enable check into the read master, and the busy flags into the APB read data. By those figures
+       the two sides add up to as much as 15.7 ns (the take through the line buffer) against the 12.2 ns of the
+       period less its uncertainty. Each layout times only its own side, against the port delay, so ``make
+       pnr`` cannot fail on these paths. Only ``make synth`` times them whole, on its estimate of the layout,
+       where they meet. No timing of the routed units joined together was made.
    * - Clock of the port delays
      - The port delays of a unit, the reset release included, count from the ideal clock edge, so the units'
        clock trees are taken as balanced with each other. No skew between the trees of two units is
