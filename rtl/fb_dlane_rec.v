@@ -126,7 +126,9 @@ module fb_dlane_rec #(
   wire [SUM_W-1:0] offset[0:TERMS-1];
   wire [SUM_W-1:0] partial_sum[0:TERMS-1];
   wire [SUM_W-1:0] partial_carry[0:TERMS-1];
-  wire [3*PX_W-1:0] case_rx;
+
+  // kept, so synthesis builds every case and cannot share one set of sums behind the compares of Ra
+  (* keep *) wire [3*PX_W-1:0] case_rx;
 
   assign flip = {SUM_W{subtract}};
   assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
