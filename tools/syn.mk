@@ -61,8 +61,9 @@ syn_unit_sdc = $(call syn_elab_sdc,$(call pnr_module,$(1)),rtl/$(call pnr_module
 # unit of the layout once, as a module of its own, and times the whole across them; SYNTH_MODE=flat builds
 # the whole as one module
 SYNTH_MODE ?= flat
-# the search of the whole-block run: effort 0 to 4 (2 the default) and a seed (0 the default draw)
-SYNTH_EFFORT ?= 2
+# the search of the whole-block run: effort 0 to 4 and a seed (0 the default draw); effort 3 also builds at
+# effort 2 and keeps the better, in about three times the processor time and 18 GB at the peak
+SYNTH_EFFORT ?= 3
 SYNTH_SEED ?= 0
 SYNTH_UNITS := fb_csr fb_rdma fb_rate fb_txmux fb_rxparse fb_wdma fb_linebuf fb_genc fb_pack fb_ctx fb_dlane
 SYNTH_KEEP_kept := $(SYNTH_UNITS)
