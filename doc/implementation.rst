@@ -338,6 +338,50 @@ write master's change is outside both loops, so the spread of runs T to W is tha
 check with ideal clocks is 8.83 ns, over 477,502 asynchronous reset pins. Both ran on a machine with 8 cores and no
 other heavy job.
 
+Runs X to AA were made on a machine with 8 cores and 24 GB. A repeat of run V there gave the same netlist and
+the same miss of 0.05 ns. In run V the latest path was traced cell by cell through the netlist. Its first 1.7 ns
+are the compare of Ra with Rc, and the next 2 ns combine it with Rb - Rc and the compare with Rb into the case
+of the median and fan it out. That case then picks the operands of a single set of the prediction's sums, their
+clamp and the totals of the reconstruction. Synthesis had merged the three cases of the median that
+``fb_dlane_rec`` forms side by side, so the compares of Ra ran ahead of the arithmetic in place of picking
+among finished results. The reconstruction of each case is now a kept net (``case_rx``), so every case is
+built and Ra's compares only pick, for about 12,000 more cells a decoder lane.
+
+* Run X: the RTL of release 1.3 (commit 78945dc) at effort 3 (``make synth SYNTH_EFFORT=3``).
+* Run Y: the RTL of commit 363f8e1, whose reconstruction cases are kept, at effort 2 and the default draw.
+* Run Z: run Y with another draw (``SYNTH_SEED=1``).
+* Run AA: run Y at effort 3, which is the default of ``make synth`` from commit d1b52a1 on. Its RTL is that
+  of release 1.4.
+
+=====================================  =========  =========  =========  =========
+Figure                                 Run X      Run Y      Run Z      Run AA
+=====================================  =========  =========  =========  =========
+Cells                                  3,455,672  3,652,986  3,652,504  3,656,747
+Registers                              477,502    477,502    477,502    477,502
+Area, cells and macros (mm\ :sup:`2`)  97.44      99.48      99.23      99.44
+Slack, estimate of the layout (ns)     0.04       0.01       -0.06      0.14
+Worst slack, ideal clocks, unrepaired  -4.04      -4.64      -4.85      -4.05
+Processor time (minutes)               98         29         29         106
+Wall time (minutes)                    21         8          9          21
+Peak memory (GB)                       19.0       11.1       11.4       18.2
+=====================================  =========  =========  =========  =========
+
+Run X meets with 0.04 ns to spare. Its latest paths lie in the encoder's context walker of lanes 0 and 3
+(``u_loop.l_x_q`` into ``u_walk.window_above_q``, 0.038 ns) and context store read (0.040 ns), and in the
+decoder loop of lane 7 from Ra into the reconstructed pixel (0.039 ns). Run Y meets with 0.01 ns to spare on
+the decoder loop of lane 1, from the bit fetch's escape flag (``u_fetch.escape_o``) into the reconstructed
+pixel. Run Z misses by 0.06 ns on the decoder loop of lane 7, from the NEAR of the code stage
+(``u_loop.u_code.near_q``) into Ra, a path through the code values and their products that the kept cases do
+not shorten. Run AA meets with 0.14 ns to spare, so ``make synth`` passes on the RTL of release 1.4. Its latest
+paths are the decoder loop of lane 6 from the bit fetch's zero count (``u_fetch.zeros_o``) into Ra (0.14 ns) and
+from the k store's override (``u_fwd.u_kmem.override_view_q``) into Ra (0.19 ns). The first path outside the
+decoder loop is the receive port into a lane's packet descriptor (``u_rxparse.g_lane[1].u_lane.desc0_q``,
+0.80 ns), and no path of the encoder loop is among the four latest. Effort 3 also builds at effort 2 and keeps
+the better netlist, so for one RTL it gives at least the slack of effort 2 on the same draw. Run AA was made with
+``SYNTH_EFFORT=3`` on a commit whose RTL, constraints and synthesis script are those of commit d1b52a1, and its
+netlist is the one that ``make pnr`` took for its netlist simulation (see `Layout`_).
+The worst recovery check with ideal clocks is 8.83 ns in every run.
+
 ``make synth SYNTH_MODE=kept`` builds the block as it is laid out. The units that the layout builds
 (``fb_csr``, ``fb_rdma``, ``fb_rate``, ``fb_txmux``, ``fb_rxparse``, ``fb_wdma``, ``fb_linebuf``, ``fb_genc``,
 ``fb_pack``, ``fb_ctx`` and ``fb_dlane``) stay modules of their own. Nothing is moved across their borders,
@@ -508,6 +552,11 @@ wrapper of the context store as a module of its own and then timed the whole uni
 repair, which puts the loop's path from Ra into the update stage's scaled error (``u_loop.ra_bound_q`` to
 ``u_loop.u_err_scaled_q``) 1.54 ns short. The same unit meets inside fb_enc_lane by 0.22 ns, and laid out alone by
 ``make pnr`` it meets at the slow corner in the layouts of every release (see `Layout`_).
+
+On the RTL of release 1.3 (commit 78945dc) ``make syn-unit UNIT=fb_ctx`` meets with 0.39 ns to spare on the
+estimate of the layout (157,639 cells, 2.407 mm\ :sup:`2`). Its latest path runs from the context store's row
+in view (``u_ctxmem.view_row_q``) into the loop's C residue (``u_loop.l_c_res_q``), and its worst recovery check
+is 5.05 ns.
 
 Margin of the loops
 ~~~~~~~~~~~~~~~~~~~

@@ -19,15 +19,14 @@ Features not yet built, targets not yet met and tests that fail are listed here,
      - 36 rows. Row 21 left the table when the color transform rewrote its line in the context walker, and row
        5 when the credits of frames ahead rewrote its line in the read master. No row was drawn in their place.
    * - Whole-block timing
-     - On the RTL of release 1.3 ``make synth`` misses 80 MHz at the slow corner by 0.05 ns with the default draw
-       of synthesis (run V of *Frogbit-LS implementation*, section "Full design"), on the decoder loop, and meets
-       with 0.27 ns to spare with ``SYNTH_SEED=1`` (run W). On the RTL of release 1.2, whose loops are the same,
-       the default draw met by 0.003 ns (run T) and ``SYNTH_SEED=1`` missed by 0.04 ns (run U). Neither loop's RTL
-       changed since run P, which met by 0.07 ns, and runs of one RTL have spread over 0.56 ns by the draw alone,
-       so the loops have no margin in the whole block.
-       Synthesis spends time it does not need on area, so no slack of these runs measures the margin. The
-       build that keeps the layout's units apart (``SYNTH_MODE=kept``) was run only on an RTL older than
-       release 1.0, where it missed by 2.12 ns inside ``fb_ctx``.
+     - On the RTL of release 1.4 ``make synth`` meets 80 MHz at the slow corner with 0.14 ns to spare at its
+       default effort of 3 (run AA of *Frogbit-LS implementation*, section "Full design"), on the decoder loop.
+       At effort 2 the same RTL meets by 0.01 ns with the default draw (run Y) and misses by 0.06 ns with
+       ``SYNTH_SEED=1`` (run Z), on the decoder loop's path from the code values and their products into Ra,
+       which the kept reconstruction cases do not shorten. Synthesis stops shortening paths once the clock is
+       met, so no slack of a passing run measures the margin, and runs of one RTL have spread over 0.56 ns by
+       the draw alone. The decoder loop keeps no measured margin in the whole block. ``make synth`` at effort 3
+       takes about 21 minutes on 8 cores and 18 GB of memory at the peak.
    * - Layout of the decoder lane
      - ``make pnr`` left fb_dlane 0.044 ns short of the clock at the slow corner on the RTL of release 1.2,
        on the decoder loop between two of its parts. With a setup margin of 0.1 ns for that unit's repair it
@@ -40,11 +39,11 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        scaled error from Ix - med ahead of the context select, brought the encoder lane's probe to 0.78 ns
        short, with the run interruption's quotient as its worst path. It was not adopted, because the block
        met without it on release 1.0. In run R the encoder's context walker is the block's worst path.
-   * - Context unit alone
-     - ``make syn-unit UNIT=fb_ctx`` reports 1.54 ns short, because in that run synthesis keeps the context
-       store's RAM wrapper as a module of its own and times the unit as a whole with longer wires and less
-       repair. The same unit met by 0.22 ns inside ``make syn-unit UNIT=fb_enc_lane`` on release 1.0, and it
-       meets at both corners when laid out by ``make pnr`` (*Frogbit-LS implementation*, section "Layout").
+       On the RTL of release 1.3 the same probe of fb_dlane met by 0.11 ns, with 0.15 ns on the loop. With the
+       reconstruction cases kept (release 1.4) it misses by 0.015 ns, on the run index into the bit fetch's
+       ready flag, with 0.012 ns on the loop. In the unit alone the loop is set by the code values and their
+       products, so the kept cases gain nothing there. They were kept for the whole block, where synthesis had
+       merged the cases (runs V and Y of *Frogbit-LS implementation*, section "Full design").
    * - Compression at RESTART_LINES 16
      - Measured by ``make compression`` at NEAR 0: the payload is above 105% of the JPEG-LS encoder's scan data
        on three 8-bit frames, overlay on a ramp (111.3%), horizontal ramp (110.5%) and phantom (106.0%). With one
