@@ -881,55 +881,53 @@ Both pass. fb_dlane keeps 0.368 ns of setup slack at the slow corner, where it k
 Layout with the reset and port constraints
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit was laid out by one run of ``make pnr`` on commit d9e122c, whose RTL is that of release 1.2, with the
+Every unit was laid out by one run of ``make pnr`` on commit d1b52a1, whose RTL is that of release 1.4, with the
 constraints of `Constraints`_, at full size and at its default parameters, and with the flow and settings of
-`Layout`_. That run left fb_dlane 0.044 ns short of the clock at the slow corner, on the decoder loop from the k
-store's read (``u_fwd/u_kmem``) into Ra (``u_ctl/ra_q``), a path between two of its parts. fb_dlane was then laid
-out again on commit fa0a51a, whose only change is a setup margin of 0.1 ns for the repair of that unit
-(``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), and that layout is the one in the table. The other units of the
-run use no setup margin. Release 1.3 changes the RTL of fb_wdma alone (fb_wdma and fb_wdma_setup, the counts of
-last lines in flight that replace the epoch bit), so fb_wdma was laid out again by ``make pnr UNIT=fb_wdma`` on
-commit 2bb71fd, whose RTL is that of release 1.3, and its row is that layout. Every other row holds for release 1.3
-as well, because no other unit's RTL or constraints changed. The setup and hold figures include the recovery and removal checks, which are also given
-alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with a recovery and removal
-check at both corners. The other columns are those of the tables above.
+`Layout`_. The repair of fb_dlane keeps the setup margin of 0.1 ns (``SETUP_SLACK_MARGIN`` in
+``syn/pnr/config.mk``) that it was given on release 1.2, when its layout without it missed by 0.044 ns on the
+decoder loop; the other units use none. The setup and hold figures include the recovery and removal checks, which
+are also given alone. Reset pins counts the asynchronous reset pins that ``rst_ni`` reaches, each with a recovery
+and removal check at both corners. The synthesis cells of fb_ctx and fb_dlane are the sums over their parts. The
+other columns are those of the tables above.
 
 The decoder lane's line buffer (fb_linebuf with DECODER 1) and owed-line unit (fb_dlane_owe) lie in no unit of the
 earlier tables, so they are laid out as units of their own, fb_linebuf_dec and fb_dlane_owe, at the parameters of
 their instance in the default build: LANES 8, MAX_BITS 16, DECODER 1 and COLOR 1 for the line buffer, and COLOR 1
-and SLOT_W 4 for fb_dlane_owe. Outside the fourteen units the default build holds no macro, only the reset
-synchronizer (two registers) and the gates of fb_top and the lane wrappers fb_enc_lane and fb_dec_lane that join
-the lanes' busy, leave, stop and tag-hold flags. The fb_pack and fb_dlane of lanes 1 to 7 differ from the laid-out
+and SLOT_W 4 for fb_dlane_owe. The reset synchronizer fb_rst_sync is laid out as a unit of its own on a fixed
+die. Outside the fifteen units the default build holds no macro and no register, only the gates of fb_top and the
+lane wrappers fb_enc_lane and fb_dec_lane that join the lanes' busy, leave, stop and tag-hold flags. The fb_pack and fb_dlane of lanes 1 to 7 differ from the laid-out
 ones in LANE alone, which fb_pack puts into its packet header as the stripe number and fb_dlane does not read.
 
 ==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
 Unit            Synthesis  Cells    Macros  Area   Util.  Setup  Hold   Recov.  Remov.  Setup  Hold   Recov.  Remov.  Reset  DRC  Time
                 cells                       (mm2)  (%)    slow   slow   slow    slow    fast   fast   fast    fast    pins        (min)
 ==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
-fb_txmux            1,146    2,666       0  0.029   25.7  5.707  0.302   5.707   0.769  6.292  0.201   6.292   0.284      9    0    1.7
-fb_rate             3,572    4,491       0  0.053   54.5  2.507  0.293   4.584   0.652  5.849  0.200   5.849   0.213    232    0    1.6
-fb_genc             2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    1.6
-fb_csr              7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    1.0
-fb_rdma             7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    1.4
-fb_wdma            22,631   34,000       0  0.462   62.5  3.006  0.364   3.623   0.752  5.444  0.192   5.444   0.245    296    0    0.8
-fb_pack            12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    2.4
-fb_linebuf         18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    3.0
-fb_rxparse         21,148   47,769      32  3.704   32.5  0.439  0.139   0.439   1.915  4.081  0.102   4.081   0.679  2,643    0    7.2
-fb_run              9,012   11,531       0  0.122   55.1  0.963  0.314   4.616   0.789  4.659  0.169   5.863   0.277     55    0    1.2
-fb_ctx            156,648  218,172       0  3.096   57.4  0.203  0.439   1.084   1.136  4.414  0.151   4.414   0.392    661    0    5.7
-fb_dlane          213,765  284,224       0  3.784   57.4  0.013  0.793   0.450   1.699  4.198  0.149   4.198   0.583  1,216    0    3.9
-fb_linebuf_dec     22,446   49,087      32  3.737   32.5  0.822  0.449   0.849   2.116  4.265  0.064   4.265   0.799    240    0    2.8
-fb_dlane_owe        1,132    1,607       0  0.022   60.0  4.837  0.318   5.896   0.711  6.373  0.195   6.373   0.260      2    0    0.8
+fb_rst_sync             3        9       0  0.000    1.8  6.025  0.589   6.025   0.589  6.428  0.207   6.428   0.207      2    0    1.1
+fb_txmux            1,146    2,666       0  0.029   25.7  5.707  0.302   5.707   0.769  6.292  0.201   6.292   0.284      9    0    1.5
+fb_rate             3,572    4,491       0  0.053   54.5  2.507  0.293   4.584   0.652  5.849  0.200   5.849   0.213    232    0    2.2
+fb_genc             2,715    3,872       0  0.056   60.2  5.469  0.265   5.532   0.618  6.217  0.166   6.217   0.220     17    0    3.9
+fb_csr              7,411   11,970       0  0.188   62.6  2.271  0.272   2.796   0.741  5.050  0.179   5.050   0.266  1,761    0    4.3
+fb_rdma             7,605   11,227       0  0.163   59.7  3.738  0.289   4.388   0.847  5.737  0.199   5.737   0.304    522    0    2.2
+fb_wdma            22,631   34,000       0  0.462   62.5  3.006  0.364   3.623   0.752  5.444  0.192   5.444   0.245    296    0    2.3
+fb_pack            12,178   18,113       4  0.636   33.6  3.818  0.389   3.818   0.800  5.525  0.159   5.525   0.277    248    0    4.4
+fb_linebuf         18,415   37,880      24  2.490   32.9  3.435  0.463   3.435   1.732  5.370  0.067   5.370   0.628    123    0    5.7
+fb_rxparse         21,148   47,769      32  3.704   32.5  0.439  0.139   0.439   1.915  4.081  0.102   4.081   0.679  2,643    0    3.2
+fb_run              9,012   11,531       0  0.122   55.1  0.963  0.314   4.616   0.789  4.659  0.169   5.863   0.277     55    0    1.1
+fb_ctx            156,648  218,172       0  3.096   57.4  0.203  0.439   1.084   1.136  4.414  0.151   4.414   0.392    661    0    4.4
+fb_dlane          212,876  280,416       0  3.766   57.1  0.465  0.642   0.836   1.346  4.306  0.168   4.306   0.473  1,216    0    7.7
+fb_linebuf_dec     22,446   49,087      32  3.737   32.5  0.822  0.449   0.849   2.116  4.265  0.064   4.265   0.799    240    0    4.2
+fb_dlane_owe        1,132    1,607       0  0.022   60.0  4.837  0.318   5.896   0.711  6.373  0.195   6.373   0.260      2    0    0.9
 ==============  =========  =======  ======  =====  =====  =====  =====  ======  ======  =====  =====  ======  ======  =====  ===  =====
 
-Every unit passes, with no router DRC violation and no negative slack of any kind at either corner. The least
-setup slack at the slow corner is that of fb_dlane, 0.013 ns, from the loop's reconstructed pixel
-(``u_loop/d_row_q``) to the line control's pixel write (``u_ctl/wr_pixel_q``), and then that of fb_ctx,
-0.203 ns. In fb_rxparse the worst check at the slow corner is a recovery check at the end of the reset tree
-(0.439 ns), and in fb_linebuf, fb_pack and fb_txmux too, with more slack. The least hold slack is that of
-fb_linebuf_dec at the fast corner, 0.064 ns, and then that of fb_linebuf, 0.067 ns. The routed fb_linebuf_dec
-met hold before fill with 0.058 ns, so the repair on the routed layout changed nothing. The times are wall times of synthesis and layout together,
-with test runs sharing the machine.
+Every unit passes, with no router DRC violation and no negative slack of any kind at either corner, and
+``make pnr`` proved every routed netlist equal to its RTL in the same run (see `Equivalence`_). The least setup
+slack at the slow corner is that of fb_ctx, 0.203 ns, and then in fb_rxparse a recovery check at the end of the
+reset tree (0.439 ns) and fb_dlane (0.465 ns, where the layout of release 1.2 had 0.013 ns). With the
+reconstruction cases of its loop kept apart, fb_dlane has 3,808 fewer cells after layout than on release 1.2 and
+0.018 mm\ :sup:`2` less area. The least hold slack is that of fb_linebuf_dec at the fast corner, 0.064 ns, and
+then that of fb_linebuf, 0.067 ns. The times are wall times of synthesis and layout together, with the whole
+test suite sharing the machine. The units whose RTL did not change since release 1.3 gave the same figures as
+their earlier layouts.
 
 The following were not run for the layouts: the kit's own DRC and LVS decks (the only DRC figure is the
 router's), a typical corner, power analysis beyond the flow's own reports, and any build other than the
@@ -1061,6 +1059,11 @@ The layout of fb_wdma on commit 2bb71fd (34,000 cells, 382 output bits) was prov
 compare points open, and the verdict came from the proof without the stages, which passed with exit 0, as for
 fb_rdma on release 1.1. With the other thirteen units proved on commit d9e122c, whose RTL of them is the same,
 the routed netlists of all fourteen units are equal to the RTL of release 1.3.
+
+The layouts of release 1.4 (commit d1b52a1) were proved by the same run of ``make pnr`` that made them, which
+proves every routed unit after the last layout. All fifteen units, the reset synchronizer among them (9 cells, one
+compare point), were proved equal to the RTL of release 1.4, beside a run of the test suite. The proof of
+fb_dlane_loop, whose reconstruction cases are now kept apart, took 502 s.
 
 ==============  =======  ============================  ===========  ==========  ========  ==========
 Unit              Cells  SRAM macros                   Output bits  Macro pins  Time (s)  Result
@@ -1295,7 +1298,9 @@ run T (3,553,819 cells, 477,485 registers), whose RTL is release 1.2's, with the
 the netlist of run T used the testbench of commit e509242, which a netlist build compiles. On the RTL of release
 1.3 the reset check and both loopback tests passed on the netlist of run V (3,554,178 cells, 477,502 registers) in
 2.5 minutes and 5.1 GB, and on that of run W (3,565,279 cells), each with the same reset figures, in one run of
-``make netsim`` each.
+``make netsim`` each. On the RTL of release 1.4 the run of ``make pnr`` on commit d1b52a1 passed the reset
+check, with the same reset figures, and both loopback tests on the netlist of run AA (3,656,747 cells, 477,502
+registers), after the layouts and proofs of every unit.
 
 ====================  =================================  ====================================================  ======
 Build                 Check                              Target                                                Result

@@ -27,10 +27,6 @@ Features not yet built, targets not yet met and tests that fail are listed here,
        met, so no slack of a passing run measures the margin, and runs of one RTL have spread over 0.56 ns by
        the draw alone. The decoder loop keeps no measured margin in the whole block. ``make synth`` at effort 3
        takes about 21 minutes on 8 cores and 18 GB of memory at the peak.
-   * - Layout of the decoder lane
-     - ``make pnr`` left fb_dlane 0.044 ns short of the clock at the slow corner on the RTL of release 1.2,
-       on the decoder loop between two of its parts. With a setup margin of 0.1 ns for that unit's repair it
-       meets with 0.013 ns to spare, the least setup slack of every layout.
    * - Margin of the loops
      - At a 10.5 ns probe of ``make syn-unit`` the decoder lane meets with 0.12 ns to spare, short of the
        0.3 ns aimed at, with three groups of paths within 0.04 ns of each other, and the encoder lane misses by
@@ -109,7 +105,7 @@ Features not yet built, targets not yet met and tests that fail are listed here,
    * - Time of the decoder loop part's proof
      - ``make eq-all`` proves every routed unit, the lane units by parts, each part with the stages of its
        own synthesis. The proof of ``fb_dlane_loop`` took 275 to 1,672 s of its budget of 3,600 s in the runs
-       made, where it took 92 s while the part was kept in place in a synthesis of the whole unit. Synthesized
+       made (502 s on the RTL of release 1.4), where it took 92 s while the part was kept in place in a synthesis of the whole unit. Synthesized
        alone, this part misses the clock on the estimate of synthesis by 2.07 ns, on a path from
        ``forward_hit_i`` to ``rx_o`` without a register, which meets once the unit is laid out
        (*Frogbit-LS implementation*, section "Layout").
