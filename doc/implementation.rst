@@ -257,7 +257,7 @@ Runs Q to S read the RTL of commit 98d7482, which tags the decoder's frames and 
 credits frames that the source sends ahead of the encoder, widens the count of lost lines and reads the write
 master's next line early, with the constraints of `Constraints`_. No RTL of either loop changed after run P.
 
-* Run Q: the default draw and effort.
+* Run Q: the default draw, at effort 2, which was then the default effort.
 * Run R: run Q at effort 3 of synthesis (``make synth SYNTH_EFFORT=3``).
 * Run S: run Q with another draw (``make synth SYNTH_SEED=1``).
 
@@ -289,7 +289,7 @@ Runs T and U read the RTL of release 1.2 (commit d9e122c), which adds to that of
 of the next line without a cycle between lines, the decoder line buffer's row above read in pairs of words, and
 the decoder frame start after a stop taken from the lanes' stops. No RTL of either loop changed after run P.
 
-* Run T: the default draw and effort.
+* Run T: the default draw, at effort 2, which was then the default effort.
 * Run U: run T with another draw (``make synth SYNTH_SEED=1``).
 
 =====================================  =========  =========
@@ -314,7 +314,7 @@ is 8.83 ns, as in runs Q to S, over 477,485 asynchronous reset pins.
 Runs V and W read the RTL of release 1.3 (commit 8c1a90d), which differs from that of run T in the write master
 alone, where counts of last lines in flight replace the epoch bit of each decoder frame tag.
 
-* Run V: the default draw and effort.
+* Run V: the default draw, at effort 2, which was then the default effort.
 * Run W: run V with another draw (``make synth SYNTH_SEED=1``).
 
 =====================================  =========  =========
