@@ -78,10 +78,7 @@ pnr:
 	done; \
 	python3 syn/pnr/results.py --out $(PNR_OUT)/results.txt $(addprefix $(PNR_OUT)/,$(PNR_RUN_UNITS)) \
 	    || failed="$$failed results"; \
-	for unit in $(PNR_RUN_UNITS); do \
-	    $(MAKE) --no-print-directory eq UNIT=$$unit EQ_PNR=$(PNR_OUT) NETLIST= STAGES= SYNTH= PARAMS= \
-	        || failed="$$failed eq:$$unit"; \
-	done; \
+	$(MAKE) --no-print-directory eq-all EQ_UNITS="$(PNR_RUN_UNITS)" EQ_PNR=$(PNR_OUT) PARAMS= || failed="$$failed eq"; \
 	$(if $(UNIT),,$(pnr_netsim)) \
 	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
 	@echo "pnr: $(if $(UNIT),$(UNIT) laid out and proved,every unit laid out and proved and the block's netlist simulated)"
