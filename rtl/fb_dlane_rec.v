@@ -48,7 +48,7 @@ module fb_dlane_rec #(
   input wire [NEAR_W-1:0] near_i;
   input wire [PX_W-1:0] maxval_i;
   input wire [SCALED_W-1:0] range_scaled_i;
-  output reg [PX_W-1:0] rx_o;
+  output wire [PX_W-1:0] rx_o;
 
   // line constants, copied beside this candidate
   (* keep *) reg [NEAR_W-1:0] near_q;
@@ -124,11 +124,14 @@ module fb_dlane_rec #(
   wire [SUM_W-1:0] maxval;
   wire [SUM_W-1:0] range;
   wire [SUM_W-1:0] offset[0:TERMS-1];
-  wire [SUM_W-1:0] partial_sum[0:TERMS-1];
-  wire [SUM_W-1:0] partial_carry[0:TERMS-1];
 
-  // kept, so synthesis builds every case and cannot share one set of sums behind the compares of Ra
-  (* keep *) wire [3*PX_W-1:0] case_rx;
+  wire [3*PX_W-1:0] case_prediction;
+  wire [PX_W-1:0] prediction;
+  wire [SUM_W-1:0] px;
+  wire [SUM_W-1:0] total[0:TERMS-1];
+  wire [PX_W-1:0] clamped[0:2];
+  wire wrap_up;
+  wire wrap_down;
 
   assign flip = {SUM_W{subtract}};
   assign step = {{(SUM_W - NEAR_W - 1) {1'b0}}, near_q, 1'b1};
@@ -151,61 +154,49 @@ module fb_dlane_rec #(
   assign offset[6] = -range;
   assign offset[7] = ~(range + maxval);
 
+  // prediction of each case of the median, clamped
   genvar g;
   genvar m;
   generate
-    for (g = 0; g < TERMS; g = g + 1) begin : g_partial
-      wire [SUM_W-1:0] constant;
-      assign constant = subtract ? (offset[g] + {{(SUM_W - 2) {1'b0}}, 2'd3}) : offset[g];
-      assign partial_sum[g] = error_sum ^ error_carry ^ constant;
-      assign partial_carry[g] = ((error_sum & error_carry) | (error_sum & constant) |
-          (error_carry & constant)) << 1;
-    end
-
-    // the reconstruction of each case of the median, so the compares against Ra only select
     for (m = 0; m < 3; m = m + 1) begin : g_case
-      wire [PX_W-1:0] prediction;
-      wire [SUM_W-1:0] px;
-      wire [SUM_W-1:0] total[0:TERMS-1];
-      wire [PX_W-1:0] clamped[0:2];
-      wire wrap_up;
-      wire wrap_down;
-
-      assign prediction = raw[m][WIDE_W-1] ? {PX_W{1'b0}} :
+      assign case_prediction[m*PX_W+:PX_W] = raw[m][WIDE_W-1] ? {PX_W{1'b0}} :
           (!over[m][WIDE_W-1] ? maxval_q : raw[m][PX_W-1:0]);
-      assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
-
-      for (g = 0; g < TERMS; g = g + 1) begin : g_total
-        wire [SUM_W-1:0] late_sum;
-        wire [SUM_W-1:0] late_carry;
-        assign late_sum = partial_sum[g] ^ partial_carry[g] ^ px;
-        assign late_carry = ((partial_sum[g] & partial_carry[g]) | (partial_sum[g] & px) |
-            (partial_carry[g] & px)) << 1;
-        assign total[g] = late_sum + late_carry;
-      end
-
-      assign wrap_up = total[1][SUM_W-1];
-      assign wrap_down = !total[2][SUM_W-1];
-
-      assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
-          (!total[3][SUM_W-1] ? maxval_q : total[0][PX_W-1:0]);
-      assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
-          (!total[5][SUM_W-1] ? maxval_q : total[4][PX_W-1:0]);
-      assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
-          (!total[7][SUM_W-1] ? maxval_q : total[6][PX_W-1:0]);
-
-      assign case_rx[m*PX_W+:PX_W] = wrap_up ? clamped[1] : (wrap_down ? clamped[2] : clamped[0]);
     end
   endgenerate
 
-  always @(*) begin
-    if (use_plane_i) begin
-      rx_o = case_rx[2*PX_W+:PX_W];
-    end else if (use_ra_i) begin
-      rx_o = case_rx[PX_W+:PX_W];
-    end else begin
-      rx_o = case_rx[0+:PX_W];
+  // the compares of Ra pick one prediction, and one set of totals follows it for every case
+  assign prediction = use_plane_i ? case_prediction[2*PX_W+:PX_W] :
+      (use_ra_i ? case_prediction[PX_W+:PX_W] : case_prediction[0+:PX_W]);
+  assign px = {{(SUM_W - PX_W) {1'b0}}, prediction};
+
+  generate
+    for (g = 0; g < TERMS; g = g + 1) begin : g_total
+      wire [SUM_W-1:0] constant;
+      wire [SUM_W-1:0] early_sum;
+      wire [SUM_W-1:0] early_carry;
+      wire [SUM_W-1:0] late_sum;
+      wire [SUM_W-1:0] late_carry;
+
+      assign constant = subtract ? (offset[g] + {{(SUM_W - 2) {1'b0}}, 2'd3}) : offset[g];
+      assign early_sum = error_sum ^ error_carry ^ constant;
+      assign early_carry = ((error_sum & error_carry) | (error_sum & constant) |
+          (error_carry & constant)) << 1;
+      assign late_sum = early_sum ^ early_carry ^ px;
+      assign late_carry = ((early_sum & early_carry) | (early_sum & px) | (early_carry & px)) << 1;
+      assign total[g] = late_sum + late_carry;
     end
-  end
+  endgenerate
+
+  assign wrap_up = total[1][SUM_W-1];
+  assign wrap_down = !total[2][SUM_W-1];
+
+  assign clamped[0] = total[0][SUM_W-1] ? {PX_W{1'b0}} :
+      (!total[3][SUM_W-1] ? maxval_q : total[0][PX_W-1:0]);
+  assign clamped[1] = total[4][SUM_W-1] ? {PX_W{1'b0}} :
+      (!total[5][SUM_W-1] ? maxval_q : total[4][PX_W-1:0]);
+  assign clamped[2] = total[6][SUM_W-1] ? {PX_W{1'b0}} :
+      (!total[7][SUM_W-1] ? maxval_q : total[6][PX_W-1:0]);
+
+  assign rx_o = wrap_up ? clamped[1] : (wrap_down ? clamped[2] : clamped[0]);
 
 endmodule
